@@ -285,6 +285,7 @@ module fer_link
   ) u_rx_unpack (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .link_state_i      (link_state),
       .verdict_valid_i   (verdict_valid),
       .verdict_i         (verdict),
       .slots_i           (verdict_slots),
