@@ -124,7 +124,7 @@ module fer_ram_1r1w #(
     assign rd_data_o = rd_data_q;
   end
 
-`ifndef SYNTHESIS
+`ifndef FER_NO_ASSERT
   write_address_in_range_a :
   assert property (@(posedge clk_i) wr_en_i |-> 32'(wr_addr_i) < DEPTH);
   read_address_in_range_a :

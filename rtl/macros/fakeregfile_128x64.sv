@@ -26,7 +26,7 @@ module fakeregfile_128x64 (
     end
   end
 
-`ifndef SYNTHESIS
+`ifndef FER_NO_ASSERT
   write_address_known_a :
   assert property (@(posedge wclk) wen_in |-> !$isunknown(waddr_in));
   read_address_known_a :

@@ -1,2 +1,2 @@
-dv/unit/ram/fer_ram_1r1w_check.sv
-dv/unit/ram/fer_ram_1r1w_tb.sv
+fer_ram_1r1w_check.sv
+fer_ram_1r1w_tb.sv

@@ -1,0 +1,281 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+.SUFFIXES:
+.DELETE_ON_ERROR:
+
+TOP := fer_link
+RTL_LIST := rtl/fer_link.f
+MACRO_LIST := rtl/macros.f
+MACRO_MODELS := $(addprefix rtl/,$(shell cat $(MACRO_LIST) 2>/dev/null))
+LINT_CONFIG := rtl/lint.vlt
+
+# shipped builds as lanes x slots, the first is the default
+BUILDS := 8x128 8x64 8x192 8x256 4x128
+DEFAULT_BUILD := $(firstword $(BUILDS))
+lanes_of = $(firstword $(subst x, ,$(1)))
+slots_of = $(lastword $(subst x, ,$(1)))
+build_params = -GNUM_LANES=$(call lanes_of,$(1)) -GSLOT_DEPTH=$(call slots_of,$(1))
+
+SIM ?= poppy
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
+
+include tools/tools.mk
+
+need_tool = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
+need_file = for f in $(1); do [ -f "$$f" ] || { echo "error: $$f is missing" >&2; exit 1; }; done
+
+.SECONDEXPANSION:
+.PHONY: all lint test coverage elab synth pnr mutants formal model clean FORCE
+FORCE:
+
+all: lint test elab
+
+clean:
+	rm -rf build
+
+# lint
+
+LINT_RUNS := $(foreach b,$(BUILDS),build/lint/verilator-$(b).log build/lint/slang-$(b).log)
+
+lint: $(LINT_RUNS)
+	@echo "lint clean on $(BUILDS)"
+
+build/lint/verilator-%.log: FORCE
+	@$(call need_tool,verilator)
+	@$(call need_file,$(RTL_LIST) $(MACRO_LIST) $(LINT_CONFIG))
+	@mkdir -p $(@D)
+	@verilator --lint-only -Wall $(LINT_CONFIG) -F $(MACRO_LIST) -F $(RTL_LIST) \
+	  --top-module $(TOP) $(call build_params,$*) > $@ 2>&1 \
+	  || { cat $@; echo "error: verilator lint failed on $*" >&2; exit 1; }
+
+build/lint/slang-%.log: FORCE
+	@$(call need_tool,slang)
+	@$(call need_file,$(RTL_LIST) $(MACRO_LIST))
+	@mkdir -p $(@D)
+	@slang --quiet -Wextra -Werror -F $(MACRO_LIST) -F $(RTL_LIST) \
+	  --top $(TOP) $(call build_params,$*) > $@ 2>&1 \
+	  || { cat $@; echo "error: slang failed on $*" >&2; exit 1; }
+
+# elaboration for synthesis, refusing latches, loops and bad drivers
+
+elab: $(foreach b,$(BUILDS),build/elab/$(b).log)
+	@echo "elaboration clean on $(BUILDS)"
+
+build/elab/%.log: FORCE
+	@$(call need_tool,$(ELAB_EXE))
+	@$(call need_file,$(RTL_LIST) $(MACRO_MODELS))
+	@mkdir -p $(@D)
+	@$(call elab_run,$(TOP),$(call build_params,$*) -F $(RTL_LIST),$(MACRO_MODELS)) > $@ 2>&1 \
+	  || { cat $@; echo "error: elaboration failed on $*" >&2; exit 1; }
+
+# tests, from the fragments of each test group
+
+BUILD := build/test
+TESTS :=
+include $(wildcard dv/unit/*/unit.mk dv/top/*.mk model/*.mk)
+
+KNOWN_FAILING := dv/known_failing.txt
+RUN_TESTS := $(or $(TESTS_ONLY),$(TESTS))
+ifeq ($(SIM),verilator)
+RUN_DIR ?= build/$(if $(COVERAGE),vcov,vtest)
+CHECK_PATTERN := ^%(Error|Fatal)
+else
+RUN_DIR ?= $(BUILD)
+CHECK_PATTERN := $(SIM_CHECK_PATTERN)
+endif
+ALL_RUNS = $(foreach t,$(RUN_TESTS),$(foreach s,$(or $($(t).seeds),1),$(RUN_DIR)/$(t)/$(s)/status))
+
+test_name = $(patsubst %/,%,$(dir $(1)))
+test_sources = -F $(MACRO_LIST) -F $(RTL_LIST) $(foreach f,$($(1).files),-F $(f)) \
+  $(addprefix +define+,$($(1).defines)) $(addprefix -G,$($(1).params))
+run_args = +build_dir=$(1) $($(2).args)
+
+# A run passes only on a zero exit, no failed check in its log and the line
+# TEST PASSED. The verdict goes into its status file, so one failing run
+# never stops the others.
+judge = if [ $$rc -eq 124 ]; then echo timeout; \
+  elif grep -Eq '$(CHECK_PATTERN)' $(1); then echo check; \
+  elif [ $$rc -ne 0 ]; then echo error; \
+  elif ! grep -qx 'TEST PASSED' $(1); then echo no-pass; \
+  else echo pass; fi
+
+test: $(ALL_RUNS)
+	@[ -n "$(RUN_TESTS)" ] || { echo "error: no tests found" >&2; exit 1; }
+	@unknown="$(filter-out $(TESTS),$(RUN_TESTS))"; [ -z "$$unknown" ] || { echo "error: unknown test $$unknown" >&2; exit 1; }
+	@[ -f $(KNOWN_FAILING) ] || { echo "error: $(KNOWN_FAILING) is missing" >&2; exit 1; }
+	@if grep -Ev '^[[:space:]]*$$' $(KNOWN_FAILING) | grep -Ev '^[^#[:space:]]+[[:space:]]*#[[:space:]]*[^[:space:]]' ; then \
+	  echo "error: every line of $(KNOWN_FAILING) needs a test name and a reason after #" >&2; exit 1; fi
+	@passed=0; failed=0; unexpected=0; \
+	for status in $(ALL_RUNS); do \
+	  run=$${status#$(RUN_DIR)/}; run=$${run%/status}; name=$${run%/*}; \
+	  result=$$(cat $$status 2>/dev/null || echo missing); \
+	  known=no; grep -Eq "^$$name[[:space:]]*#" $(KNOWN_FAILING) && known=yes; \
+	  if [ "$$result" = pass ]; then passed=$$((passed + 1)); \
+	    [ $$known = no ] || echo "PASS $$run, listed as known failing"; \
+	  else failed=$$((failed + 1)); \
+	    if [ $$known = yes ]; then echo "FAIL $$run ($$result), known failing"; \
+	    else unexpected=$$((unexpected + 1)); echo "FAIL $$run ($$result), see $${status%/status}"; fi; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$unexpected -eq 0 ]
+
+$(BUILD)/%/pre.status: FORCE
+	@mkdir -p $(@D)
+	@if ( true; $($*.pre) ) > $(@D)/pre.log 2>&1; then echo pass > $@; \
+	else echo "error: pre step of $* failed (see $(@D)/pre.log)" >&2; echo pre > $@; fi
+
+ifeq ($(SIM),verilator)
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --timescale 1ns/1ps -O2 --x-assign unique --x-initial unique \
+  $(if $(COVERAGE),--coverage-line --coverage-user)
+
+$(RUN_DIR)/%/obj/build.status: FORCE
+	@$(call need_tool,verilator)
+	@mkdir -p $(@D)
+	@if verilator $(VERILATOR_FLAGS) -Mdir $(@D) -o sim --top-module $($*.top) \
+	  $(call test_sources,$*) --build-jobs 1 > $(@D)/build.log 2>&1; \
+	then echo pass > $@; else echo error > $@; fi
+
+$(RUN_DIR)/%/status: $(BUILD)/$$(call test_name,$$*)/pre.status \
+    $(RUN_DIR)/$$(call test_name,$$*)/obj/build.status FORCE
+	@rm -rf $(@D)/*.log $(@D)/coverage.dat; mkdir -p $(@D)
+	@name=$(call test_name,$*); \
+	if ! grep -qx pass $(BUILD)/$$name/pre.status; then echo pre > $@; exit 0; fi; \
+	if ! grep -qx pass $(RUN_DIR)/$$name/obj/build.status; then echo error > $@; exit 0; fi; \
+	rc=0; timeout $(TEST_TIMEOUT) $(RUN_DIR)/$$name/obj/sim +verilator+seed+$(notdir $*) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(@D)/coverage.dat \
+	  $(call run_args,$(@D),$(call test_name,$*)) > $(@D)/sim.log 2>&1 || rc=$$?; \
+	$(call judge,$(@D)/sim.log) > $@
+else
+$(RUN_DIR)/%/status: $(BUILD)/$$(call test_name,$$*)/pre.status FORCE
+	@$(call need_tool,$(SIM_EXE))
+	@rm -rf $(@D); mkdir -p $(@D)
+	@name=$(call test_name,$*); \
+	if ! grep -qx pass $(BUILD)/$$name/pre.status; then echo pre > $@; exit 0; fi; \
+	rc=0; timeout $(TEST_TIMEOUT) $(call sim_run,$(call test_sources,$(call test_name,$*)),$($(call test_name,$*).top),$(notdir $*),$(call run_args,$(@D),$(call test_name,$*))) \
+	  > $(@D)/sim.log 2>&1 || rc=$$?; \
+	$(call judge,$(@D)/sim.log) > $@
+endif
+
+# line and branch coverage from the Verilator runs
+
+COVERAGE_GATE := 90
+
+coverage:
+	@$(call need_tool,verilator_coverage)
+	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1
+	@mkdir -p build/coverage
+	@dats=$$(find build/vcov -name coverage.dat); [ -n "$$dats" ] || { echo "error: no coverage data" >&2; exit 1; }; \
+	verilator_coverage --write-info build/coverage/all.info $$dats > build/coverage/merge.log
+	@awk -F'[:,]' '/^SF:/ { keep = ($$2 ~ /(^|\/)rtl\// && $$2 !~ /rtl\/macros\//) } \
+	  keep && /^DA:/ { lines++; if ($$3 > 0) lines_hit++ } \
+	  keep && /^BRDA:/ { branches++; if ($$5 != "-" && $$5 > 0) branches_hit++ } \
+	  END { printf "line %.1f%% (%d of %d)\nbranch %.1f%% (%d of %d)\n", \
+	    lines ? 100 * lines_hit / lines : 0, lines_hit, lines, \
+	    branches ? 100 * branches_hit / branches : 0, branches_hit, branches }' \
+	  build/coverage/all.info | tee build/coverage/summary.txt
+	@[ -n "$$(awk '/^line .* of [1-9]/' build/coverage/summary.txt)" ] \
+	  || { echo "error: no RTL lines in the coverage data" >&2; exit 1; }
+	@echo "the $(COVERAGE_GATE)% coverage gate is not enforced yet"
+
+# synthesis of the default build on the slow corner, the slot buffer on macros
+
+SYNTH_DIR := build/synth
+LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+SLOW_LIBS = $(addprefix $(LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# macro libraries last, because the first library sets the units
+MACRO_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib $(LIB_DIR)/fakeregfile_64x64.lib
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+synth: $(SYNTH_DIR)/$(TOP).v
+	@$(call synth_paths,$(SYNTH_DIR)/synth.log) > $(SYNTH_DIR)/paths.txt
+	@for f in summary.txt paths.txt; do [ -s $(SYNTH_DIR)/$$f ] \
+	  || { echo "error: $(SYNTH_DIR)/$$f is missing or empty" >&2; exit 1; }; done
+	@for key in cells macros area worst_setup_slack; do grep -q "^$$key " $(SYNTH_DIR)/summary.txt \
+	  || { echo "error: the synthesis summary lacks $$key" >&2; exit 1; }; done
+	@grep -q '^=== end' $(SYNTH_DIR)/paths.txt || { echo "error: path report incomplete" >&2; exit 1; }
+	@cat $(SYNTH_DIR)/summary.txt; echo "worst paths by unit in $(SYNTH_DIR)/paths.txt"
+
+$(SYNTH_DIR)/$(TOP).v: FORCE
+	@$(call need_tool,$(SYNTH_EXE))
+	@$(call need_file,$(RTL_LIST) syn/$(TOP).sdc syn/synth.sdc $(SLOW_LIBS) $(MACRO_LIBS))
+	@rm -rf $(@D); mkdir -p $(@D)
+	@SYNTH_TOP=$(TOP) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIST=$(RTL_LIST) SYNTH_SDC=syn/synth.sdc \
+	  SYNTH_PARAMS="$(subst -G,,$(call build_params,$(DEFAULT_BUILD)))" \
+	  SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" THREADS=$(JOBS) \
+	  $(synth_run) > $(SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -40 $(SYNTH_DIR)/synth.log; echo "error: synthesis failed" >&2; exit 1; }
+	@! grep -E '$(SYNTH_LOG_ERRORS)' $(SYNTH_DIR)/synth.log || { echo "error: synthesis reported the lines above" >&2; exit 1; }
+	@[ -s $@ ] || { echo "error: no netlist written" >&2; exit 1; }
+
+# place and route, outside CI
+
+# pnr: see below
+
+# planted faults, each applied to its own copy of rtl/
+
+MUTANT_TABLE := dv/mutants/table.tsv
+MUTANT_UNITS := dv/mutants/enabled_units.txt
+MUTANT_IDS := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" {print $$1}' $(MUTANT_TABLE) 2>/dev/null)
+mutant_field = $$(awk -F'\t' -v id=$(1) '$$1 == id {print $$$(2)}' $(MUTANT_TABLE))
+
+mutants: $(foreach id,$(MUTANT_IDS),build/mutants/$(id)/result)
+	@$(call need_file,$(MUTANT_TABLE) $(MUTANT_UNITS))
+	@killed=0; survived=0; broken=0; notrun=0; \
+	for id in $(MUTANT_IDS); do \
+	  result=$$(cat build/mutants/$$id/result 2>/dev/null || echo missing); echo "$$id $$result"; \
+	  case $$result in killed*) killed=$$((killed + 1));; survived*) survived=$$((survived + 1));; \
+	    not-run*) notrun=$$((notrun + 1));; *) broken=$$((broken + 1));; esac; \
+	done; \
+	echo "$$killed killed, $$survived survived, $$broken not judged, $$notrun not run, of $(words $(MUTANT_IDS)) rows"; \
+	[ $$survived -eq 0 ] && [ $$broken -eq 0 ]
+
+# A build error, a wall-clock time-out or a line that no longer matches is no
+# kill, and neither is a failure of the pre step.
+build/mutants/%/result: FORCE
+	@$(call need_file,$(MUTANT_TABLE) $(MUTANT_UNITS))
+	@rm -rf $(@D); mkdir -p $(@D)
+	@file=$(call mutant_field,$*,2); line=$(call mutant_field,$*,3); \
+	unit=$(call mutant_field,$*,6); test=$(call mutant_field,$*,7); \
+	if ! grep -qx "$$unit" $(MUTANT_UNITS); then echo "not-run, unit $$unit not enabled" > $@; exit 0; fi; \
+	cp -r rtl $(@D)/rtl; \
+	if ! OLD=$(call mutant_field,$*,4) NEW=$(call mutant_field,$*,5) awk -v n=$$line \
+	  'NR == n { indent = $$0; sub(/[^ \t].*$$/, "", indent); text = $$0; sub(/^[ \t]+/, "", text); \
+	    if (text != ENVIRON["OLD"]) exit 3; $$0 = indent ENVIRON["NEW"] } { print }' \
+	  $$file > $(@D)/mutated; then echo "stale, line $$line of $$file does not match" > $@; exit 0; fi; \
+	cp $(@D)/mutated $(@D)/$$file; \
+	$(MAKE) --no-print-directory test TESTS_ONLY=$$test RTL_LIST=$(@D)/$(RTL_LIST) \
+	  MACRO_LIST=$(@D)/$(MACRO_LIST) RUN_DIR=$(@D)/test > $(@D)/test.log 2>&1 || true; \
+	results="$$(cat $(@D)/test/$$test/*/status 2>/dev/null | sort -u | tr '\n' ' ')"; \
+	case " $$results" in \
+	  *" check "*|*" no-pass "*) echo "killed by $$test ($${results% })" > $@;; \
+	  " pass ") echo "survived $$test" > $@;; \
+	  *) echo "not judged, $$test gave $${results:-no result}" > $@;; esac
+
+# formal proofs
+
+FORMAL_JOBS := $(wildcard formal/*.sby)
+
+formal:
+	@$(call need_tool,sby)
+	@if [ -z "$(FORMAL_JOBS)" ]; then echo "no formal jobs exist in formal/"; exit $(if $(FORMAL_REQUIRED),1,0); fi
+	@mkdir -p build/formal
+	@fail=0; for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  if sby -f -d build/formal/$$name $$job > build/formal/$$name.log 2>&1 \
+	     && grep -q "DONE (PASS" build/formal/$$name.log; then echo "PASS $$name"; \
+	  else echo "FAIL $$name: see build/formal/$$name.log"; fail=1; fi; \
+	done; exit $$fail
+
+# protocol models, outside CI, from the fragment in model/
+
+ifeq ($(wildcard model/model.mk),)
+model:
+	@echo "error: model/model.mk is missing" >&2; exit 1
+endif
