@@ -1,0 +1,32 @@
+# Commands of the commercial tools, kept here so that the rest of the build
+# names only the step. The Makefile includes this file.
+
+SIM_EXE := poppy
+ELAB_EXE := gatesyn
+SYNTH_EXE := gatesyn
+EQUIV_EXE := eqcheck
+PNR_EXE := laypnr
+
+# simulate: $(call sim_run,sources and options,top,seed,plusargs)
+sim_run = poppy sim --threads 1 --timescale 1ns/1ps $(1) --top $(2) --seed $(3) $(4)
+
+# lines by which the simulator reports a failed check, assertion or $fatal
+SIM_CHECK_PATTERN := ^(ERROR|FATAL):
+
+# elaborate: $(call elab_run,top,sources and options,macro models)
+elab_run = gatesyn lint --top $(1) --rules chip --no-latches \
+  $(foreach f,$(3),--ours $(f) --blackbox $(basename $(notdir $(f)))) $(2)
+
+# synthesize: the script reads its settings from the environment
+synth_run = gatesyn tools/synth.tcl
+
+# equivalence of a netlist with the RTL: $(call equiv_run,job file)
+equiv_run = eqcheck --config $(1)
+
+# version lines for tools/README.rst
+tool_versions = poppy --version; gatesyn --version; eqcheck --version; laypnr -version
+
+# messages that make a synthesis run fail, such as an SDC line it could not run
+SYNTH_LOG_ERRORS := ^(ERROR|Warning: \[SDC-002\])
+# the path reports of the synthesis log
+synth_paths = awk '/^=== unit /,/^=== end/' $(1)
