@@ -1,0 +1,547 @@
+Interface specification
+=======================
+
+Ferrierite-LL is the module-side link layer of a persistent-memory module. It
+sends and receives 256-byte flits over four or eight PHY lanes, corrects any
+single-lane burst of up to 57 bits with eight interleaved Reed-Solomon
+codewords, and checks a CRC-32 after correction. Received slots are delivered
+on the media request stream, and slots offered on the media response stream
+are packed into flits for the host. An uncorrectable flit is never replayed.
+The link goes viral, fences persistence at the last clean flit and
+resynchronizes credits and sequence numbers without a retrain. The lane width
+and the credit partition can change under live traffic.
+
+This chapter specifies what is seen at the ports. The link protocol
+(containment, resync, reconfiguration) is specified in the chapter
+*Link protocol*, the code in *SSC-DSD code*, the lanes in *Lane framing*, the
+registers in *Registers*, and the internal structure in *Microarchitecture*.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - values
+     - default
+     - meaning
+   * - ``NUM_LANES``
+     - 4, 8
+     - 8
+     - lanes of the PHY; a 4-lane build runs x4 only
+   * - ``SLOT_DEPTH``
+     - 64, 128, 192, 256
+     - 128
+     - entries of the receive slot buffer
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk_i``, at 333 MHz (3.0 ns). Every port is
+sampled and driven on its rising edge. ``rst_ni`` is an asynchronous
+active-low reset whose release must be synchronous to ``clk_i``. The block has
+a single reset domain, and the APB4 port has no reset of its own. The PHY
+presents data in ``clk_i``. ``phy_rx_block_lock_i`` and
+``phy_rx_elec_idle_i`` are treated as asynchronous and are synchronized inside
+the block.
+
+While ``rst_ni`` is low no port accepts or offers a transfer:
+``media_rsp_ready_o``, ``media_req_valid_o``, ``commit_valid_o``,
+``pready_o`` and ``irq_o`` are low, ``viral_o`` is low, every transmit lane
+drives electrical idle with zero data, and the inputs are ignored. The first
+cycle after ``rst_ni`` rises is an ordinary cycle. An APB access started in it
+completes normally, and a media response slot offered in it waits, because
+the link is draining and has no credits yet. See *Bring-up after reset* for
+what follows.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``phy_rx_data_i``
+     - in
+     - ``NUM_LANES`` x 64
+     - receive word per lane
+   * - ``phy_rx_valid_i``
+     - in
+     - ``NUM_LANES``
+     - receive word valid per lane, any pattern
+   * - ``phy_rx_block_lock_i``
+     - in
+     - ``NUM_LANES``
+     - PHY block lock per lane, asynchronous
+   * - ``phy_rx_elec_idle_i``
+     - in
+     - ``NUM_LANES``
+     - PHY electrical idle per lane, asynchronous
+   * - ``phy_tx_data_o``
+     - out
+     - ``NUM_LANES`` x 64
+     - transmit word per lane
+   * - ``phy_tx_elec_idle_o``
+     - out
+     - ``NUM_LANES``
+     - transmit electrical idle per lane (disabled lanes and reset)
+   * - ``phy_tx_ready_i``
+     - in
+     - 1
+     - the PHY takes a word on every lane in each cycle with ready high
+   * - ``media_req_valid_o``
+     - out
+     - 1
+     - a received slot is offered
+   * - ``media_req_ready_i``
+     - in
+     - 1
+     - the media controller takes the slot
+   * - ``media_req_class_o``
+     - out
+     - 2
+     - class of the slot (request 0, response 1, persistent flush 2)
+   * - ``media_req_data_o``
+     - out
+     - 512
+     - slot data, byte 0 in bits 7 to 0
+   * - ``media_req_meta_o``
+     - out
+     - 64
+     - slot metadata
+   * - ``media_req_seq_o``
+     - out
+     - 12
+     - sequence number of the flit that carried the slot
+   * - ``media_rsp_valid_i``
+     - in
+     - 1
+     - the media controller offers a slot to send
+   * - ``media_rsp_ready_o``
+     - out
+     - 1
+     - the block takes the slot
+   * - ``media_rsp_class_i``
+     - in
+     - 2
+     - class of the slot; 3 must not be offered
+   * - ``media_rsp_data_i``
+     - in
+     - 512
+     - slot data
+   * - ``media_rsp_meta_i``
+     - in
+     - 64
+     - slot metadata
+   * - ``commit_valid_o``
+     - out
+     - 1
+     - a commit or fence token is offered
+   * - ``commit_ready_i``
+     - in
+     - 1
+     - the media controller accepts the token
+   * - ``commit_seq_o``
+     - out
+     - 12
+     - sequence of the token (see *Commit port*)
+   * - ``commit_fence_o``
+     - out
+     - 1
+     - the token is a fence
+   * - ``commit_cold_o``
+     - out
+     - 1
+     - the fence is the cold fence after reset
+   * - ``viral_o``
+     - out
+     - 1
+     - the link is viral (containment or bring-up drain)
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``pwdata_i``, ``prdata_o``
+     - in, out
+     - 32 each
+     - APB4 data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, accepted and ignored
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1 each
+     - APB4 response
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, level, high while an unmasked cause is pending
+
+Every valid/ready pair follows the usual rules: a transfer happens in a cycle
+with both high, and an offer, once made, holds its payload stable until it is
+taken. The block never lowers ``media_req_valid_o`` or ``commit_valid_o``
+before the transfer, except by reset.
+
+Flit format
+-----------
+
+A flit is 256 bytes, numbered 0 to 255 in transmission order. As a vector,
+byte ``i`` occupies bits ``8i+7`` to ``8i``, and multi-byte fields are
+little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 to 3
+     - header
+   * - 4 to 11
+     - link control
+   * - 12 to 83, 84 to 155, 156 to 227
+     - slots 0, 1 and 2, each 64 data bytes then 8 metadata bytes
+   * - 228 to 231
+     - CRC-32 over bytes 0 to 227
+   * - 232 to 255
+     - 24 check bytes of the Reed-Solomon code
+
+Header (bits of the 32-bit field in bytes 0 to 3):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - values
+   * - 1:0
+     - type
+     - 0 NOP, 1 payload, 2 control, 3 reserved (a protocol error)
+   * - 13:2
+     - sequence
+     - 12 bits, one more than the previous flit, wrapping
+   * - 14
+     - viral
+     - set in every flit sent while the sender is viral
+   * - 17:15
+     - slot valid
+     - bit ``k`` for slot ``k``
+   * - 23:18
+     - slot class
+     - two bits per slot, slot ``k`` at bits ``18+2k`` and up
+   * - 31:24
+     - reserved
+     - sent as zero, ignored
+
+Link control (bits of the 64-bit field in bytes 4 to 11):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - values
+   * - 7:0, 15:8, 23:16
+     - credit return
+     - credits returned for classes 0, 1 and 2, at most 255 each
+   * - 27:24
+     - reconfiguration opcode
+     - 0 none, 1 request, 2 grant, 3 reject, 4 switch announcement; others a
+       protocol error
+   * - 35:28
+     - lane map
+     - argument of the opcode
+   * - 47:36
+     - switch sequence
+     - argument of the opcode
+   * - 63:48
+     - reserved
+     - sent as zero, ignored
+
+A payload flit carries one to three valid slots, packed from slot 0 in the
+order the slots were accepted. A NOP flit carries no slot. A control flit
+carries no slot, and its bytes 12 to 19 hold the resync message below, the
+rest of the slot area being zero. The receiver ignores the viral bit and the
+credit returns of a control flit. Every flit, NOP and control flits included,
+takes the next sequence number.
+
+Resync message (bits of the 64-bit field in bytes 12 to 19 of a control flit):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 11:0
+     - next sequence of the sender (the sequence of this flit plus one)
+   * - 23:12
+     - last clean sequence the sender received
+   * - 24
+     - cold start: the sender has come out of reset and has no last clean
+       sequence
+   * - 25
+     - acknowledge: the sender holds the partner's message of this episode
+   * - 33:26
+     - episode number
+   * - 42:34, 51:43, 60:52
+     - credits the sender grants for classes 0, 1 and 2
+   * - 63:61
+     - reserved, zero
+
+The CRC is the IEEE 802.3 CRC-32 (reflected, polynomial 0x04C11DB7, initial
+value and final XOR 0xFFFFFFFF, as computed by ``zlib.crc32``) over bytes 0
+to 227, stored little-endian in bytes 228 to 231. The code is specified in
+*SSC-DSD code*: byte ``i`` is symbol ``i div 8`` of codeword ``i mod 8``,
+bytes 232 to 255 are the check symbols, and any error confined to one
+symbol of each codeword is corrected.
+
+Lanes
+-----
+
+Every lane carries eight consecutive flit bytes per 64-bit word, byte ``8n``
+of the word in bits 7 to 0. At x8 logical lane ``l`` carries bytes
+``64b+8l`` to ``64b+8l+7`` in word ``b`` of the flit (four words per lane). At
+x4 logical lane ``l`` carries bytes ``32w+8l`` to ``32w+8l+7`` in word ``w``
+(eight words per lane). Logical lane ``k`` is the ``k``-th set bit, counting
+from lane 0, of the lane map, an 8-bit mask of physical lanes. A burst of up
+to 57 bits on one lane touches at most eight consecutive bytes of that lane,
+which always lie in eight different codewords.
+
+Every 64 flits the transmitter sends one alignment marker word on every
+enabled lane at the same word time, and the next flit starts right after it.
+A marker carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - check byte, CRC-8 (polynomial 0x07, zero initial value, most significant
+       bit first) over bits 63 to 8
+   * - 11:8
+     - reserved, zero
+   * - 14:12
+     - logical lane of this lane in the map
+   * - 15
+     - recovery request
+   * - 23:16
+     - recovery map
+   * - 31:24
+     - lane map of the flits that follow the marker
+   * - 63:32
+     - pattern 0x4F1DB7A2
+
+A lane map changes only at a marker, and the marker already carries the new
+map. Enabled lanes outside the map (standby lanes) carry the markers and an
+all-zero idle word otherwise, so the partner keeps them locked. Lanes
+disabled in the registers drive ``phy_tx_elec_idle_o`` high and zero data.
+The receiver accepts any ``phy_rx_valid_i`` pattern and up to 128 UI (two
+words) of lane-to-lane skew. The details of lock, deskew and map adoption are
+in *Lane framing*.
+
+Media streams
+-------------
+
+The media request stream delivers received slots, one per transfer, in the
+order their flits were received and, within a flit, in slot order. It carries
+all three classes in one stream, so each class is in order and a persistent
+flush stays behind the writes it follows. Only slots of clean flits received
+while the link is active are delivered, and every such slot is delivered
+exactly once. The media controller can hold ``media_req_ready_i`` low for any
+time. It never needs a commit token before it takes a slot.
+
+The media response stream takes slots to send, one per transfer, in order.
+A slot is taken only when its class has a transmit credit, so a slot of a
+class without credit holds the stream. Taken slots are sent in flits in the
+order taken, up to three per flit. While the link is viral (containment and
+the bring-up drain) the block takes every offered slot at one per cycle and
+discards it. The discarded slots are counted in the registers. The host
+completes as poisoned every transaction whose response it has not received.
+
+Commit port
+-----------
+
+A token on the commit port releases writes to persistence. A token covers
+every slot delivered on the media request stream before the cycle in which the
+token is accepted. Sequence numbers are never compared, so a slot that waited
+in the buffer across a sequence wrap is covered like any other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - token
+     - ``commit_fence_o``
+     - ``commit_cold_o``
+     - ``commit_seq_o``
+     - media controller action on acceptance
+   * - commit
+     - 0
+     - 0
+     - sequence of the latest slot delivered when the token was raised
+     - may make persistent every write the token covers
+   * - fence
+     - 1
+     - 0
+     - last clean sequence ``L``
+     - makes persistent every write the token covers, then offers every
+       response it owes
+   * - cold fence
+     - 1
+     - 1
+     - ignored
+     - drops every write not covered by an earlier accepted token, then offers
+       every response it owes
+
+A commit token is raised when at least one slot has been delivered since the
+last accepted token. While it waits, later deliveries are covered by it
+too. Its fields hold stable until it is accepted. A fence is raised during
+containment once the buffer is empty and no slot of a flit up to ``L`` is
+still on its way into it, so every slot of flits up to ``L`` has been
+delivered before the fence is raised. A commit token waiting at that moment
+becomes the fence. No slot is delivered between the raising of a fence and
+its acceptance. The cold fence is raised during the bring-up drain after
+reset, and tells the media controller that every write it had not been told
+to commit is lost.
+
+Credits
+-------
+
+Both directions use credit flow control per class. The module's transmit
+credits for each class come from the host's credit returns in clean flits and
+from the host's grant in the resync message. A credit is taken when a slot is
+accepted on the media response stream.
+
+The receive slot buffer has ``SLOT_DEPTH`` entries shared by the classes.
+Each class has a limit, set in the registers, and the limits sum to at most
+``SLOT_DEPTH``. For every class the host's credits, plus slots in flight, plus
+entries held in the buffer, plus credits pending return, plus returns in
+flight, equal the credits that the class owns. A freed entry becomes a
+pending credit return of its class, and every flit sent carries up to 255
+pending returns per class (control flits carry none). A flit that carries
+more slots of a class than the host could hold credits for is a protocol
+error.
+
+New limits are written to shadow registers and committed. They take effect
+at the next received flit boundary. A class above its new limit withholds
+each credit freed in it, instead of returning it, until it owns no more than
+its new limit. A class below its new limit receives extra returns only from
+entries that no class owns, so the buffer cannot overflow. A repartition in
+progress is shown in a status register. During containment the grant sent in
+the resync message is frozen at the values of the limits on entry, and limits
+committed meanwhile take effect as an ordinary repartition after resync.
+
+Containment
+-----------
+
+The link has the states locking, drain, sync, active and contain. In active a
+trigger moves the link to contain. The triggers are an uncorrectable flit, a
+CRC error after correction, a sequence error, a clean payload or NOP flit with
+the host's viral bit, a protocol error, loss of lock on a lane of the active
+map, a software request, and a control flit of a new episode from the host.
+On a trigger the last clean sequence ``L`` is the expected sequence minus
+one. The triggering flit and every later flit until resync are dropped: no
+slot is written and no credit return is taken, although their reconfiguration
+messages are still read from flits that pass the CRC.
+
+From the trigger until the end of resync ``viral_o`` is high, every header
+sent carries viral, and no payload flit is sent. Slots of flits up to ``L``
+still in the buffer are delivered normally, then the fence is raised. After
+the media controller accepts it, the resync handshake runs in control flits,
+as specified in *Link protocol*. On leaving it, the transmit credits are the
+host's grant and the expected sequence is the host's next sequence, and
+``viral_o`` falls.
+
+Bring-up after reset
+--------------------
+
+After reset the link first drains the media side. ``viral_o`` is high, every
+slot offered on the media response stream is taken and discarded, and the
+cold fence is raised. The link then waits for the lanes to lock, sends
+control flits with the cold-start flag, and runs the resync handshake. Fence
+and resync time-outs are set in the registers. When one expires the link
+stays where it is, logs the cause and raises the interrupt.
+
+Reconfiguration
+---------------
+
+The lane map of each direction can change between x8 and x4, and between x4
+maps, at an agreed flit sequence aligned to a marker, under traffic and
+without loss. A degrade is requested by lane health (corrected-symbol counts
+per lane over a sliding window against a threshold) or by software, and is
+agreed through the link-control field. A lane lost for longer than the
+recovery delay is remapped through the markers. The rules are in *Link
+protocol*.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - a credit return and a resync grant for the same class in one cycle
+     - the grant is loaded and the return is discarded
+   * - a slot accept and a credit return of the same class in one cycle
+     - both apply
+   * - a software containment request in the cycle of a clean verdict
+     - the clean flit counts as received: ``L`` is its sequence and its
+       slots are delivered before the fence
+   * - a fence request while a commit token waits
+     - the waiting token becomes the fence when the buffer is empty
+   * - a limit commit during containment
+     - applied after resync as an ordinary repartition
+   * - a limit commit whose limits sum above ``SLOT_DEPTH``
+     - refused, reported in the status and interrupt registers
+   * - an APB write and a hardware update of the same counter in one cycle
+     - the write wins
+   * - a degrade request from both sides at once
+     - the module yields and grants the host's request
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - last word of a received flit on the last lane to its first slot on
+       ``media_req_valid_o``, buffer empty, ready high
+     - exactly 10 cycles, corrected or not
+   * - slot accepted on the media response stream to the first transmit word
+       of its flit, PHY ready 15 cycles in 16
+     - at most 6 cycles
+   * - last word of an uncorrectable flit to viral in an outgoing header
+     - at most 16 cycles, at x8 and x4
+   * - slots carrying payload with every class saturated at x8, default build
+     - at least 96%
+   * - degrade from x8 to x4 under full load, from the grant
+     - within 1,000 cycles
+
+At x8 a flit takes four words of a PHY that is ready 15 cycles in 16, one flit
+every 4.27 cycles, or 15 GB/s of line data per direction. A credit loop of
+about 120 cycles needs about 84 credits in circulation, which the default
+128 entries cover. A 64-entry build cannot cover it, and the specification
+expects saturated occupancy near 76% for it.
