@@ -2,7 +2,6 @@ SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 .DEFAULT_GOAL := all
 .SUFFIXES:
-.DELETE_ON_ERROR:
 
 TOP := fer_link
 RTL_LIST := rtl/fer_link.f
@@ -17,12 +16,13 @@ lanes_of = $(firstword $(subst x, ,$(1)))
 slots_of = $(lastword $(subst x, ,$(1)))
 build_params = -GNUM_LANES=$(call lanes_of,$(1)) -GSLOT_DEPTH=$(call slots_of,$(1))
 
-SIM ?= poppy
+
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
 PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
 
 include tools/tools.mk
+SIM ?= $(SIM_EXE)
 
 need_tool = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
 need_file = for f in $(1); do [ -f "$$f" ] || { echo "error: $$f is missing" >&2; exit 1; }; done
@@ -216,7 +216,41 @@ $(SYNTH_DIR)/$(TOP).v: FORCE
 
 # place and route, outside CI
 
-# pnr: see below
+
+# place and route of the synthesized netlist at both corners, then equivalence
+# of the routed netlist with the RTL; outside CI
+
+PNR_DIR := build/pnr
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
+PNR_REPORT = $(PNR_DIR)/logs/asap7/$(TOP)/base/6_report.json
+
+pnr: synth
+	@[ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: the flow scripts are not found under FLOW_HOME" >&2; exit 1; }
+	@$(call need_tool,$(PNR_EXE))
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)
+	@$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  FER_ROOT=$(CURDIR) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(TOP).v \
+	  OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(JOBS) finish > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -40 $(PNR_DIR)/flow.log; echo "error: place and route failed (see $(PNR_DIR)/flow.log)" >&2; exit 1; }
+	@drc=$(PNR_DIR)/reports/asap7/$(TOP)/base/5_route_drc.rpt; [ -f $$drc ] || { echo "error: $$drc is missing" >&2; exit 1; }; \
+	count=$$(grep -c 'violation type' $$drc || true); [ "$$count" -eq 0 ] || { echo "error: $$count routing DRC violations in $$drc" >&2; exit 1; }
+	@[ -s $(PNR_REPORT) ] || { echo "error: $(PNR_REPORT) is missing" >&2; exit 1; }
+	@python3 -c 'import json, sys; \
+	m = json.load(open(sys.argv[1])); \
+	keys = ["finish__timing__setup__ws", "finish__timing__hold__ws", "detailedroute__route__drc_errors"]; \
+	keys += [k for k in m if k.startswith(("finish__timing__setup__ws__corner", "finish__timing__hold__ws__corner"))]; \
+	missing = [k for k in keys[:3] if k not in m]; \
+	[print(k, m[k]) for k in keys if k in m]; \
+	bad = missing or [k for k in keys if "ws" in k and float(m[k]) < 0] or m.get(keys[2], 1) != 0; \
+	sys.exit("error: missing " + " ".join(missing) if missing else ("error: routing or timing not met" if bad else 0))' \
+	  $(PNR_REPORT) | tee $(PNR_DIR)/summary.txt
+	@mkdir -p $(PNR_DIR)/equiv/in
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/equiv/in/routed.v
+	@$(call equiv_ref,$(TOP),$(call build_params,$(DEFAULT_BUILD)) -F $(RTL_LIST),$(SLOW_LIBS) $(MACRO_LIBS),$(PNR_DIR)/equiv/in/ref.v)
+	@$(call equiv_job,$(TOP),in/ref.v,in/routed.v,$(SLOW_LIBS) $(MACRO_LIBS),$(CURDIR)/$(SYNTH_DIR)/stages) > $(PNR_DIR)/equiv/job.yaml
+	@cd $(PNR_DIR)/equiv && $(call equiv_run,job.yaml) > equiv.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/equiv/equiv.log; echo "error: the routed netlist is not proved equal to the RTL" >&2; exit 1; }
+	@echo "routed netlist proved equal to the RTL"
 
 # planted faults, each applied to its own copy of rtl/
 

@@ -1,0 +1,22 @@
+export DESIGN_NAME = fer_link
+export DESIGN_NICKNAME = fer_link
+export PLATFORM = asap7
+
+# the netlist comes from synthesis, so the flow reads no RTL
+export SDC_FILE = $(FER_ROOT)/syn/fer_link.sdc
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+export HOLD_SLACK_MARGIN = 20
