@@ -30,3 +30,17 @@ tool_versions = poppy --version; gatesyn --version; eqcheck --version; laypnr -v
 SYNTH_LOG_ERRORS := ^(ERROR|Warning: \[SDC-002\])
 # the path reports of the synthesis log
 synth_paths = awk '/^=== unit /,/^=== end/' $(1)
+
+# reference of the RTL for the equivalence checker:
+# $(call equiv_ref,top,sources and options,libraries,output)
+equiv_ref = gatesyn ref --top $(1) -D FER_NO_ASSERT $(foreach l,$(3),--lib $(l)) -o $(4) $(2)
+
+# job file: $(call equiv_job,top,reference,netlist,libraries,stages folder)
+equiv_job = printf '%s\n' "input_paths:" \
+  "  - ['$(2)', '$(2).boxes']" "  - ['$(3)', '$(2).boxes']" \
+  "verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
+  "liberty_files: [$(subst $(space),$(comma) ,$(foreach l,$(4),'$(l)'))]" \
+  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" \
+  "hints: ['$(5)']" "budget_wall_s: 3600"
+comma := ,
+space := $(subst ,, )
