@@ -1,0 +1,1 @@
+tb_tx_packer.sv
