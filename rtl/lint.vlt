@@ -5,3 +5,7 @@
 // The last macro column of a slot entry is only partly used, so its upper
 // read bits have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*/fer_ram_1r1w.sv" -match "*bank_rd_data*"
+
+// The unpacker reads only the delivery flag, sequence and slot fields of the
+// verdict; the rest goes to containment, reconfiguration and the registers.
+lint_off -rule UNUSEDSIGNAL -file "*/fer_rx_unpack.sv" -match "*verdict_i*"
