@@ -1,6 +1,7 @@
 +incdir+.
 fer_pkg.sv
 fer_gf_pkg.sv
+fer_lane_pkg.sv
 fer_sync.sv
 fer_ram_1r1w.sv
 fer_tx_packer.sv

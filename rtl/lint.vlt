@@ -9,3 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/fer_ram_1r1w.sv" -match "*bank_rd_data*"
 // The unpacker reads only the delivery flag, sequence and slot fields of the
 // verdict; the rest goes to containment, reconfiguration and the registers.
 lint_off -rule UNUSEDSIGNAL -file "*/fer_rx_unpack.sv" -match "*verdict_i*"
+
+// The assertion macros disable on reset, which Verilator counts as a
+// synchronous use of the asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"

@@ -1,0 +1,68 @@
+package fer_lane_pkg;
+
+  import fer_pkg::*;
+
+  // marker period, in data words per lane between two markers
+  localparam int unsigned PeriodWordsWide = MarkerPeriodFlits * BeatsPerFlit;
+  localparam int unsigned PeriodWordsNarrow = 2 * PeriodWordsWide;
+  localparam int unsigned WordIdxW = 9;
+
+  // deskew
+  localparam int unsigned DeskewDepth = 8;
+  localparam int unsigned DeskewPtrW = 3;
+  localparam int unsigned DeskewCountW = 4;
+  localparam int unsigned SkewWindowWords = 8;
+  localparam int unsigned MarkerMissLimit = 3;
+  localparam int unsigned MissCountW = 2;
+
+  typedef enum logic [1:0] {
+    LANE_SEARCH  = 2'd0,
+    LANE_CONFIRM = 2'd1,
+    LANE_LOCKED  = 2'd2
+  } lane_lock_e;
+
+  typedef enum logic {
+    READ_ACQUIRE = 1'b0,
+    READ_RUN     = 1'b1
+  } read_state_e;
+
+  typedef struct packed {
+    logic                    start;
+    logic [LaneWordBits-1:0] data;
+  } deskew_entry_t;
+
+  // a map is x8 (every lane) or x4, and the 4-lane build runs x4 only
+  function automatic logic map_legal(input lane_map_t lane_map, input int unsigned num_lanes);
+    if (num_lanes == 4) return lane_map == 8'h0f;
+    return (map_width(lane_map) == 4'd8) || (map_width(lane_map) == 4'd4);
+  endfunction
+
+  function automatic logic map_narrow(input lane_map_t lane_map);
+    return map_width(lane_map) != 4'd8;
+  endfunction
+
+  // logical lane of a physical lane, its rank among the lanes of the map
+  function automatic logic [LaneIdW-1:0] lane_rank(input lane_map_t lane_map,
+                                                   input int unsigned lane);
+    logic [LaneIdW-1:0] rank;
+    rank = '0;
+    for (int lower = 0; lower < int'(MaxLanes); lower++) begin
+      if (lower < int'(lane)) rank += LaneIdW'(lane_map[lower]);
+    end
+    return rank;
+  endfunction
+
+  // physical lane of a logical lane of an x4 map
+  function automatic logic [LaneIdW-1:0] lane_select(input lane_map_t lane_map,
+                                                     input logic [1:0] logical);
+    logic [LaneIdW-1:0] lane;
+    lane = '0;
+    for (int physical = int'(MaxLanes) - 1; physical >= 0; physical--) begin
+      if (lane_map[physical] && (lane_rank(lane_map, physical) == {1'b0, logical})) begin
+        lane = LaneIdW'(physical);
+      end
+    end
+    return lane;
+  endfunction
+
+endpackage
