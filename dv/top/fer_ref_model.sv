@@ -1,0 +1,614 @@
+module fer_ref_model
+  import fer_ref_pkg::*;
+#(
+    parameter int SLOT_DEPTH = 128,
+    // cycles before viral or reset in which an accepted slot can miss its flit
+    parameter int ViralLossWindow = 6,
+    parameter int ResetLossWindow = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      req_valid,
+    input logic                      req_ready,
+    input class_t                    req_class,
+    input logic   [SlotDataBits-1:0] req_data,
+    input logic   [SlotMetaBits-1:0] req_meta,
+    input seq_t                      req_seq,
+
+    input logic                      rsp_valid,
+    input logic                      rsp_ready,
+    input class_t                    rsp_class,
+    input logic   [SlotDataBits-1:0] rsp_data,
+    input logic   [SlotMetaBits-1:0] rsp_meta,
+
+    input logic commit_valid,
+    input logic commit_ready,
+    input seq_t commit_seq,
+    input logic commit_fence,
+    input logic commit_cold,
+
+    input logic viral
+);
+
+  typedef struct {
+    slot_t slot;
+    int    flit_index;
+    int    activation;
+  } req_entry_t;
+
+  typedef struct {
+    slot_t  slot;
+    longint accept_cycle;
+    bit     may_lose;
+  } host_entry_t;
+
+  typedef struct {
+    seq_t seq;
+    int   activation;
+    bit   viral;
+    int   slots;
+  } host_flit_t;
+
+  localparam int MaxErrors = 20;
+
+  longint cycle;
+  int errors;
+
+  // host to media
+  host_flit_t host_flits[$];
+  bit host_seq_known;
+  seq_t host_next_seq;
+  req_entry_t expect_req[$];
+  int in_queue[NumClasses];
+  int delivered;
+  int delivered_class[NumClasses];
+  int dropped_req;
+  seq_t last_delivered_seq;
+  bit any_delivered;
+  int last_delivered_index;
+  int max_delivered_index;
+
+  // media to host
+  host_entry_t expect_host[$];
+  int accepted_rsp;
+  int discarded_rsp;
+  int lost_rsp;
+  int received_host;
+
+  // episodes and fences
+  int host_activation;
+  bit host_is_active;
+  int cut_activation;
+  bit fence_done;
+  bit cold_expected;
+  int episodes;
+  int fences;
+  int cold_fences;
+  int tokens;
+  int last_fence_index;
+  seq_t last_fence_seq;
+  int trigger_first;
+  int trigger_last;
+  int trigger_activation;
+  bit trigger_expected;
+  bit viral_q;
+
+  // commit tokens
+  bit token_open;
+  seq_t token_seq;
+  logic token_fence;
+  logic token_cold;
+  seq_t seq_before;
+  int delivered_before;
+  int delivered_at_token;
+
+  // credits
+  bit credits_tracked;
+  int owned[NumClasses];
+  int owned_known[NumClasses];
+  bit owned_set;
+  int returned_since[NumClasses];
+  int delivered_since[NumClasses];
+  int credit_checks;
+
+  // module transmit flits
+  bit module_seq_known;
+  seq_t module_next_seq;
+  int module_flits;
+  int module_payload_slots;
+  int module_slot_capacity;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("model: %s", text);
+    if (errors >= MaxErrors) $fatal(1, "model: %0d errors, stopping", errors);
+  endfunction
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    delivered = 0;
+    host_seq_known = 1'b0;
+    dropped_req = 0;
+    last_delivered_seq = '0;
+    any_delivered = 1'b0;
+    last_delivered_index = -1;
+    max_delivered_index = -1;
+    accepted_rsp = 0;
+    discarded_rsp = 0;
+    lost_rsp = 0;
+    received_host = 0;
+    host_activation = 0;
+    host_is_active = 1'b0;
+    cut_activation = 0;
+    fence_done = 1'b1;
+    cold_expected = 1'b1;
+    episodes = 0;
+    fences = 0;
+    cold_fences = 0;
+    tokens = 0;
+    last_fence_index = -1;
+    last_fence_seq = '0;
+    trigger_expected = 1'b0;
+    viral_q = 1'b0;
+    token_open = 1'b0;
+    delivered_at_token = 0;
+    credits_tracked = 1'b0;
+    owned_set = 1'b0;
+    credit_checks = 0;
+    module_seq_known = 1'b0;
+    module_flits = 0;
+    module_payload_slots = 0;
+    module_slot_capacity = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      in_queue[c] = 0;
+      delivered_class[c] = 0;
+      returned_since[c] = 0;
+      delivered_since[c] = 0;
+      owned[c] = 0;
+    end
+  end
+
+  // host flits, as sent by the host
+
+  function automatic void host_sent(flit_t flit);
+    flit_fields_t fields;
+    host_flit_t record;
+    int index;
+    bit bad;
+    fields = decode_flit(flit);
+    index = host_flits.size();
+    record.seq = fields.seq;
+    record.activation = host_activation;
+    record.viral = fields.viral;
+    record.slots = 0;
+
+    // a bad flit sent on an active link is the trigger of the next episode
+    bad = !crc_good(flit) || fields.kind == 2'd3 || (host_seq_known && fields.seq != host_next_seq);
+    if (bad && host_is_active && fence_done && !trigger_expected && !viral_q && !cold_expected)
+      expect_trigger(index, index);
+    host_seq_known = 1'b1;
+    host_next_seq  = fields.seq + 1'b1;
+
+    // after the fence, flits of the activation that was cut are dropped
+    if (fields.kind == FlitPayload && !fields.viral && !bad) begin
+      for (int k = 0; k < SlotsPerFlit; k++) begin
+        if (fields.slot_valid[k]) begin
+          record.slots++;
+          if (fence_done && host_activation <= cut_activation) begin
+            dropped_req++;
+          end else begin
+            expect_req.push_back('{flit_slot(flit, k), index, host_activation});
+            in_queue[flit[18+2*k+:2]]++;
+          end
+        end
+      end
+    end
+    host_flits.push_back(record);
+  endfunction
+
+  function automatic int host_flit_count();
+    return host_flits.size();
+  endfunction
+
+  // the first bad flit is one of the host flits first to last
+  function automatic void expect_trigger(int first, int last);
+    trigger_expected = 1'b1;
+    trigger_first = first;
+    trigger_last = last;
+    trigger_activation = host_activation;
+  endfunction
+
+  function automatic void set_host_state(bit active);
+    if (active && !host_is_active) begin
+      host_activation++;
+      if (cold_expected) fail("link active before the cold fence was accepted");
+      credits_tracked = 1'b0;
+    end
+    if (!active && host_is_active) begin
+      foreach (expect_host[i]) expect_host[i].may_lose = 1'b1;
+      credits_tracked = 1'b0;
+    end
+    host_is_active = active;
+  endfunction
+
+  // media request stream
+
+  function automatic void deliver(slot_t slot);
+    req_entry_t entry;
+    delivered++;
+    delivered_class[slot.cls]++;
+    delivered_since[slot.cls]++;
+    if (expect_req.size() == 0) begin
+      fail($sformatf("unexpected slot on the request stream: %s", slot_text(slot)));
+      return;
+    end
+    entry = expect_req.pop_front();
+    in_queue[entry.slot.cls]--;
+    if (entry.slot !== slot) begin
+      fail($sformatf(
+           "request stream slot %0d is %s, expected %s (host flit %0d)",
+           delivered,
+           slot_text(
+               slot
+           ),
+           slot_text(
+               entry.slot
+           ),
+           entry.flit_index
+           ));
+    end
+    if (trigger_expected && entry.activation <= trigger_activation
+        && entry.flit_index >= trigger_last) begin
+      fail($sformatf(
+           "slot of host flit %0d delivered, at or after the bad flit (%0d to %0d)",
+           entry.flit_index,
+           trigger_first,
+           trigger_last
+           ));
+    end
+    last_delivered_seq = slot.seq;
+    last_delivered_index = entry.flit_index;
+    any_delivered = 1'b1;
+    if (entry.flit_index > max_delivered_index) max_delivered_index = entry.flit_index;
+  endfunction
+
+  // the flit of the last clean sequence, searched among the flits sent before the cut
+  function automatic int fence_index(seq_t seq);
+    for (int i = host_flits.size() - 1; i >= 0; i--) begin
+      if (host_flits[i].activation <= cut_activation && host_flits[i].seq == seq) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void check_fence(seq_t seq, string when);
+    int index;
+    index = fence_index(seq);
+    if (index < 0) begin
+      fail($sformatf("fence %s at sequence %0d, which the host never sent", when, seq));
+      return;
+    end
+    foreach (expect_req[i]) begin
+      if (expect_req[i].activation <= cut_activation && expect_req[i].flit_index <= index) begin
+        fail($sformatf(
+             "fence %s at %0d while a slot of host flit %0d (seq %0d) is undelivered",
+             when,
+             seq,
+             expect_req[i].flit_index,
+             expect_req[i].slot.seq
+             ));
+        break;
+      end
+    end
+    if (max_delivered_index > index && host_flits[max_delivered_index].activation <= cut_activation)
+      fail($sformatf(
+           "fence at %0d but a slot of host flit %0d (seq %0d) was delivered",
+           seq,
+           max_delivered_index,
+           host_flits[max_delivered_index].seq
+           ));
+    if (trigger_expected && (index + 1 < trigger_first || index + 1 > trigger_last))
+      fail($sformatf(
+           "fence at host flit %0d (seq %0d), the bad flit was one of %0d to %0d",
+           index,
+           seq,
+           trigger_first,
+           trigger_last
+           ));
+  endfunction
+
+  function automatic void purge_cut();
+    int kept;
+    req_entry_t keep[$];
+    foreach (expect_req[i]) begin
+      if (expect_req[i].activation <= cut_activation) begin
+        in_queue[expect_req[i].slot.cls]--;
+        dropped_req++;
+      end else begin
+        keep.push_back(expect_req[i]);
+      end
+    end
+    expect_req = keep;
+  endfunction
+
+  function automatic void fence_accepted(seq_t seq);
+    int index;
+    index = fence_index(seq);
+    check_fence(seq, "accepted");
+    fences++;
+    last_fence_index = index;
+    last_fence_seq   = seq;
+    purge_cut();
+    fence_done = 1'b1;
+    trigger_expected = 1'b0;
+  endfunction
+
+  // media response stream, slots for the host
+
+  function automatic longint host_slot(slot_t slot);
+    received_host++;
+    while (expect_host.size() > 0) begin
+      host_entry_t head;
+      head = expect_host[0];
+      if (head.slot.cls == slot.cls && head.slot.data == slot.data && head.slot.meta == slot.meta)
+      begin
+        void'(expect_host.pop_front());
+        return head.accept_cycle;
+      end
+      if (!head.may_lose) break;
+      void'(expect_host.pop_front());
+      lost_rsp++;
+    end
+    if (expect_host.size() == 0) fail($sformatf("host received an unexpected %s", slot_text(slot)));
+    else
+      fail($sformatf(
+           "host received %s, expected %s accepted in cycle %0d",
+           slot_text(
+               slot
+           ),
+           slot_text(
+               expect_host[0].slot
+           ),
+           expect_host[0].accept_cycle
+           ));
+    return -1;
+  endfunction
+
+  // module flits as received by the host, with what the host took from them
+
+  function automatic void module_flit(flit_t flit, bit clean, bit returns_taken);
+    flit_fields_t fields;
+    fields = decode_flit(flit);
+    module_flits++;
+    if (!clean) begin
+      module_seq_known = 1'b0;
+      return;
+    end
+    if (module_seq_known && fields.seq != module_next_seq)
+      fail($sformatf("module flit sequence %0d, expected %0d", fields.seq, module_next_seq));
+    module_seq_known = 1'b1;
+    module_next_seq  = fields.seq + 1'b1;
+    case (fields.kind)
+      FlitNop: if (fields.slot_valid != '0) fail($sformatf("nop flit %0d has slots", fields.seq));
+      FlitPayload: begin
+        if (fields.slot_valid == '0) fail($sformatf("payload flit %0d has no slot", fields.seq));
+        for (int k = 0; k < SlotsPerFlit; k++) begin
+          if (fields.slot_valid[k] && fields.slot_class[k] >= NumClasses)
+            fail($sformatf("flit %0d slot %0d has class %0d", fields.seq, k, fields.slot_class[k]));
+        end
+      end
+      FlitControl: ;
+      default: fail($sformatf("module flit %0d has type %0d", fields.seq, fields.kind));
+    endcase
+    if (fields.kind != FlitControl) begin
+      module_slot_capacity += SlotsPerFlit;
+      module_payload_slots += $countones(fields.slot_valid);
+    end
+    if (returns_taken && fields.kind != FlitControl)
+      for (int c = 0; c < NumClasses; c++) returned_since[c] += fields.credit_return[c];
+  endfunction
+
+  // credits: host credits, slots in flight or held, and credits freed but not
+  // yet back at the host add up to what the class owns
+  function automatic void check_credits(int credits[NumClasses]);
+    if (!credits_tracked) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        owned[c] = credits[c] + in_queue[c];
+        returned_since[c] = 0;
+        delivered_since[c] = 0;
+      end
+      if (owned_set) begin
+        for (int c = 0; c < NumClasses; c++)
+        if (owned[c] != owned_known[c])
+          fail($sformatf(
+               "class %0d owns %0d credits after resync, expected %0d", c, owned[c], owned_known[c]
+               ));
+      end else begin
+        int total;
+        total = 0;
+        for (int c = 0; c < NumClasses; c++) total += owned[c];
+        if (total > SLOT_DEPTH)
+          fail($sformatf("classes own %0d credits of %0d", total, SLOT_DEPTH));
+        owned_known = owned;
+        owned_set   = 1'b1;
+      end
+      credits_tracked = 1'b1;
+      return;
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      int sum;
+      sum = credits[c] + in_queue[c] + delivered_since[c] - returned_since[c];
+      if (delivered_since[c] < returned_since[c])
+        fail($sformatf(
+             "class %0d: %0d credits returned for %0d freed",
+             c,
+             returned_since[c],
+             delivered_since[c]
+             ));
+      else if (sum != owned[c])
+        fail($sformatf(
+             "class %0d credits: host %0d + queued %0d + unreturned %0d = %0d, owns %0d",
+             c,
+             credits[c],
+             in_queue[c],
+             delivered_since[c] - returned_since[c],
+             sum,
+             owned[c]
+             ));
+    end
+    credit_checks++;
+  endfunction
+
+  // a new partition, owned from the next resync on
+  function automatic void set_owned(int limits[NumClasses]);
+    owned_known = limits;
+    owned_set   = 1'b1;
+  endfunction
+
+  function automatic int pending_requests();
+    return expect_req.size();
+  endfunction
+
+  function automatic int pending_host(bit count_may_lose);
+    int count;
+    count = 0;
+    foreach (expect_host[i]) if (count_may_lose || !expect_host[i].may_lose) count++;
+    return count;
+  endfunction
+
+  function automatic void final_check();
+    if (expect_req.size() > 0)
+      fail($sformatf(
+           "%0d slots never reached the request stream, first %s of host flit %0d",
+           expect_req.size(),
+           slot_text(
+               expect_req[0].slot
+           ),
+           expect_req[0].flit_index
+           ));
+    if (pending_host(0) > 0) fail($sformatf("%0d slots never reached the host", pending_host(0)));
+    if (token_open) fail("a commit token is still waiting");
+    if (trigger_expected) fail("an expected containment never fenced");
+  endfunction
+
+  // port monitors
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    if (!rst_n) begin
+      if (req_valid) fail("request stream valid in reset");
+      if (rsp_ready) fail("response stream ready in reset");
+      if (commit_valid) fail("commit valid in reset");
+    end
+
+    // request stream
+    seq_before = last_delivered_seq;
+    delivered_before = delivered;
+    if (rst_n && req_valid && req_ready) begin
+      if (token_open && token_fence && !token_cold) fail("slot delivered while a fence waits");
+      deliver('{cls: req_class, data: req_data, meta: req_meta, seq: req_seq});
+    end
+
+    // response stream
+    if (rsp_valid && rsp_ready) begin
+      accepted_rsp++;
+      if (viral || !rst_n) begin
+        discarded_rsp++;
+      end else begin
+        expect_host.push_back('{'{rsp_class, rsp_data, rsp_meta, '0}, cycle, !host_is_active});
+      end
+    end
+
+    // commit tokens, against the deliveries of earlier cycles
+    if (rst_n && commit_valid) begin
+      if (!token_open) begin
+        token_open  = 1'b1;
+        token_seq   = commit_seq;
+        token_fence = commit_fence;
+        token_cold  = commit_cold;
+        if ($isunknown({commit_seq, commit_fence, commit_cold}))
+          fail("commit token has unknown bits");
+        if (commit_cold && !cold_expected) fail("cold fence presented without a reset");
+        if (commit_fence && !commit_cold && !viral) fail("fence presented outside an episode");
+        if (commit_fence && !commit_cold) check_fence(commit_seq, "presented");
+        if (!commit_fence && !commit_cold) begin
+          if (delivered_before == delivered_at_token)
+            fail($sformatf("commit token %0d with nothing delivered since the last", commit_seq));
+          else if (commit_seq != seq_before)
+            fail($sformatf(
+                 "commit token at %0d, latest delivered slot is of flit %0d", commit_seq, seq_before
+                 ));
+        end
+      end else if (!token_fence && commit_fence && !commit_cold && !token_cold) begin
+        // a waiting commit token becomes the fence
+        token_fence = 1'b1;
+        token_seq   = commit_seq;
+        if (!viral) fail("commit token became a fence outside an episode");
+        check_fence(commit_seq, "presented");
+      end else if (commit_seq != token_seq || commit_fence != token_fence
+                   || commit_cold != token_cold) begin
+        fail($sformatf(
+             "commit token changed while waiting: %0d %b %b to %0d %b %b",
+             token_seq,
+             token_fence,
+             token_cold,
+             commit_seq,
+             commit_fence,
+             commit_cold
+             ));
+      end
+      if (commit_ready) begin
+        token_open = 1'b0;
+        tokens++;
+        delivered_at_token = delivered_before;
+        if (commit_cold) begin
+          cold_fences++;
+          cold_expected = 1'b0;
+        end else if (commit_fence) begin
+          fence_accepted(commit_seq);
+        end
+      end
+    end else if (token_open && rst_n) begin
+      fail("commit token withdrawn before it was accepted");
+      token_open = 1'b0;
+    end
+
+    // episodes
+    viral_q <= viral;
+    if (rst_n && viral && !viral_q && !cold_expected) begin
+      episodes++;
+      cut_activation = host_activation;
+      fence_done = 1'b0;
+      foreach (expect_host[i])
+      if (expect_host[i].accept_cycle >= cycle - ViralLossWindow) expect_host[i].may_lose = 1'b1;
+    end
+  end
+
+  // a reset of the block loses its buffer and whatever was being framed
+  always @(negedge rst_n) begin
+    if (cycle > 0) begin
+      purge_cut_all();
+      foreach (expect_host[i])
+      if (expect_host[i].accept_cycle >= cycle - ResetLossWindow) expect_host[i].may_lose = 1'b1;
+    end
+    cold_expected = 1'b1;
+    cut_activation = host_activation;
+    fence_done = 1'b1;
+    token_open = 1'b0;
+    delivered_at_token = delivered;
+    trigger_expected = 1'b0;
+    credits_tracked = 1'b0;
+    module_seq_known = 1'b0;
+  end
+
+  function automatic void purge_cut_all();
+    foreach (expect_req[i]) begin
+      in_queue[expect_req[i].slot.cls]--;
+      dropped_req++;
+    end
+    expect_req.delete();
+  endfunction
+
+endmodule

@@ -1,0 +1,548 @@
+import fer_tb_pkg::LINK_ACTIVE;
+import fer_tb_pkg::VERDICT_CLEAN;
+
+string test_name;
+int errors;
+longint watchdog_cycles;
+
+// glue state
+int sent_seen;
+int recv_seen;
+int slot_seen;
+flit_t sent_by_seq[SeqSpace];
+longint tx_cycle_by_seq[SeqSpace];
+logic [7:0] rx_map;
+logic [7:0] tx_map;
+bit credit_checks_on;
+
+// host traffic
+bit host_traffic_on;
+int host_backlog_target;
+int host_rate_percent;
+int host_sent_slots;
+
+// measurements
+int rx_latency_samples;
+int rx_latency_corrected_samples;
+int rx_latency_min;
+int rx_latency_max;
+int rx_latency_corrected_min;
+int rx_latency_corrected_max;
+int rx_latency_missed;
+int tx_latency_samples;
+int tx_latency_max;
+bit offer_open;
+longint offer_start;
+seq_t offer_seq;
+bit offer_seq_known;
+longint last_delivery;
+bit viral_watch;
+bit viral_watch_armed;
+flit_t viral_bad_flit;
+longint viral_latency;
+longint viral_window_first;
+longint viral_window_last;
+bit occupancy_on;
+int occupancy_host_slots;
+int occupancy_host_flits;
+int occupancy_module_slots;
+int occupancy_module_flits;
+
+function automatic void fail(string text);
+  errors++;
+  $error("tb: %s", text);
+endfunction
+
+function automatic void check(bit condition, string text);
+  if (!condition) fail(text);
+endfunction
+
+function automatic void measure(string name, real value);
+  $display("MEASURE %s %0.3f", name, value);
+endfunction
+
+function automatic bit host_active();
+  return u_host.state == LINK_ACTIVE;
+endfunction
+
+// host credits, counting slots of flits it has built but not yet sent
+function automatic void host_credits(output int credits[NumClasses]);
+  for (int c = 0; c < NumClasses; c++) credits[c] = u_host.tx_credits[c];
+  foreach (u_host.tx_flight_q[i]) begin
+    flit_fields_t fields;
+    fields = decode_flit(u_host.tx_flight_q[i].flit);
+    if (fields.kind == FlitPayload)
+      for (int k = 0; k < SlotsPerFlit; k++)
+      if (fields.slot_valid[k]) credits[fields.slot_class[k]]++;
+  end
+endfunction
+
+// host queues into the model, after the host has stepped
+always @(negedge clk) begin
+  u_model.set_host_state(host_active());
+
+  while (sent_seen < u_host.sent_flit_q.size()) begin
+    flit_t flit;
+    flit_fields_t fields;
+    flit   = u_host.sent_flit_q[sent_seen].flit;
+    fields = decode_flit(flit);
+    u_model.host_sent(flit);
+    sent_by_seq[fields.seq] = flit;
+    if (occupancy_on && fields.kind != FlitControl) begin
+      occupancy_host_flits++;
+      occupancy_host_slots += $countones(fields.slot_valid);
+    end
+    if (viral_watch && !viral_watch_armed && !crc_good(flit)) begin
+      viral_watch_armed = 1'b1;
+      viral_bad_flit = flit;
+    end
+    sent_seen++;
+  end
+
+  while (recv_seen < u_host.recv_flit_q.size()) begin
+    flit_t flit;
+    flit_fields_t fields;
+    bit clean;
+    flit = u_host.recv_flit_q[recv_seen].flit;
+    fields = decode_flit(flit);
+    clean = u_host.recv_flit_q[recv_seen].verdict == VERDICT_CLEAN
+          || u_host.recv_flit_q[recv_seen].verdict == fer_tb_pkg::VERDICT_VIRAL;
+    u_model.module_flit(flit, clean, u_host.recv_flit_q[recv_seen].accepted);
+    tx_cycle_by_seq[fields.seq] = u_timing.tx_first_word(flit, tx_map);
+    if (occupancy_on && clean && fields.kind != FlitControl) begin
+      occupancy_module_flits++;
+      occupancy_module_slots += $countones(fields.slot_valid);
+    end
+    if (viral_watch_armed && clean && fields.viral) viral_seen(flit);
+    recv_seen++;
+  end
+
+  while (slot_seen < u_host.rx_slot_q.size()) begin
+    fer_tb_pkg::slot_t got;
+    slot_t slot;
+    longint accepted;
+    got = u_host.rx_slot_q[slot_seen];
+    slot = '{got.cls, got.data, got.meta, got.seq};
+    accepted = u_model.host_slot(slot);
+    if (accepted >= 0 && tx_cycle_by_seq[slot.seq] >= accepted) begin
+      int latency;
+      latency = int'(tx_cycle_by_seq[slot.seq] - accepted);
+      tx_latency_samples++;
+      if (latency > tx_latency_max) tx_latency_max = latency;
+    end
+    slot_seen++;
+  end
+
+  if (credit_checks_on && host_active() && rst_n && !viral) begin
+    int credits[NumClasses];
+    host_credits(credits);
+    u_model.check_credits(credits);
+  end
+end
+
+// receive latency, from the pins of the last lane to the first offer of the flit
+always @(posedge clk) begin
+  if (!rst_n) begin
+    offer_open = 1'b0;
+    offer_seq_known = 1'b0;
+  end else begin
+    if (media_req_valid && !offer_open) begin
+      offer_open  = 1'b1;
+      offer_start = u_timing.cycle;
+      if (!offer_seq_known || media_req_seq != offer_seq) rx_latency_sample(media_req_seq);
+      offer_seq = media_req_seq;
+      offer_seq_known = 1'b1;
+    end
+    if (media_req_valid && media_req_ready) begin
+      offer_open = 1'b0;
+      last_delivery = u_timing.cycle;
+    end
+  end
+end
+
+function automatic void rx_latency_sample(seq_t seq);
+  longint first;
+  int latency;
+  bit corrected;
+  first = u_timing.rx_last_word(sent_by_seq[seq], rx_map);
+  if (first < 0) begin
+    rx_latency_missed++;
+    return;
+  end
+  if (last_delivery >= first) return;
+  latency   = int'(u_timing.cycle - first);
+  corrected = !u_timing.rx_words_intact(sent_by_seq[seq], rx_map, first);
+  if (corrected) begin
+    rx_latency_corrected_samples++;
+    if (latency < rx_latency_corrected_min) rx_latency_corrected_min = latency;
+    if (latency > rx_latency_corrected_max) rx_latency_corrected_max = latency;
+  end else begin
+    rx_latency_samples++;
+    if (latency < rx_latency_min) rx_latency_min = latency;
+    if (latency > rx_latency_max) rx_latency_max = latency;
+  end
+endfunction
+
+function automatic void viral_seen(flit_t flit);
+  longint bad_last;
+  longint header_out;
+  viral_watch_armed = 1'b0;
+  viral_watch = 1'b0;
+  bad_last = u_timing.rx_last_word(viral_bad_flit, rx_map);
+  header_out = u_timing.tx_first_word(flit, tx_map);
+  if (bad_last < 0 || header_out < 0) begin
+    fail("viral latency: the bad flit or the first viral header was not found on the pins");
+    viral_latency = -1;
+    return;
+  end
+  viral_latency = header_out - bad_last;
+  viral_window_first = bad_last;
+  viral_window_last = header_out;
+endfunction
+
+// host traffic: a backlog kept at its target, or slots at a random rate
+always @(posedge clk) begin
+  if (host_traffic_on && host_active()) begin
+    if (host_backlog_target > 0) begin
+      while (u_host.tx_backlog() < host_backlog_target) host_send_random();
+    end else if ($urandom_range(99) < host_rate_percent) begin
+      host_send_random();
+    end
+  end
+end
+
+task automatic host_send_random();
+  logic [SlotDataBits-1:0] data;
+  for (int w = 0; w < SlotDataBits / 32; w++) data[32*w+:32] = $urandom();
+  u_host.send_slot(2'($urandom_range(NumClasses - 1)), data, {
+                   16'hB0B0, 16'(test_seed()), 32'(host_sent_slots)});
+  host_sent_slots++;
+endtask
+
+function automatic int test_seed();
+  int seed;
+  if (!$value$plusargs("seed=%d", seed)) seed = 0;
+  return seed;
+endfunction
+
+// common steps
+
+task automatic cycles(int count);
+  repeat (count) @(posedge clk);
+endtask
+
+task automatic reset_block(int length);
+  @(posedge clk);
+  rst_n <= 1'b0;
+  cycles(length);
+  rst_n <= 1'b1;
+endtask
+
+task automatic wait_link_up(string what);
+  int waited;
+  waited = 0;
+  while (!(host_active() && rst_n && !viral)) begin
+    @(posedge clk);
+    waited++;
+    if (waited > LinkUpCycles) begin
+      fail($sformatf(
+           "%s: link not up after %0d cycles (host state %s, viral %b)",
+           what,
+           LinkUpCycles,
+           u_host.state.name(),
+           viral
+           ));
+      return;
+    end
+  end
+endtask
+
+task automatic media_saturate(bit on);
+  u_media.originate = on;
+  u_media.set_response_pace(PaceAlways);
+endtask
+
+task automatic random_back_pressure();
+  case ($urandom_range(
+      2
+  ))
+    0: u_media.set_request_pace(PaceRandom, $urandom_range(90, 40));
+    1: u_media.set_request_pace(PaceBursty, 50, $urandom_range(40, 4));
+    default: u_media.set_request_pace(PaceAlways);
+  endcase
+  case ($urandom_range(
+      2
+  ))
+    0: u_media.set_response_pace(PaceRandom, $urandom_range(90, 30));
+    1: u_media.set_response_pace(PaceBursty, 50, $urandom_range(40, 4));
+    default: u_media.set_response_pace(PaceAlways);
+  endcase
+  u_host.rx_drain_rate = $urandom_range(100, 50);
+endtask
+
+// stop the sources, let everything drain, then judge
+task automatic finish_test();
+  int waited;
+  host_traffic_on   = 1'b0;
+  u_media.originate = 1'b0;
+  u_media.set_request_pace(PaceAlways);
+  u_media.set_response_pace(PaceAlways);
+  u_host.rx_drain_rate = 100;
+  waited = 0;
+  while (waited < DrainCycles && (u_model.pending_requests() > 0 || u_model.pending_host(
+      0
+  ) > 0 || u_host.tx_backlog() > 0 || u_media.offer_q.size() > 0 || commit_valid ||
+      u_media.delivered != u_media.covered)) begin
+    @(posedge clk);
+    waited++;
+  end
+  cycles(200);
+  u_model.final_check();
+  check(u_media.delivered == u_media.covered, $sformatf(
+        "%0d delivered slots were never covered by a commit token",
+        u_media.delivered - u_media.covered
+        ));
+  $display("summary: host sent %0d slots, media delivered %0d, host received %0d", host_sent_slots,
+           u_model.delivered, u_model.received_host);
+  $display("summary: %0d episodes, %0d fences, %0d cold fences, %0d tokens, %0d credit checks",
+           u_model.episodes, u_model.fences, u_model.cold_fences, u_model.tokens,
+           u_model.credit_checks);
+  $display("summary: %0d response slots discarded, %0d lost at episode edges",
+           u_model.discarded_rsp, u_model.lost_rsp);
+  if (errors == 0 && u_model.errors == 0 && u_apb.errors == 0) $display("TEST PASSED");
+  else
+    $error(
+        "test %s failed: %0d testbench, %0d model, %0d apb errors",
+        test_name,
+        errors,
+        u_model.errors,
+        u_apb.errors
+    );
+  $finish;
+endtask
+
+// tests
+
+task automatic test_bringup();
+  logic [31:0] data;
+  wait_link_up("bring-up");
+  check(u_media.cold_fences == 1, $sformatf("%0d cold fences at bring-up", u_media.cold_fences));
+  check(u_model.episodes == 0, "containment during bring-up");
+  u_media.set_request_pace(PaceRandom, 60);
+  u_media.set_response_pace(PaceRandom, 60);
+  repeat (40) begin
+    u_media.queue_slot(u_media.new_slot(class_t'($urandom_range(NumClasses - 1)), 16'h0, 0));
+    host_send_random();
+    cycles($urandom_range(8));
+  end
+  cycles(2000);
+  check(u_model.delivered == 40, $sformatf("%0d of 40 slots delivered", u_model.delivered));
+  check(u_model.received_host == 40, $sformatf(
+        "%0d of 40 slots reached the host", u_model.received_host));
+endtask
+
+task automatic test_traffic(int slots);
+  wait_link_up("traffic");
+  media_saturate(1'b0);
+  u_media.originate = 1'b1;
+  host_traffic_on = 1'b1;
+  host_backlog_target = 0;
+  host_rate_percent = $urandom_range(90, 30);
+  for (int phase = 0; phase < 8; phase++) begin
+    random_back_pressure();
+    while (host_sent_slots < (phase + 1) * slots / 8) cycles(100);
+  end
+  check(u_model.episodes == 0, $sformatf("%0d episodes without a trigger", u_model.episodes));
+endtask
+
+task automatic test_latency();
+  wait_link_up("latency");
+  u_media.set_request_pace(PaceAlways);
+  u_media.set_response_pace(PaceRandom, 10);
+  u_media.originate = 1'b1;
+  repeat (200) begin
+    repeat ($urandom_range(3, 1)) host_send_random();
+    cycles($urandom_range(60, 30));
+  end
+  u_media.originate = 1'b0;
+  measure("rx_latency_min", rx_latency_min);
+  measure("rx_latency_max", rx_latency_max);
+  measure("tx_accept_latency_max", tx_latency_max);
+  check(rx_latency_samples >= 100, $sformatf("only %0d receive latency samples", rx_latency_samples
+        ));
+  check(rx_latency_min == 10 && rx_latency_max == 10, $sformatf(
+        "receive latency %0d to %0d, the specification's figure is exactly 10",
+        rx_latency_min,
+        rx_latency_max
+        ));
+  check(tx_latency_samples >= 100, $sformatf("only %0d accept latency samples", tx_latency_samples
+        ));
+  check(tx_latency_max <= 6, $sformatf(
+        "accept to first transmit word %0d, the limit is 6", tx_latency_max));
+endtask
+
+task automatic test_throughput();
+  real host_share;
+  real module_share;
+  wait_link_up("throughput");
+  u_media.set_request_pace(PaceAlways);
+  media_saturate(1'b1);
+  host_traffic_on = 1'b1;
+  host_backlog_target = 16;
+  u_host.rx_drain_rate = 100;
+  cycles(2000);
+  occupancy_on = 1'b1;
+  cycles(20000);
+  occupancy_on = 1'b0;
+  host_share   = 100.0 * occupancy_host_slots / (SlotsPerFlit * occupancy_host_flits);
+  module_share = 100.0 * occupancy_module_slots / (SlotsPerFlit * occupancy_module_flits);
+  measure("occupancy_to_module_percent", host_share);
+  measure("occupancy_from_module_percent", module_share);
+  check(occupancy_host_flits > 1000 && occupancy_module_flits > 1000, "too few flits measured");
+  check(module_share >= 96.0, $sformatf(
+        "%0.1f%% of transmitted slots carry payload, the target is 96%%", module_share));
+  if (SLOT_DEPTH >= 128)
+    check(host_share >= 96.0, $sformatf(
+          "%0.1f%% of received slots carry payload, the target is 96%%", host_share));
+  else $display("note: %0d-entry build, the specification expects near 76%%", SLOT_DEPTH);
+endtask
+
+task automatic test_contain(string kind);
+  int episodes_before;
+  int poisoned_before;
+  wait_link_up("containment");
+  media_saturate(1'b1);
+  host_traffic_on = 1'b1;
+  host_backlog_target = 16;
+  cycles(3000);
+  episodes_before = u_model.episodes;
+  poisoned_before = u_host.poisoned_q.size();
+  viral_watch = 1'b1;
+  case (kind)
+    "crc": u_host.inject_bad_crc_next();
+    "sequence": u_host.skip_seq_next();
+    "protocol": u_host.send_protocol_error_next();
+    default: $fatal(1, "unknown containment kind %s", kind);
+  endcase
+  cycles(100);
+  wait_link_up("resync");
+  check(u_model.episodes == episodes_before + 1, $sformatf(
+        "%0d episodes for one trigger", u_model.episodes - episodes_before));
+  check(u_model.fences == 1, $sformatf("%0d fences", u_model.fences));
+  $display("note: %0d host slots poisoned", u_host.poisoned_q.size() - poisoned_before);
+  cycles(3000);
+  check(u_model.episodes == episodes_before + 1, "containment again after resync");
+  if (kind == "crc") begin
+    measure($sformatf("viral_latency_x%0d", $countones(rx_map)), viral_latency);
+    check(viral_latency >= 0 && viral_latency <= 16, $sformatf(
+          "viral %0d cycles after the bad flit, the limit is 16", viral_latency));
+  end
+endtask
+
+task automatic test_reset();
+  wait_link_up("bring-up");
+  media_saturate(1'b1);
+  host_traffic_on = 1'b1;
+  host_backlog_target = 8;
+  random_back_pressure();
+  cycles($urandom_range(4000, 2000));
+
+  // every port is offered a transfer in the first cycle after reset
+  @(posedge clk);
+  rst_n <= 1'b0;
+  cycles($urandom_range(20, 3));
+  rst_n <= 1'b1;
+  u_media.set_request_pace(PaceAlways);
+  fork
+    begin
+      logic [31:0] data;
+      u_apb.read(12'h000, data);
+    end
+  join_none
+  @(posedge clk);
+  check(u_apb.psel === 1'b1, "no APB access in the first cycle after reset");
+  wait_link_up("bring-up after reset");
+  check(u_model.cold_fences == 2, $sformatf(
+        "%0d cold fences over two bring-ups", u_model.cold_fences));
+  random_back_pressure();
+  cycles(4000);
+endtask
+
+task automatic test_flush_stall();
+  wait_link_up("bring-up");
+  u_media.flush_stall = 1'b1;
+  u_media.originate = 1'b1;
+  host_traffic_on = 1'b1;
+  host_backlog_target = 8;
+  cycles(10000);
+  check(u_media.writes.size() > 500, $sformatf(
+        "only %0d slots delivered behind flushes", u_media.writes.size()));
+  $display("note: longest stall behind a flush %0d cycles", u_media.max_stall);
+endtask
+
+// test selection and watchdog
+
+initial begin
+  rst_n = 1'b0;
+  host_rst_n = 1'b0;
+  errors = 0;
+  sent_seen = 0;
+  recv_seen = 0;
+  slot_seen = 0;
+  rx_map = FullMap;
+  tx_map = FullMap;
+  credit_checks_on = 1'b1;
+  host_traffic_on = 1'b0;
+  host_backlog_target = 0;
+  host_rate_percent = 0;
+  host_sent_slots = 0;
+  rx_latency_samples = 0;
+  rx_latency_corrected_samples = 0;
+  rx_latency_min = 1 << 30;
+  rx_latency_max = -1;
+  rx_latency_corrected_min = 1 << 30;
+  rx_latency_corrected_max = -1;
+  rx_latency_missed = 0;
+  tx_latency_samples = 0;
+  tx_latency_max = -1;
+  offer_open = 1'b0;
+  offer_seq_known = 1'b0;
+  last_delivery = -1;
+  viral_watch = 1'b0;
+  viral_watch_armed = 1'b0;
+  viral_latency = -1;
+  occupancy_on = 1'b0;
+  occupancy_host_slots = 0;
+  occupancy_host_flits = 0;
+  occupancy_module_slots = 0;
+  occupancy_module_flits = 0;
+  foreach (tx_cycle_by_seq[i]) tx_cycle_by_seq[i] = -1;
+  if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no test named, give +test=<name>");
+  if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = DefaultWatchdog;
+  $display("test %s, %0d lanes, %0d slots", test_name, NUM_LANES, SLOT_DEPTH);
+
+  cycles(4);
+  host_rst_n <= 1'b1;
+  cycles(4);
+  rst_n <= 1'b1;
+
+  case (test_name)
+    "bringup": test_bringup();
+    "traffic": test_traffic(6000);
+    "latency": test_latency();
+    "throughput": test_throughput();
+    "contain_crc": test_contain("crc");
+    "contain_sequence": test_contain("sequence");
+    "contain_protocol": test_contain("protocol");
+    "reset": test_reset();
+    "flush_stall": test_flush_stall();
+    default: $fatal(1, "unknown test %s", test_name);
+  endcase
+  finish_test();
+end
+
+initial begin
+  wait (watchdog_cycles > 0);
+  repeat (watchdog_cycles) @(posedge clk);
+  $fatal(1, "watchdog: test %s did not end within %0d cycles", test_name, watchdog_cycles);
+end
