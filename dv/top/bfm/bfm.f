@@ -1,0 +1,3 @@
+fer_tb_pkg.sv
+fer_lane_channel.sv
+fer_host_bfm.sv

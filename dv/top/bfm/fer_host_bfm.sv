@@ -1,0 +1,774 @@
+module fer_host_bfm
+  import fer_tb_pkg::*;
+#(
+    parameter int NUM_LANES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // transmit lanes
+    output logic [NUM_LANES-1:0][63:0] tx_data,
+    input  logic                       tx_ready,
+
+    // receive lanes
+    input logic [NUM_LANES-1:0][63:0] rx_data,
+    input logic [NUM_LANES-1:0]       rx_valid
+);
+
+  localparam bit [7:0] FullMap = 8'((1 << NUM_LANES) - 1);
+  localparam int LostLockMarkers = 3;
+  localparam int EpochWindow = 64;
+  localparam int OldSlotDistance = SeqModulus / 2;
+  localparam int MaxReturn = 255;
+
+  typedef struct {
+    bit [NUM_LANES-1:0][63:0] word;
+    bit                       last;
+  } tx_word_t;
+
+  typedef struct {
+    bit [63:0]       word;
+    int              epoch;
+    int              index;
+    bit [7:0]        map;
+    longint unsigned cycle;
+  } rx_word_t;
+
+  // status
+  link_state_e state;
+  bit viral;
+  int episodes;
+  bit [7:0] episode;
+  int tx_credits[NumClasses];
+  seq_t last_clean_seq;
+  longint unsigned cycle;
+  int unsigned tx_flits;
+  int unsigned tx_slots;
+  int unsigned rx_flits;
+  int unsigned rx_slots;
+  int unsigned rx_accepted_flits;
+  int unsigned rx_corrected_symbols;
+  int unsigned rx_verdicts[VERDICT_VIRAL+1];
+  int unsigned rx_corrected_per_lane[8];
+  int unsigned lock_losses;
+  int unsigned partner_errors;
+
+  // queues seen by the tests
+  slot_t rx_slot_q[$];
+  int rx_drain_rate;
+  sent_flit_t sent_flit_q[$];
+  recv_flit_t recv_flit_q[$];
+  poisoned_t poisoned_q[$];
+  slot_t outstanding_q[$];
+
+  // receive buffer and its credit accounting
+  int rx_depth;
+  int rx_limit[NumClasses];
+  int rx_owned[NumClasses];
+  int rx_held[NumClasses];
+  int rx_pending[NumClasses];
+  int rx_frozen[NumClasses];
+  slot_t rx_buffer_q[$];
+
+  // transmit
+  slot_t tx_slot_q[$];
+  tx_word_t tx_word_q[$];
+  sent_flit_t tx_flight_q[$];
+  tx_word_t tx_current;
+  bit tx_presenting;
+  bit [7:0] tx_map;
+  bit [7:0] tx_enabled;
+  int tx_period_flits;
+  seq_t tx_seq;
+  bit bad_crc_next;
+  bit skip_seq_next_flag;
+  bit protocol_error_next;
+
+  // containment and resync
+  seq_t rx_expected;
+  bit cold;
+  bit stop_valid;
+  seq_t stop_seq;
+  bit held;
+  bit ack_sent;
+  seq_t partner_next;
+  seq_t partner_clean;
+  bit partner_cold;
+  int partner_grant[NumClasses];
+
+  // receive framer
+  bit lane_locked[NUM_LANES];
+  bit lane_candidate[NUM_LANES];
+  int lane_position[NUM_LANES];
+  int lane_bad[NUM_LANES];
+  bit [7:0] lane_map[NUM_LANES];
+  int lane_epoch[NUM_LANES];
+  rx_word_t lane_q[NUM_LANES][$];
+  int global_epoch;
+  longint unsigned global_marker_cycle;
+  bit aligned;
+  int align_epoch;
+  int align_index;
+  bit [7:0] rx_map;
+  flit_t rx_flit;
+  int rx_flit_word;
+  longint unsigned rx_flit_cycle;
+
+  // controls
+
+  task automatic send_slot(input bit [1:0] cls, input bit [511:0] data, input bit [63:0] meta);
+    slot_t slot;
+    slot.cls  = cls;
+    slot.data = data;
+    slot.meta = meta;
+    slot.seq  = '0;
+    tx_slot_q.push_back(slot);
+  endtask
+
+  task automatic set_limits(input int depth, input int request_limit, input int response_limit,
+                            input int flush_limit);
+    if (request_limit + response_limit + flush_limit > depth)
+      $error(
+          "%m: limits %0d %0d %0d exceed depth %0d",
+          request_limit,
+          response_limit,
+          flush_limit,
+          depth
+      );
+    rx_depth = depth;
+    rx_limit[CLASS_REQUEST] = request_limit;
+    rx_limit[CLASS_RESPONSE] = response_limit;
+    rx_limit[CLASS_FLUSH] = flush_limit;
+  endtask
+
+  task automatic force_viral();
+    if (state == LINK_ACTIVE) trigger();
+  endtask
+
+  task automatic inject_bad_crc_next();
+    bad_crc_next = 1'b1;
+  endtask
+
+  task automatic skip_seq_next();
+    skip_seq_next_flag = 1'b1;
+  endtask
+
+  task automatic send_protocol_error_next();
+    protocol_error_next = 1'b1;
+  endtask
+
+  function automatic int tx_backlog();
+    return tx_slot_q.size();
+  endfunction
+
+  function automatic int rx_buffered();
+    return rx_buffer_q.size();
+  endfunction
+
+  // containment
+
+  function automatic bit newer_episode(bit [7:0] theirs);
+    return 8'(theirs - episode) == 8'd1;
+  endfunction
+
+  task automatic enter_contain(input bit [7:0] next_episode);
+    if (state == LINK_ACTIVE) begin
+      stop_seq = tx_seq;
+      stop_valid = 1'b1;
+      last_clean_seq = rx_expected - 1'b1;
+    end else if (state == LINK_SYNC) begin
+      last_clean_seq = rx_expected - 1'b1;
+    end
+    state   = LINK_CONTAIN;
+    episode = next_episode;
+    episodes++;
+    held = 1'b0;
+    ack_sent = 1'b0;
+  endtask
+
+  task automatic trigger();
+    enter_contain(episode + 1'b1);
+  endtask
+
+  // Slots sent after the partner's last clean sequence and before the
+  // contain point were never written by the partner, so they are poisoned.
+  task automatic resolve_outstanding();
+    seq_t window = seq_distance(partner_clean, stop_seq);
+    foreach (outstanding_q[index]) begin
+      seq_t offset = seq_distance(partner_clean, outstanding_q[index].seq);
+      bit lost = partner_cold || (offset != 0 && offset < window);
+      poisoned_t entry;
+      if (!stop_valid && !partner_cold) lost = 1'b0;
+      if (lost) begin
+        entry.episode = episodes;
+        entry.slot = outstanding_q[index];
+        poisoned_q.push_back(entry);
+      end
+    end
+    outstanding_q.delete();
+  endtask
+
+  task automatic leave_sync();
+    resolve_outstanding();
+    state = LINK_ACTIVE;
+    cold  = 1'b0;
+    foreach (tx_credits[cls]) tx_credits[cls] = partner_grant[cls];
+    rx_expected = partner_next;
+    held = 1'b0;
+    ack_sent = 1'b0;
+    stop_valid = 1'b0;
+  endtask
+
+  task automatic fence_step();
+    if ((state == LINK_CONTAIN || state == LINK_DRAIN) && rx_buffer_q.size() == 0) begin
+      state = LINK_SYNC;
+      foreach (rx_owned[cls]) begin
+        rx_frozen[cls]  = rx_limit[cls];
+        rx_owned[cls]   = rx_limit[cls];
+        rx_pending[cls] = 0;
+      end
+    end
+  endtask
+
+  // receive buffer drain and credit returns
+
+  task automatic drain_step();
+    int owned_total = 0;
+    if (rx_buffer_q.size() != 0 && $urandom_range(99) < rx_drain_rate) begin
+      slot_t slot = rx_buffer_q.pop_front();
+      rx_slot_q.push_back(slot);
+      rx_held[slot.cls]--;
+      if (state == LINK_ACTIVE) begin
+        if (rx_owned[slot.cls] > rx_limit[slot.cls]) rx_owned[slot.cls]--;
+        else rx_pending[slot.cls]++;
+      end
+    end
+    foreach (rx_owned[cls]) owned_total += rx_owned[cls];
+    if (state == LINK_ACTIVE) begin
+      foreach (rx_owned[cls]) begin
+        if (rx_owned[cls] < rx_limit[cls] && owned_total < rx_depth) begin
+          rx_owned[cls]++;
+          rx_pending[cls]++;
+          owned_total++;
+        end
+      end
+    end
+  endtask
+
+  // transmit flits
+
+  function automatic int take_return(int cls);
+    int count = rx_pending[cls] > MaxReturn ? MaxReturn : rx_pending[cls];
+    rx_pending[cls] -= count;
+    return count;
+  endfunction
+
+  task automatic build_flit(output flit_t flit);
+    header_t header = '0;
+    link_control_t control = '0;
+    flit = '0;
+    header.viral = state != LINK_ACTIVE;
+    if (skip_seq_next_flag) begin
+      tx_seq++;
+      skip_seq_next_flag = 1'b0;
+    end
+    header.seq = tx_seq;
+
+    if (state == LINK_SYNC) begin
+      resync_t message = '0;
+      header.kind = KIND_CONTROL;
+      message.next_seq = tx_seq + 1'b1;
+      message.cold_start = cold;
+      message.last_clean_seq = cold ? '0 : last_clean_seq;
+      message.ack = held;
+      message.episode = episode;
+      message.grant_request = 9'(rx_frozen[CLASS_REQUEST]);
+      message.grant_response = 9'(rx_frozen[CLASS_RESPONSE]);
+      message.grant_flush = 9'(rx_frozen[CLASS_FLUSH]);
+      flit[159:96] = message;
+      ack_sent |= held;
+    end else begin
+      header.kind = KIND_NOP;
+      if (state == LINK_ACTIVE) begin
+        control.credit_request = 8'(take_return(CLASS_REQUEST));
+        control.credit_response = 8'(take_return(CLASS_RESPONSE));
+        control.credit_flush = 8'(take_return(CLASS_FLUSH));
+        for (int slot = 0; slot < SlotsPerFlit; slot++) begin
+          slot_t next;
+          if (tx_slot_q.size() == 0 || tx_credits[tx_slot_q[0].cls] == 0) break;
+          next = tx_slot_q.pop_front();
+          next.seq = tx_seq;
+          tx_credits[next.cls]--;
+          header.kind = KIND_PAYLOAD;
+          header.slot_valid[slot] = 1'b1;
+          header.slot_class[2*slot+:2] = next.cls;
+          flit[slot_offset(slot)+:SlotDataBits] = next.data;
+          flit[slot_offset(slot)+SlotDataBits+:SlotMetaBits] = next.meta;
+          outstanding_q.push_back(next);
+          tx_slots++;
+        end
+      end
+    end
+
+    if (protocol_error_next) begin
+      header.kind = KIND_INVALID;
+      protocol_error_next = 1'b0;
+    end
+    flit[31:0] = header;
+    flit[95:32] = control;
+    flit = encode(flit);
+
+    // flip one crc bit and re-encode, so the code is valid and only the crc fails
+    if (bad_crc_next) begin
+      flit[8*CrcByte] ^= 1'b1;
+      flit = add_parity(flit);
+      bad_crc_next = 1'b0;
+    end
+    tx_seq++;
+  endtask
+
+  task automatic stripe_flit(input flit_t flit);
+    int lanes = lane_count(tx_map);
+    int words = FlitBytes / (8 * lanes);
+    for (int word = 0; word < words; word++) begin
+      tx_word_t entry;
+      entry.word = '0;
+      entry.last = word == words - 1;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int logical = logical_lane(tx_map, lane);
+        if (logical >= 0) entry.word[lane] = flit[8*(8*lanes*word+8*logical)+:64];
+      end
+      tx_word_q.push_back(entry);
+    end
+  endtask
+
+  task automatic push_marker();
+    tx_word_t entry;
+    entry.word = '0;
+    entry.last = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int logical = logical_lane(tx_map, lane);
+      if (tx_enabled[lane])
+        entry.word[lane] = make_marker(tx_map, 8'd0, 1'b0, 3'(logical < 0 ? 0 : logical));
+    end
+    tx_word_q.push_back(entry);
+  endtask
+
+  task automatic refill();
+    flit_t flit;
+    sent_flit_t record;
+    if (tx_period_flits == 0) push_marker();
+    build_flit(flit);
+    stripe_flit(flit);
+    record.flit  = flit;
+    record.seq   = get_header(flit).seq;
+    record.cycle = 0;
+    tx_flight_q.push_back(record);
+    tx_period_flits = (tx_period_flits + 1) % FlitsPerMarker;
+  endtask
+
+  task automatic transmit_step();
+    if (tx_presenting && tx_ready) begin
+      if (tx_current.last) begin
+        sent_flit_t record = tx_flight_q.pop_front();
+        record.cycle = cycle;
+        sent_flit_q.push_back(record);
+        tx_flits++;
+      end
+      tx_presenting = 1'b0;
+    end
+    if (!tx_presenting) begin
+      if (tx_word_q.size() == 0) refill();
+      tx_current = tx_word_q.pop_front();
+      tx_presenting = 1'b1;
+    end
+    tx_data <= tx_current.word;
+  endtask
+
+  // receive framer
+
+  task automatic note_marker(input int lane);
+    if (global_marker_cycle == 0 || cycle - global_marker_cycle > EpochWindow) begin
+      global_epoch++;
+      global_marker_cycle = cycle;
+    end
+    lane_epoch[lane] = global_epoch;
+    lane_position[lane] = 0;
+  endtask
+
+  task automatic unlock_lane(input int lane);
+    if (lane_locked[lane]) lock_losses++;
+    lane_locked[lane] = 1'b0;
+    lane_candidate[lane] = 1'b0;
+    lane_q[lane].delete();
+  endtask
+
+  task automatic lane_word(input int lane, input bit [63:0] word);
+    marker_t fields = marker_t'(word);
+    bit marker = is_marker(word);
+    bit [7:0] map = fields.lane_map;
+    bit valid_map = lane_count(map) == 4 || lane_count(map) == 8;
+    if (!lane_locked[lane]) begin
+      if (marker && valid_map) begin
+        if (lane_candidate[lane] && lane_position[lane] == marker_period(
+                lane_map[lane]
+            ) && map == lane_map[lane]) begin
+          lane_locked[lane] = 1'b1;
+          lane_bad[lane] = 0;
+        end
+        lane_candidate[lane] = 1'b1;
+        lane_map[lane] = map;
+        note_marker(lane);
+      end else if (lane_candidate[lane]) begin
+        lane_position[lane]++;
+        if (lane_position[lane] > marker_period(lane_map[lane])) lane_candidate[lane] = 1'b0;
+      end
+      return;
+    end
+
+    if (lane_position[lane] == marker_period(lane_map[lane])) begin
+      if (marker && valid_map) begin
+        lane_bad[lane] = 0;
+        lane_map[lane] = map;
+        if (map[lane] && fields.logical_lane != 3'(logical_lane(map, lane))) partner_errors++;
+      end else begin
+        lane_bad[lane]++;
+        if (lane_bad[lane] >= LostLockMarkers) begin
+          unlock_lane(lane);
+          return;
+        end
+      end
+      note_marker(lane);
+      return;
+    end
+
+    if (lane_map[lane][lane]) begin
+      rx_word_t entry;
+      entry.word  = word;
+      entry.epoch = lane_epoch[lane];
+      entry.index = lane_position[lane];
+      entry.map   = lane_map[lane];
+      entry.cycle = cycle;
+      lane_q[lane].push_back(entry);
+    end
+    lane_position[lane]++;
+  endtask
+
+  task automatic lose_alignment();
+    if (aligned && state == LINK_ACTIVE) trigger();
+    aligned = 1'b0;
+    rx_flit_word = 0;
+  endtask
+
+  // a map is adopted once every lane of it is locked and its markers agree
+  function automatic bit [7:0] agreed_map();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      bit [7:0] map = lane_map[lane];
+      bit agree = lane_locked[lane] && map[lane] && (map & ~FullMap) == 0;
+      for (int other = 0; other < NUM_LANES; other++)
+      if (map[other] && !(lane_locked[other] && lane_map[other] == map)) agree = 1'b0;
+      if (agree) return map;
+    end
+    return 8'd0;
+  endfunction
+
+  function automatic bit words_ready(bit [7:0] map);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!map[lane]) continue;
+      if (lane_q[lane].size() == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic assemble_step();
+    if (!aligned) begin
+      bit [7:0] map = agreed_map();
+      if (map == 0) return;
+      aligned = 1'b1;
+      align_epoch = global_epoch + 1;
+      align_index = 0;
+      rx_map = map;
+      rx_flit_word = 0;
+    end
+
+    forever begin
+      int lanes;
+      int period;
+      bit [7:0] map;
+      int head_lane = -1;
+
+      // drop what precedes the read point
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        while (lane_q[lane].size() != 0 && (lane_q[lane][0].epoch < align_epoch ||
+               (lane_q[lane][0].epoch == align_epoch && lane_q[lane][0].index < align_index)))
+        void'(lane_q[lane].pop_front());
+        if (head_lane < 0 && lane_q[lane].size() != 0) head_lane = lane;
+      end
+
+      for (int lane = 0; lane < NUM_LANES; lane++)
+      if (rx_map[lane] && !lane_locked[lane]) begin
+        lose_alignment();
+        return;
+      end
+
+      // the map of an epoch comes from the words of its first step
+      if (align_index == 0) begin
+        int lane_with_epoch = -1;
+        for (int lane = 0; lane < NUM_LANES; lane++)
+        if (lane_q[lane].size() != 0 && lane_q[lane][0].epoch == align_epoch) begin
+          lane_with_epoch = lane;
+          break;
+        end
+        if (lane_with_epoch < 0) return;
+        map = lane_q[lane_with_epoch][0].map;
+        for (int lane = 0; lane < NUM_LANES; lane++)
+        if (map[lane] && !lane_locked[lane]) begin
+          lose_alignment();
+          return;
+        end
+        rx_map = map;
+      end
+
+      if (!words_ready(rx_map)) return;
+      lanes  = lane_count(rx_map);
+      period = marker_period(rx_map);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!rx_map[lane]) continue;
+        if (lane_q[lane][0].epoch != align_epoch || lane_q[lane][0].index != align_index ||
+            lane_q[lane][0].map != rx_map) begin
+          lose_alignment();
+          return;
+        end
+      end
+
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        rx_word_t entry;
+        int logical = logical_lane(rx_map, lane);
+        if (logical < 0) continue;
+        entry = lane_q[lane].pop_front();
+        rx_flit[8*(8*lanes*rx_flit_word+8*logical)+:64] = entry.word;
+        if (rx_flit_word == 0 && logical == 0) rx_flit_cycle = entry.cycle;
+        if (entry.cycle > rx_flit_cycle) rx_flit_cycle = entry.cycle;
+      end
+      rx_flit_word++;
+      align_index++;
+      if (rx_flit_word == FlitBytes / (8 * lanes)) begin
+        rx_flit_word = 0;
+        receive_flit(rx_flit, lanes, rx_flit_cycle);
+      end
+      if (align_index == period) begin
+        align_epoch++;
+        align_index = 0;
+      end
+    end
+  endtask
+
+  // flit check and link protocol
+
+  function automatic bit protocol_error(header_t header, link_control_t control);
+    int count[NumClasses] = '{default: 0};
+    if (header.kind == KIND_INVALID || control.opcode > OP_SWITCH) return 1'b1;
+    if (header.kind != KIND_PAYLOAD || state != LINK_ACTIVE) return 1'b0;
+    for (int slot = 0; slot < SlotsPerFlit; slot++)
+    if (header.slot_valid[slot]) begin
+      int cls = header.slot_class[2*slot+:2];
+      if (cls >= NumClasses) return 1'b1;
+      count[cls]++;
+    end
+    foreach (count[cls])
+    if (count[cls] > rx_owned[cls] - rx_held[cls] - rx_pending[cls]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic accept_flit(input flit_t flit);
+    header_t header = get_header(flit);
+    link_control_t control = get_link_control(flit);
+    rx_expected = header.seq + 1'b1;
+    last_clean_seq = header.seq;
+    rx_accepted_flits++;
+    tx_credits[CLASS_REQUEST] += control.credit_request;
+    tx_credits[CLASS_RESPONSE] += control.credit_response;
+    tx_credits[CLASS_FLUSH] += control.credit_flush;
+    if (header.kind != KIND_PAYLOAD) return;
+    for (int slot = 0; slot < SlotsPerFlit; slot++) begin
+      slot_t entry;
+      if (!header.slot_valid[slot]) continue;
+      entry.cls  = header.slot_class[2*slot+:2];
+      entry.data = get_slot_data(flit, slot);
+      entry.meta = get_slot_meta(flit, slot);
+      entry.seq  = header.seq;
+      rx_buffer_q.push_back(entry);
+      rx_held[entry.cls]++;
+      rx_slots++;
+    end
+  endtask
+
+  task automatic hold_message(input flit_t flit);
+    resync_t message = get_resync(flit);
+    header_t header = get_header(flit);
+    if (message.next_seq != seq_t'(header.seq + 1'b1)) partner_errors++;
+    held = 1'b1;
+    partner_next = message.next_seq;
+    partner_cold = message.cold_start;
+    partner_clean = message.last_clean_seq;
+    partner_grant[CLASS_REQUEST] = message.grant_request;
+    partner_grant[CLASS_RESPONSE] = message.grant_response;
+    partner_grant[CLASS_FLUSH] = message.grant_flush;
+    if (message.ack && ack_sent) leave_sync();
+  endtask
+
+  task automatic receive_flit(input flit_t raw, input int lanes, input longint unsigned arrival);
+    decode_t decoded = decode(raw, lanes);
+    flit_t flit = decoded.flit;
+    header_t header = get_header(flit);
+    link_control_t control = get_link_control(flit);
+    recv_flit_t record;
+    verdict_e verdict;
+    bit accepted = 1'b0;
+    bit is_control = header.kind == KIND_CONTROL;
+
+    if (decoded.uncorrectable) verdict = VERDICT_UNCORRECTABLE;
+    else if (crc32(flit) != flit[8*CrcByte+:32]) verdict = VERDICT_CRC;
+    else if (state == LINK_ACTIVE && header.seq != rx_expected) verdict = VERDICT_SEQUENCE;
+    else if (protocol_error(header, control)) verdict = VERDICT_PROTOCOL;
+    else if (state == LINK_ACTIVE && !is_control && header.viral) verdict = VERDICT_VIRAL;
+    else verdict = VERDICT_CLEAN;
+    rx_flits++;
+    rx_verdicts[verdict]++;
+    rx_corrected_symbols += decoded.corrected;
+    for (int logical = 0; logical < lanes; logical++)
+      if (decoded.corrected_lanes[logical]) rx_corrected_per_lane[physical_lane(rx_map, logical)]++;
+
+    case (state)
+      LINK_ACTIVE: begin
+        if (verdict != VERDICT_CLEAN) trigger();
+        else if (is_control) begin
+          if (newer_episode(get_resync(flit).episode)) enter_contain(get_resync(flit).episode);
+          else rx_expected++;
+        end else begin
+          accept_flit(flit);
+          accepted = 1'b1;
+        end
+      end
+      LINK_SYNC: begin
+        if (verdict == VERDICT_CLEAN && is_control) begin
+          bit [7:0] theirs = get_resync(flit).episode;
+          if (newer_episode(theirs) || (cold && theirs != episode)) begin
+            episode = theirs;
+            held = 1'b0;
+            ack_sent = 1'b0;
+          end
+          if (theirs == episode) hold_message(flit);
+        end else if (verdict == VERDICT_CLEAN && held && !header.viral) begin
+          if (header.seq == partner_next) begin
+            leave_sync();
+            accept_flit(flit);
+            accepted = 1'b1;
+          end else begin
+            rx_expected = partner_next;
+            trigger();
+          end
+        end
+      end
+      default: begin
+        if (verdict == VERDICT_CLEAN && is_control && newer_episode(get_resync(flit).episode))
+          episode = get_resync(flit).episode;
+      end
+    endcase
+
+    record.flit = flit;
+    record.verdict = verdict;
+    record.corrected = decoded.corrected;
+    record.corrected_lanes = decoded.corrected_lanes;
+    record.accepted = accepted;
+    record.cycle = arrival;
+    recv_flit_q.push_back(record);
+  endtask
+
+  task automatic receive_step();
+    for (int lane = 0; lane < NUM_LANES; lane++) if (rx_valid[lane]) lane_word(lane, rx_data[lane]);
+    assemble_step();
+    if (state == LINK_LOCKING && aligned) state = LINK_DRAIN;
+  endtask
+
+  // drop sent slots old enough that the partner has taken them
+  task automatic age_outstanding();
+    while (outstanding_q.size() != 0 && seq_distance(
+        outstanding_q[0].seq, tx_seq
+    ) >= seq_t'(OldSlotDistance))
+      void'(outstanding_q.pop_front());
+  endtask
+
+  task automatic reset_state();
+    state = LINK_LOCKING;
+    episode = '0;
+    tx_seq = '0;
+    rx_expected = '0;
+    last_clean_seq = '0;
+    cold = 1'b1;
+    stop_valid = 1'b0;
+    stop_seq = '0;
+    held = 1'b0;
+    ack_sent = 1'b0;
+    partner_next = '0;
+    partner_clean = '0;
+    partner_cold = 1'b0;
+    foreach (tx_credits[cls]) begin
+      tx_credits[cls] = 0;
+      partner_grant[cls] = 0;
+      rx_owned[cls] = 0;
+      rx_held[cls] = 0;
+      rx_pending[cls] = 0;
+      rx_frozen[cls] = 0;
+    end
+    rx_buffer_q.delete();
+    tx_word_q.delete();
+    tx_flight_q.delete();
+    outstanding_q.delete();
+    tx_presenting = 1'b0;
+    tx_period_flits = 0;
+    tx_map = FullMap;
+    tx_enabled = FullMap;
+    bad_crc_next = 1'b0;
+    skip_seq_next_flag = 1'b0;
+    protocol_error_next = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_locked[lane] = 1'b0;
+      lane_candidate[lane] = 1'b0;
+      lane_position[lane] = 0;
+      lane_bad[lane] = 0;
+      lane_map[lane] = '0;
+      lane_epoch[lane] = 0;
+      lane_q[lane].delete();
+    end
+    global_epoch = 0;
+    global_marker_cycle = 0;
+    aligned = 1'b0;
+    rx_flit_word = 0;
+    rx_map = '0;
+  endtask
+
+  initial begin
+    cycle = 0;
+    episodes = 0;
+    rx_drain_rate = 100;
+    set_limits(128, 48, 48, 32);
+    reset_state();
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      reset_state();
+      tx_data <= '0;
+    end else begin
+      receive_step();
+      fence_step();
+      drain_step();
+      if (state == LINK_ACTIVE) age_outstanding();
+      transmit_step();
+    end
+    viral = state != LINK_ACTIVE;
+  end
+
+endmodule

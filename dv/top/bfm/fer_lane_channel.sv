@@ -1,0 +1,202 @@
+module fer_lane_channel #(
+    parameter int NUM_LANES = 8,
+    parameter int LATENCY   = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // from the transmitter
+    input  logic [NUM_LANES-1:0][63:0] in_data,
+    input  logic [NUM_LANES-1:0]       in_elec_idle,
+    output logic                       in_ready,
+
+    // to the receiver
+    output logic [NUM_LANES-1:0][63:0] out_data,
+    output logic [NUM_LANES-1:0]       out_valid,
+    output logic [NUM_LANES-1:0]       out_block_lock,
+    output logic [NUM_LANES-1:0]       out_elec_idle
+);
+
+  localparam int GapPeriod = 16;
+  localparam int MaxSkewWords = 2;
+  localparam int MaxBurstBits = 57;
+  localparam int RandomBurstSpacing = 32;
+  localparam int RandomBurstLead = 4;
+
+  typedef struct {
+    bit [63:0]       word;
+    longint unsigned due;
+  } entry_t;
+
+  typedef struct {
+    longint unsigned start_bit;
+    int              length;
+  } burst_t;
+
+  longint unsigned cycle;
+  int ready_phase;
+  int gap_phase[NUM_LANES];
+  int skew[NUM_LANES];
+  longint unsigned word_count[NUM_LANES];
+  longint unsigned words_in[NUM_LANES];
+  int unsigned bursts_applied[NUM_LANES];
+  bit stuck[NUM_LANES];
+  bit [63:0] stuck_value[NUM_LANES];
+  longint unsigned dropout_until[NUM_LANES];
+  entry_t lane_q[NUM_LANES][$];
+  burst_t burst_q[NUM_LANES][$];
+
+  int random_gap;
+  bit [NUM_LANES-1:0] random_lanes;
+  longint unsigned random_next;
+  int unsigned random_bursts;
+
+  // controls
+
+  task automatic set_skew(input int lane, input int ui);
+    if (ui < 0 || ui > 64 * MaxSkewWords) $error("%m: skew of %0d UI is out of range", ui);
+    skew[lane] = (ui + 32) / 64;
+  endtask
+
+  task automatic set_gap_phase(input int lane, input int phase);
+    gap_phase[lane] = phase % GapPeriod;
+  endtask
+
+  task automatic set_ready_phase(input int phase);
+    ready_phase = phase % GapPeriod;
+  endtask
+
+  // start_bit counts bits of the lane's delivered stream, 64 to a word
+  task automatic inject_burst(input int lane, input longint unsigned start_bit, input int length);
+    burst_t burst;
+    if (length < 1 || length > MaxBurstBits) $error("%m: burst of %0d bits", length);
+    burst.start_bit = start_bit;
+    burst.length = length;
+    burst_q[lane].push_back(burst);
+  endtask
+
+  task automatic stuck_lane(input int lane, input bit [63:0] value);
+    stuck[lane] = 1'b1;
+    stuck_value[lane] = value;
+  endtask
+
+  task automatic release_lane(input int lane);
+    stuck[lane] = 1'b0;
+    dropout_until[lane] = 0;
+  endtask
+
+  task automatic dropout(input int lane, input int cycles);
+    dropout_until[lane] = cycle + longint'(cycles);
+  endtask
+
+  // a mean gap of zero stops the random bursts
+  task automatic set_random_bursts(input int mean_gap, input bit [NUM_LANES-1:0] lanes);
+    random_gap   = mean_gap;
+    random_lanes = lanes;
+    random_next  = cycle + RandomBurstSpacing + $urandom_range(2 * mean_gap);
+  endtask
+
+  // first bit of the lane's stream not yet delivered
+  function automatic longint unsigned next_bit(input int lane);
+    return 64 * word_count[lane];
+  endfunction
+
+  // faults on delivered words
+
+  function automatic bit [63:0] burst_mask(input int lane);
+    bit [63:0] mask = '0;
+    longint unsigned first = 64 * word_count[lane];
+    for (int index = burst_q[lane].size() - 1; index >= 0; index--) begin
+      burst_t burst = burst_q[lane][index];
+      for (int offset = 0; offset < burst.length; offset++) begin
+        longint unsigned position = burst.start_bit + longint'(offset);
+        if (position >= first && position < first + 64) mask[position-first] = 1'b1;
+      end
+      if (burst.start_bit + longint'(burst.length) <= first + 64) begin
+        if (burst.start_bit + longint'(burst.length) > first) bursts_applied[lane]++;
+        burst_q[lane].delete(index);
+      end
+    end
+    return mask;
+  endfunction
+
+  // Random bursts keep RandomBurstSpacing cycles apart, so no flit gets two
+  // and every one stays correctable.
+  task automatic random_step();
+    int lane;
+    int length;
+    if (random_gap == 0 || random_lanes == 0 || cycle < random_next) return;
+    do lane = $urandom_range(NUM_LANES - 1); while (!random_lanes[lane]);
+    length = $urandom_range(MaxBurstBits, 1);
+    inject_burst(lane, next_bit(lane) + 64 * RandomBurstLead + $urandom_range(63), length);
+    random_bursts++;
+    random_next = cycle + RandomBurstSpacing + $urandom_range(2 * random_gap);
+  endtask
+
+  task automatic lane_step(input int lane);
+    bit down = cycle < dropout_until[lane] || in_elec_idle[lane];
+    out_block_lock[lane] <= !down;
+    out_elec_idle[lane]  <= down;
+    if (down) begin
+      while (lane_q[lane].size() != 0 && lane_q[lane][0].due <= cycle)
+      void'(lane_q[lane].pop_front());
+      out_valid[lane] <= 1'b0;
+      return;
+    end
+    if (int'(cycle % GapPeriod) != gap_phase[lane] && lane_q[lane].size() != 0 &&
+        lane_q[lane][0].due <= cycle) begin
+      bit [63:0] word = lane_q[lane].pop_front().word;
+      word ^= burst_mask(lane);
+      if (stuck[lane]) word = stuck_value[lane];
+      out_data[lane]  <= word;
+      out_valid[lane] <= 1'b1;
+      word_count[lane]++;
+    end else begin
+      out_valid[lane] <= 1'b0;
+    end
+  endtask
+
+  initial begin
+    cycle = 0;
+    ready_phase = 0;
+    random_gap = 0;
+    random_lanes = '0;
+    random_next = 0;
+    random_bursts = 0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      gap_phase[lane] = 0;
+      skew[lane] = 0;
+      word_count[lane] = 0;
+      words_in[lane] = 0;
+      bursts_applied[lane] = 0;
+      stuck[lane] = 1'b0;
+      stuck_value[lane] = '0;
+      dropout_until[lane] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) lane_q[lane].delete();
+      in_ready <= 1'b0;
+      out_data <= '0;
+      out_valid <= '0;
+      out_block_lock <= '0;
+      out_elec_idle <= '1;
+    end else begin
+      if (in_ready)
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          entry_t entry;
+          entry.word = in_data[lane];
+          entry.due  = cycle + LATENCY + skew[lane];
+          lane_q[lane].push_back(entry);
+          words_in[lane]++;
+        end
+      random_step();
+      for (int lane = 0; lane < NUM_LANES; lane++) lane_step(lane);
+      in_ready <= int'((cycle + 1) % GapPeriod) != ready_phase;
+    end
+    cycle++;
+  end
+
+endmodule

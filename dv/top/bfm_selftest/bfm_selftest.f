@@ -1,0 +1,2 @@
+-F ../bfm/bfm.f
+fer_bfm_loop_tb.sv
