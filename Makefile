@@ -75,7 +75,7 @@ build/elab/%.log: FORCE
 
 BUILD := build/test
 TESTS :=
-include $(wildcard dv/unit/*/unit.mk dv/top/*.mk model/*.mk)
+include $(wildcard dv/unit/*/unit.mk dv/top/*.mk dv/top/*/unit.mk model/*.mk)
 
 KNOWN_FAILING := dv/known_failing.txt
 RUN_TESTS := $(or $(TESTS_ONLY),$(TESTS))
