@@ -1,0 +1,2 @@
+tb_rx_check.sv
+tb_rx_unpack.sv
