@@ -15,6 +15,7 @@ fer_rx_credit.sv
 fer_rx_unpack.sv
 fer_contain.sv
 fer_reconfig_health.sv
+fer_reconfig_sched.sv
 fer_reconfig.sv
 fer_csr.sv
 fer_link.sv
