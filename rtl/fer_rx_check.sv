@@ -35,7 +35,7 @@ module fer_rx_check
   localparam logic [CrcW-1:0][CrcBits-1:0] CrcRows = fer_gf_pkg::crc32_masks();
   localparam logic [CrcW-1:0] CrcOffset = fer_gf_pkg::crc32_constant();
 
-  // stage 1: flit capture and partial crc per chunk
+  // flit capture and partial crc terms
   logic                                  check_valid_q;
   logic                                  uncorrectable_q;
   logic        [  CrcBits-1:0]           covered_q;
@@ -71,7 +71,7 @@ module fer_rx_check
     end
   end
 
-  // stage 2: field decode
+  // field decode
   flit_hdr_t                                    hdr;
   link_ctl_t                                    link_ctl;
   resync_msg_t                                  resync;
@@ -129,7 +129,7 @@ module fer_rx_check
   assign protocol_error = hdr.ftype == FLIT_RSVD || link_ctl.opcode > RCFG_SWITCH
       || slot_error || room_error;
 
-  // stage 2: verdict
+  // verdict
   rx_verdict_t verdict_d;
   dec_report_t report_out_q;
   logic        passed_crc;
@@ -183,7 +183,7 @@ module fer_rx_check
     end
   end
 
-  // The slots come straight from the stage 1 register, which holds them until
+  // The slots come straight from the first-stage register, which holds them until
   // the next flit arrives at least four cycles later. The unpacker writes them
   // in the verdict cycle and the two after it, so no second copy is kept.
   assign slots_o = covered_q[SlotAreaBit+:SlotAreaBits];

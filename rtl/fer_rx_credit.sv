@@ -63,7 +63,7 @@ module fer_rx_credit
       grant_q <= '0;
     end else begin
       // No flit boundary exists while the lanes lock, so the limits are taken
-      // as they stand; the first resync then grants them.
+      // as they stand and the first resync grants them.
       if (limit_apply_i || link_state_i == LINK_LOCKING) begin
         limit_q <= class_limit_i;
       end
