@@ -1,0 +1,2 @@
+tb_lanes_channel.sv
+tb_lanes.sv

@@ -1,0 +1,36 @@
+TESTS += lanes_x8
+lanes_x8.files := dv/unit/lanes/tb.f
+lanes_x8.top := tb_lanes
+lanes_x8.seeds := 1 2 3
+lanes_x8.args := +scenario=x8
+
+TESTS += lanes_x4
+lanes_x4.files := dv/unit/lanes/tb.f
+lanes_x4.top := tb_lanes
+lanes_x4.seeds := 1 2 3
+lanes_x4.args := +scenario=x4
+
+TESTS += lanes_faults
+lanes_faults.files := dv/unit/lanes/tb.f
+lanes_faults.top := tb_lanes
+lanes_faults.seeds := 1 2 3
+lanes_faults.args := +scenario=faults
+
+TESTS += lanes_reset
+lanes_reset.files := dv/unit/lanes/tb.f
+lanes_reset.top := tb_lanes
+lanes_reset.seeds := 1 2 3
+lanes_reset.args := +scenario=reset
+
+TESTS += lanes_late_source
+lanes_late_source.files := dv/unit/lanes/tb.f
+lanes_late_source.top := tb_lanes
+lanes_late_source.seeds := 1
+lanes_late_source.args := +scenario=late_source
+
+TESTS += lanes_narrow
+lanes_narrow.files := dv/unit/lanes/tb.f
+lanes_narrow.top := tb_lanes
+lanes_narrow.seeds := 1 2 3
+lanes_narrow.params := NUM_LANES=4
+lanes_narrow.args := +scenario=narrow_build
