@@ -159,7 +159,7 @@ module fer_lane_tx
       data_word_d = IdleWord;
       if (map_q[lane]) begin
         if (second_half && hold_valid_q)
-          data_word_d = hold_q[LaneWordBits*rank_q[lane]+:LaneWordBits];
+          data_word_d = hold_q[LaneWordBits*rank_q[lane][1:0]+:LaneWordBits];
         else if (take) data_word_d = beat_word[LaneWordBits*rank_q[lane]+:LaneWordBits];
       end
     end
