@@ -67,6 +67,7 @@ module fer_media_bfm
   bit stalled;
   int commit_wait;
   bit commit_armed;
+  bit fence_applied;
 
   // counters, read by the tests
   int delivered;
@@ -189,6 +190,7 @@ module fer_media_bfm
     stalled = 1'b0;
     commit_wait = 0;
     commit_armed = 1'b0;
+    fence_applied = 1'b0;
     cycle = 0;
     delivered = 0;
     covered = 0;
@@ -207,19 +209,22 @@ module fer_media_bfm
   always @(posedge clk) begin
     cycle <= cycle + 1;
 
+    // A fence takes effect when first seen, because no slot is delivered
+    // while it waits, and it is accepted once every owed response is out.
+    if (commit_valid && (commit_fence || commit_cold) && !fence_applied) begin
+      if (!commit_cold) cover_writes(delivered);
+      drop_uncovered();
+      answer_flushes();
+      fence_applied = 1'b1;
+    end
+
     // commit tokens, sampled before this cycle's deliveries
     if (commit_valid && commit_ready) begin
       tokens++;
-      if (commit_cold) begin
-        cold_fences++;
-        drop_uncovered();
-      end else begin
-        cover_writes(delivered);
-        if (commit_fence) begin
-          fences++;
-          drop_uncovered();
-        end
-      end
+      if (commit_cold) cold_fences++;
+      else if (commit_fence) fences++;
+      else cover_writes(delivered);
+      fence_applied = 1'b0;
       stalled = 1'b0;
       answer_flushes();
     end

@@ -411,10 +411,21 @@ module fer_ref_model
 
   // credits: host credits, slots in flight or held, and credits freed but not
   // yet back at the host add up to what the class owns
-  function automatic void check_credits(int credits[NumClasses]);
+  // slots the host has sent in its current activation and the block has not delivered
+  function automatic int queued(int cls);
+    int count;
+    count = 0;
+    foreach (expect_req[i])
+      if (expect_req[i].activation == host_activation && expect_req[i].slot.cls == cls) count++;
+    return count;
+  endfunction
+
+  // the host has just become active: what it holds now is what each class owns
+  function automatic void check_credits(int credits[NumClasses], bit baseline);
+    if (baseline) credits_tracked = 1'b0;
     if (!credits_tracked) begin
       for (int c = 0; c < NumClasses; c++) begin
-        owned[c] = credits[c] + in_queue[c];
+        owned[c] = credits[c] + queued(c);
         returned_since[c] = 0;
         delivered_since[c] = 0;
       end
@@ -438,24 +449,15 @@ module fer_ref_model
     end
     for (int c = 0; c < NumClasses; c++) begin
       int sum;
-      sum = credits[c] + in_queue[c] + delivered_since[c] - returned_since[c];
+      int held;
+      held = queued(c);
+      sum = credits[c] + held + delivered_since[c] - returned_since[c];
       if (delivered_since[c] < returned_since[c])
-        fail($sformatf(
-             "class %0d: %0d credits returned for %0d freed",
-             c,
-             returned_since[c],
-             delivered_since[c]
-             ));
+        fail($sformatf("class %0d: %0d credits returned for %0d freed", c, returned_since[c],
+                       delivered_since[c]));
       else if (sum != owned[c])
-        fail($sformatf(
-             "class %0d credits: host %0d + queued %0d + unreturned %0d = %0d, owns %0d",
-             c,
-             credits[c],
-             in_queue[c],
-             delivered_since[c] - returned_since[c],
-             sum,
-             owned[c]
-             ));
+        fail($sformatf("class %0d credits: host %0d + queued %0d + unreturned %0d = %0d, owns %0d", c,
+                       credits[c], held, delivered_since[c] - returned_since[c], sum, owned[c]));
     end
     credit_checks++;
   endfunction

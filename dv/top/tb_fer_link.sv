@@ -108,6 +108,7 @@ module tb_fer_link #(
       .NUM_LANES(NUM_LANES)
   ) u_to_module (
       .clk           (clk),
+      .rst_n         (host_rst_n),
       .in_data       (host_tx_data),
       .in_elec_idle  ('0),
       .in_ready      (host_tx_ready),
@@ -122,6 +123,7 @@ module tb_fer_link #(
       .NUM_LANES(NUM_LANES)
   ) u_to_host (
       .clk           (clk),
+      .rst_n         (host_rst_n),
       .in_data       (phy_tx_data),
       .in_elec_idle  (phy_tx_elec_idle),
       .in_ready      (phy_tx_ready),

@@ -14,6 +14,9 @@ longint tx_cycle_by_seq[SeqSpace];
 logic [7:0] rx_map;
 logic [7:0] tx_map;
 bit credit_checks_on;
+bit becoming_active;
+bit watch_bad_returns;
+int bad_flit_returns;
 
 // host traffic
 bit host_traffic_on;
@@ -79,6 +82,7 @@ endfunction
 
 // host queues into the model, after the host has stepped
 always @(negedge clk) begin
+  becoming_active = host_active() && !u_model.host_is_active;
   u_model.set_host_state(host_active());
 
   while (sent_seen < u_host.sent_flit_q.size()) begin
@@ -91,6 +95,10 @@ always @(negedge clk) begin
     if (occupancy_on && fields.kind != FlitControl) begin
       occupancy_host_flits++;
       occupancy_host_slots += $countones(fields.slot_valid);
+    end
+    if (watch_bad_returns && !crc_good(flit)) begin
+      watch_bad_returns = 1'b0;
+      for (int c = 0; c < NumClasses; c++) bad_flit_returns += fields.credit_return[c];
     end
     if (viral_watch && !viral_watch_armed && !crc_good(flit)) begin
       viral_watch_armed = 1'b1;
@@ -133,10 +141,10 @@ always @(negedge clk) begin
     slot_seen++;
   end
 
-  if (credit_checks_on && host_active() && rst_n && !viral) begin
+  if (credit_checks_on && host_active() && (becoming_active || (rst_n && !viral))) begin
     int credits[NumClasses];
     host_credits(credits);
-    u_model.check_credits(credits);
+    u_model.check_credits(credits, becoming_active);
   end
 end
 
@@ -226,6 +234,16 @@ function automatic int test_seed();
 endfunction
 
 // common steps
+
+// lane skew up to the specification's 128 UI and a valid gap per lane
+task automatic random_skew();
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    u_to_module.set_skew(lane, $urandom_range(128));
+    u_to_module.set_gap_phase(lane, $urandom_range(15));
+    u_to_host.set_skew(lane, $urandom_range(128));
+    u_to_host.set_gap_phase(lane, $urandom_range(15));
+  end
+endtask
 
 task automatic cycles(int count);
   repeat (count) @(posedge clk);
@@ -337,8 +355,8 @@ task automatic test_bringup();
   end
   cycles(2000);
   check(u_model.delivered == 40, $sformatf("%0d of 40 slots delivered", u_model.delivered));
-  check(u_model.received_host == 40, $sformatf(
-        "%0d of 40 slots reached the host", u_model.received_host));
+  check(u_model.received_host == u_model.accepted_rsp, $sformatf(
+        "%0d of %0d slots reached the host", u_model.received_host, u_model.accepted_rsp));
 endtask
 
 task automatic test_traffic(int slots);
@@ -480,6 +498,170 @@ task automatic test_flush_stall();
   $display("note: longest stall behind a flush %0d cycles", u_media.max_stall);
 endtask
 
+// host flits as they enter the channel, by word index of the lane stream
+localparam logic [31:0] MarkerPattern = 32'h4F1D_B7A2;
+longint host_word_index;
+int host_flit_words;
+int host_flits_started;
+int host_flits_since_marker;
+longint host_flit_start[$];
+
+always @(posedge clk) begin
+  if (!host_rst_n) begin
+    host_word_index = 0;
+    host_flit_words = 0;
+    host_flits_started = 0;
+    host_flits_since_marker = 0;
+    host_flit_start.delete();
+  end else if (host_tx_ready) begin
+    if (host_tx_data[0][63:32] == MarkerPattern) begin
+      host_flit_words = 0;
+      host_flits_since_marker = 0;
+    end else begin
+      if (host_flit_words == 0) begin
+        host_flit_start.push_back(host_word_index);
+        host_flits_started++;
+        host_flits_since_marker++;
+      end
+      host_flit_words = (host_flit_words + 1) % words_per_lane($countones(rx_map));
+    end
+    host_word_index++;
+  end
+end
+
+// waits for the host to start a flit that is not the last before a marker
+task automatic next_host_flit(output int index, output longint first_word);
+  int started;
+  do begin
+    started = host_flits_started;
+    while (host_flits_started == started) @(posedge clk);
+  end while (host_flits_since_marker >= 63);
+  index = host_flits_started - 1;
+  first_word = host_flit_start[index];
+endtask
+
+task automatic test_skew();
+  wait_link_up("skew");
+  media_saturate(1'b1);
+  host_traffic_on = 1'b1;
+  host_backlog_target = 0;
+  host_rate_percent = 80;
+  random_back_pressure();
+  cycles(15000);
+  check(u_model.episodes == 0, $sformatf("%0d episodes under skew alone", u_model.episodes));
+endtask
+
+// correctable bursts, random ones and one straddling two flits
+task automatic test_burst();
+  int index;
+  longint first_word;
+  int width;
+  int corrected_before;
+  wait_link_up("burst");
+  width = $countones(rx_map);
+  u_media.originate = 1'b1;
+  host_traffic_on = 1'b1;
+  host_backlog_target = 0;
+  host_rate_percent = 70;
+  random_back_pressure();
+  u_to_module.set_random_bursts(40, rx_map);
+  cycles(8000);
+  u_to_module.set_random_bursts(0, '0);
+  cycles(200);
+  check(u_to_module.random_bursts > 50, $sformatf("only %0d random bursts",
+                                                  u_to_module.random_bursts));
+  repeat (20) begin
+    int lane;
+    int head;
+    int length;
+    next_host_flit(index, first_word);
+    lane = $urandom_range(width - 1);
+    head = $urandom_range(56, 1);
+    length = $urandom_range(57, head + 1);
+    u_to_module.inject_burst(physical_lane(rx_map, lane),
+                             64 * (first_word + words_per_lane(width)) - head, length);
+    cycles($urandom_range(120, 60));
+  end
+  cycles(500);
+  check(u_model.episodes == 0, $sformatf("%0d episodes for correctable bursts",
+                                         u_model.episodes));
+endtask
+
+// two lanes hit in one word of one flit
+task automatic test_uncorrectable();
+  int index;
+  longint first_word;
+  int episodes_before;
+  wait_link_up("uncorrectable");
+  media_saturate(1'b1);
+  host_traffic_on = 1'b1;
+  host_backlog_target = 16;
+  cycles(3000);
+  episodes_before = u_model.episodes;
+  next_host_flit(index, first_word);
+  u_model.expect_trigger(index, index);
+  for (int lane = 0; lane < 2; lane++)
+    u_to_module.inject_burst(physical_lane(rx_map, lane), 64 * (first_word + 1), 8);
+  cycles(100);
+  wait_link_up("resync");
+  check(u_model.episodes == episodes_before + 1, $sformatf("%0d episodes for one bad flit",
+                                                           u_model.episodes - episodes_before));
+  check(u_model.fences == 1, $sformatf("%0d fences", u_model.fences));
+  cycles(3000);
+endtask
+
+// the host goes viral on its own
+task automatic test_host_viral();
+  wait_link_up("host viral");
+  media_saturate(1'b1);
+  host_traffic_on = 1'b1;
+  host_backlog_target = 16;
+  cycles(3000);
+  u_host.force_viral();
+  cycles(100);
+  wait_link_up("resync");
+  check(u_model.episodes == 1, $sformatf("%0d episodes for one trigger", u_model.episodes));
+  cycles(3000);
+endtask
+
+// a credit return lost with its flit comes back through the resync grant
+task automatic test_credit_loss();
+  int attempts;
+  int grant;
+  wait_link_up("credit loss");
+  u_media.class_weight = '{1, 0, 0};
+  u_media.answer_requests = 1'b0;
+  media_saturate(1'b1);
+  host_traffic_on = 1'b1;
+  host_backlog_target = 4;
+  attempts = 0;
+  bad_flit_returns = 0;
+  while (bad_flit_returns == 0 && attempts < 20) begin
+    u_host.rx_drain_rate = 0;
+    cycles(400);
+    u_host.rx_drain_rate = 100;
+    cycles(2);
+    watch_bad_returns = 1'b1;
+    u_host.inject_bad_crc_next();
+    cycles(100);
+    wait_link_up("resync");
+    attempts++;
+  end
+  check(bad_flit_returns > 0, "no corrupted flit carried a credit return");
+
+  // with the host draining nothing, the module sends exactly its grant
+  grant = u_host.rx_limit[ClassRequest];
+  u_host.rx_drain_rate = 0;
+  cycles(3000);
+  check(u_host.rx_held[ClassRequest] == grant, $sformatf(
+        "host holds %0d request slots with its drain stopped, its grant is %0d",
+        u_host.rx_held[ClassRequest], grant));
+  u_host.rx_drain_rate = 100;
+  u_media.class_weight = '{1, 1, 1};
+  u_media.answer_requests = 1'b1;
+  cycles(1000);
+endtask
+
 // test selection and watchdog
 
 initial begin
@@ -492,6 +674,8 @@ initial begin
   rx_map = FullMap;
   tx_map = FullMap;
   credit_checks_on = 1'b1;
+  watch_bad_returns = 1'b0;
+  bad_flit_returns = 0;
   host_traffic_on = 1'b0;
   host_backlog_target = 0;
   host_rate_percent = 0;
@@ -521,6 +705,7 @@ initial begin
   if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = DefaultWatchdog;
   $display("test %s, %0d lanes, %0d slots", test_name, NUM_LANES, SLOT_DEPTH);
 
+  if (test_name == "skew" || test_name == "burst") random_skew();
   cycles(4);
   host_rst_n <= 1'b1;
   cycles(4);
@@ -536,6 +721,11 @@ initial begin
     "contain_protocol": test_contain("protocol");
     "reset": test_reset();
     "flush_stall": test_flush_stall();
+    "skew": test_skew();
+    "burst": test_burst();
+    "uncorrectable": test_uncorrectable();
+    "host_viral": test_host_viral();
+    "credit_loss": test_credit_loss();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
