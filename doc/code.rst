@@ -81,8 +81,10 @@ S_k is the received codeword evaluated at alpha^k. Beat ``b`` holds positions
 ``8b`` to ``8b+7`` of every codeword, so the syndromes are accumulated by
 Horner's rule over the beats: S_k is multiplied by alpha^(8k) and the
 contribution of the beat's eight symbols is added. Beat 0 starts a new sum.
-Beats must arrive in order 0 to 3. Cycles without ``beat_valid_i`` may fall
-anywhere.
+Beats arrive in order 0 to 3, and cycles without ``beat_valid_i`` may fall
+anywhere. The framer may abandon a flit after losing alignment and deliver
+beat 0 of another. The abandoned flit then produces no output, and the flit
+check sees it as a sequence gap.
 
 Correction rule
 ~~~~~~~~~~~~~~~
@@ -200,7 +202,8 @@ compares:
 - the viral mask with the galois encoding of the same flit with viral set;
 - the CRC of every decoder output, which must fail exactly where the
   generator says it does;
-- both units after a reset in the middle of a flit.
+- both units after a reset in the middle of a flit, and the decoder after
+  flits abandoned after one to three beats.
 
 .. list-table:: Decoder vectors
    :header-rows: 1

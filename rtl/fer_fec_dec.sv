@@ -179,7 +179,8 @@ module fer_fec_dec
 
   // assertions
   `FER_ASSERT_KNOWN(a_valid_known, {beat_valid_i, flit_valid_o})
-  `FER_ASSERT_IMPLY(a_beat_order, beat_valid_i, beat_idx_i == next_idx_q)
+  // the framer may abandon a flit after losing alignment and restart at beat 0
+  `FER_ASSERT_IMPLY(a_beat_order, beat_valid_i, beat_idx_i == next_idx_q || beat_idx_i == '0)
   `FER_ASSERT_IMPLY(a_map_stable, beat_valid_i && beat_idx_i != '0, beat_map_i == map_q)
   `FER_ASSERT_IMPLY(a_map_width, beat_valid_i,
                     map_lanes == 4'(MaxLanes) || map_lanes == 4'(NarrowLanes))

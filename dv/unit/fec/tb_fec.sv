@@ -236,6 +236,7 @@ module tb_fec;
   int dec_corrected = 0;
   int dec_uncorrectable_seen = 0;
   int dec_miscorrected = 0;
+  int dec_abandoned = 0;
 
   task automatic dec_idle();
     @(negedge clk);
@@ -266,6 +267,10 @@ module tb_fec;
     mode = GAP_RANDOM;
     for (int i = first; i < first + count; i++) begin
       if (i % 32 == 0) mode = gap_mode_e'($urandom_range(2));
+      if ($urandom_range(49) == 0) begin
+        dec_send(dec_vectors[i], mode, $urandom_range(1, BeatsPerFlit - 1));
+        dec_abandoned++;
+      end
       dec_send(dec_vectors[i], mode, BeatsPerFlit);
     end
     dec_idle();
@@ -394,9 +399,11 @@ module tb_fec;
     $display(
         "decoder: %0d flits checked, %0d with a correction, %0d uncorrectable, %0d miscorrected",
         dec_checked, dec_corrected, dec_uncorrectable_seen, dec_miscorrected);
+    $display("decoder: %0d flits abandoned after 1 to 3 beats", dec_abandoned);
     if (enc_checked != enc_vectors.size() + 8) fail("not every encoder vector was checked");
     if (dec_checked != dec_vectors.size() + 8) fail("not every decoder vector was checked");
     if (dec_miscorrected == 0) fail("no miscorrected flit reached the check");
+    if (dec_abandoned == 0) fail("no flit was abandoned");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
