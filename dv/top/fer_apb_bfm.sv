@@ -94,9 +94,9 @@ module fer_apb_bfm #(
   endtask
 
   task automatic read_check(input logic [AddrBits-1:0] addr, input logic [DataBits-1:0] expected,
-                            input logic [DataBits-1:0] mask = '1);
+                            input logic [DataBits-1:0] mask = '1, input logic [2:0] prot = 3'b000);
     logic [DataBits-1:0] data;
-    read(addr, data);
+    read(addr, data, prot);
     if ((data & mask) !== (expected & mask)) begin
       $error("apb: read %03h gave %h, expected %h under mask %h", addr, data, expected, mask);
       errors++;

@@ -75,6 +75,7 @@ module fer_ref_model
   int discarded_rsp;
   int lost_rsp;
   int received_host;
+  int received_class[NumClasses];
 
   // episodes and fences
   int host_activation;
@@ -164,6 +165,7 @@ module fer_ref_model
     for (int c = 0; c < NumClasses; c++) begin
       in_queue[c] = 0;
       delivered_class[c] = 0;
+      received_class[c] = 0;
       returned_since[c] = 0;
       delivered_since[c] = 0;
       owned[c] = 0;
@@ -348,6 +350,7 @@ module fer_ref_model
 
   function automatic longint host_slot(slot_t slot);
     received_host++;
+    received_class[slot.cls]++;
     while (expect_host.size() > 0) begin
       host_entry_t head;
       head = expect_host[0];
@@ -416,7 +419,7 @@ module fer_ref_model
     int count;
     count = 0;
     foreach (expect_req[i])
-      if (expect_req[i].activation == host_activation && expect_req[i].slot.cls == cls) count++;
+    if (expect_req[i].activation == host_activation && expect_req[i].slot.cls == cls) count++;
     return count;
   endfunction
 
@@ -451,13 +454,24 @@ module fer_ref_model
       int sum;
       int held;
       held = queued(c);
-      sum = credits[c] + held + delivered_since[c] - returned_since[c];
+      sum  = credits[c] + held + delivered_since[c] - returned_since[c];
       if (delivered_since[c] < returned_since[c])
-        fail($sformatf("class %0d: %0d credits returned for %0d freed", c, returned_since[c],
-                       delivered_since[c]));
+        fail($sformatf(
+             "class %0d: %0d credits returned for %0d freed",
+             c,
+             returned_since[c],
+             delivered_since[c]
+             ));
       else if (sum != owned[c])
-        fail($sformatf("class %0d credits: host %0d + queued %0d + unreturned %0d = %0d, owns %0d", c,
-                       credits[c], held, delivered_since[c] - returned_since[c], sum, owned[c]));
+        fail($sformatf(
+             "class %0d credits: host %0d + queued %0d + unreturned %0d = %0d, owns %0d",
+             c,
+             credits[c],
+             held,
+             delivered_since[c] - returned_since[c],
+             sum,
+             owned[c]
+             ));
     end
     credit_checks++;
   endfunction

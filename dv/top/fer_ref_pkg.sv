@@ -130,6 +130,36 @@ package fer_ref_pkg;
     return int'(seq_t'(to - from));
   endfunction
 
+  // registers the tests use
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [31:0] IdValue = 32'h4645_524C;
+  localparam logic [11:0] RegBuild = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h010;
+  localparam logic [11:0] RegCommand = 12'h014;
+  localparam logic [11:0] RegLaneEnable = 12'h01C;
+  localparam logic [11:0] RegSwitchMargin = 12'h020;
+  localparam logic [11:0] RegLimit = 12'h048;
+  localparam logic [11:0] RegActiveLimit = 12'h068;
+  localparam logic [11:0] RegLinkStatus = 12'h080;
+  localparam logic [11:0] RegErrorLog = 12'h0A0;
+  localparam logic [11:0] RegCauseLog = 12'h0AC;
+  localparam logic [11:0] RegCountTxSlots = 12'h10C;
+  localparam logic [11:0] RegCountRxSlots = 12'h124;
+  localparam logic [11:0] RegCountEpisodes = 12'h144;
+  localparam logic [11:0] RegCountDiscarded = 12'h148;
+  localparam logic [11:0] RegCountCorrected = 12'h180;
+  localparam int StateActive = 3;
+  localparam int CommandContain = 1;
+  localparam int VerdictUncorrectable = 1;
+  localparam int VerdictCrc = 2;
+  localparam int VerdictSequence = 3;
+  localparam int VerdictProtocol = 5;
+
+  // reset limits: three eighths each for requests and responses, a quarter for flushes
+  function automatic int default_limit(int depth, int cls);
+    return cls == 2 ? depth / 4 : depth * 3 / 8;
+  endfunction
+
   function automatic string slot_text(slot_t slot);
     return $sformatf("class %0d seq %0d meta %016h data %08h..", slot.cls, slot.seq, slot.meta,
                      slot.data[31:0]);

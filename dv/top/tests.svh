@@ -298,8 +298,8 @@ task automatic random_back_pressure();
   u_host.rx_drain_rate = $urandom_range(100, 50);
 endtask
 
-// stop the sources, let everything drain, then judge
-task automatic finish_test();
+// stop the sources and wait until both directions are empty
+task automatic drain_both_ways();
   int waited;
   host_traffic_on   = 1'b0;
   u_media.originate = 1'b0;
@@ -315,6 +315,10 @@ task automatic finish_test();
     waited++;
   end
   cycles(200);
+endtask
+
+task automatic finish_test();
+  drain_both_ways();
   u_model.final_check();
   check(u_media.delivered == u_media.covered, $sformatf(
         "%0d delivered slots were never covered by a commit token",
@@ -343,7 +347,19 @@ endtask
 
 task automatic test_bringup();
   logic [31:0] data;
+  u_apb.read_check(RegId, IdValue);
+  u_apb.read_check(RegBuild, (SLOT_DEPTH << 16) | NUM_LANES);
+  u_apb.read_check(RegLaneEnable, 32'(FullMap));
+  for (int c = 0; c < NumClasses; c++)
+    u_apb.read_check(RegActiveLimit + 12'(4 * c), default_limit(SLOT_DEPTH, c));
+  u_apb.read_check(RegSwitchMargin, 8);
+  u_apb.write(RegSwitchMargin, 32'h0000_3F10, 4'b0001, 3'b011);
+  u_apb.read_check(RegSwitchMargin, 16, '1, 3'b111);
+  u_apb.write(RegSwitchMargin, 32'h0000_0020, 4'b0000);
+  u_apb.read_check(RegSwitchMargin, 16);
+  u_apb.write(RegSwitchMargin, 8);
   wait_link_up("bring-up");
+  u_apb.read_check(RegLinkStatus, StateActive, 32'h0000_000F);
   check(u_media.cold_fences == 1, $sformatf("%0d cold fences at bring-up", u_media.cold_fences));
   check(u_model.episodes == 0, "containment during bring-up");
   u_media.set_request_pace(PaceRandom, 60);
@@ -371,6 +387,11 @@ task automatic test_traffic(int slots);
     while (host_sent_slots < (phase + 1) * slots / 8) cycles(100);
   end
   check(u_model.episodes == 0, $sformatf("%0d episodes without a trigger", u_model.episodes));
+  drain_both_ways();
+  for (int c = 0; c < NumClasses; c++) begin
+    u_apb.read_check(RegCountRxSlots + 12'(4 * c), u_model.delivered_class[c]);
+    u_apb.read_check(RegCountTxSlots + 12'(4 * c), u_model.received_class[c]);
+  end
 endtask
 
 task automatic test_latency();
@@ -448,6 +469,11 @@ task automatic test_contain(string kind);
         "%0d episodes for one trigger", u_model.episodes - episodes_before));
   check(u_model.fences == 1, $sformatf("%0d fences", u_model.fences));
   $display("note: %0d host slots poisoned", u_host.poisoned_q.size() - poisoned_before);
+  case (kind)
+    "crc": check_error_log(VerdictCrc);
+    "sequence": check_error_log(VerdictSequence);
+    default: check_error_log(VerdictProtocol);
+  endcase
   cycles(3000);
   check(u_model.episodes == episodes_before + 1, "containment again after resync");
   if (kind == "crc") begin
@@ -551,12 +577,13 @@ task automatic test_skew();
   check(u_model.episodes == 0, $sformatf("%0d episodes under skew alone", u_model.episodes));
 endtask
 
-// correctable bursts, random ones and one straddling two flits
+// correctable bursts, random ones and then ones straddling two flits
 task automatic test_burst();
+  logic [31:0] corrected_before[NUM_LANES];
+  int corrected_expected[NUM_LANES];
   int index;
   longint first_word;
   int width;
-  int corrected_before;
   wait_link_up("burst");
   width = $countones(rx_map);
   u_media.originate = 1'b1;
@@ -568,23 +595,40 @@ task automatic test_burst();
   cycles(8000);
   u_to_module.set_random_bursts(0, '0);
   cycles(200);
-  check(u_to_module.random_bursts > 50, $sformatf("only %0d random bursts",
-                                                  u_to_module.random_bursts));
+  check(u_to_module.random_bursts > 50, $sformatf(
+        "only %0d random bursts", u_to_module.random_bursts));
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    u_apb.read(RegCountCorrected + 12'(4 * lane), corrected_before[lane]);
+    corrected_expected[lane] = 0;
+  end
+
+  // each burst corrects one symbol per byte it touches, on its own physical lane
   repeat (20) begin
     int lane;
     int head;
     int length;
+    longint start;
     next_host_flit(index, first_word);
-    lane = $urandom_range(width - 1);
-    head = $urandom_range(56, 1);
+    lane   = physical_lane(rx_map, $urandom_range(width - 1));
+    head   = $urandom_range(56, 1);
     length = $urandom_range(57, head + 1);
-    u_to_module.inject_burst(physical_lane(rx_map, lane),
-                             64 * (first_word + words_per_lane(width)) - head, length);
+    start  = 64 * (first_word + words_per_lane(width)) - head;
+    u_to_module.inject_burst(lane, start, length);
+    corrected_expected[lane] += int'((start + length - 1) / 8 - start / 8 + 1);
     cycles($urandom_range(120, 60));
   end
   cycles(500);
-  check(u_model.episodes == 0, $sformatf("%0d episodes for correctable bursts",
-                                         u_model.episodes));
+  check(u_model.episodes == 0, $sformatf("%0d episodes for correctable bursts", u_model.episodes));
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    logic [31:0] count;
+    u_apb.read(RegCountCorrected + 12'(4 * lane), count);
+    check(count - corrected_before[lane] == corrected_expected[lane], $sformatf(
+          "lane %0d counted %0d corrected symbols for bursts touching %0d bytes",
+          lane,
+          count - corrected_before[lane],
+          corrected_expected[lane]
+          ));
+  end
 endtask
 
 // two lanes hit in one word of one flit
@@ -604,9 +648,10 @@ task automatic test_uncorrectable();
     u_to_module.inject_burst(physical_lane(rx_map, lane), 64 * (first_word + 1), 8);
   cycles(100);
   wait_link_up("resync");
-  check(u_model.episodes == episodes_before + 1, $sformatf("%0d episodes for one bad flit",
-                                                           u_model.episodes - episodes_before));
+  check(u_model.episodes == episodes_before + 1, $sformatf(
+        "%0d episodes for one bad flit", u_model.episodes - episodes_before));
   check(u_model.fences == 1, $sformatf("%0d fences", u_model.fences));
+  check_error_log(VerdictUncorrectable);
   cycles(3000);
 endtask
 
@@ -655,11 +700,54 @@ task automatic test_credit_loss();
   cycles(3000);
   check(u_host.rx_held[ClassRequest] == grant, $sformatf(
         "host holds %0d request slots with its drain stopped, its grant is %0d",
-        u_host.rx_held[ClassRequest], grant));
+        u_host.rx_held[ClassRequest],
+        grant
+        ));
   u_host.rx_drain_rate = 100;
   u_media.class_weight = '{1, 1, 1};
   u_media.answer_requests = 1'b1;
   cycles(1000);
+endtask
+
+// software containment requests swept over the cycles after a full flit (R6)
+task automatic test_soft_contain();
+  wait_link_up("software containment");
+  media_saturate(1'b1);
+  host_traffic_on = 1'b1;
+  host_backlog_target = 16;
+  cycles(2000);
+  for (int offset = 0; offset < 12; offset++) begin
+    int full;
+    int episodes_before;
+    episodes_before = u_model.episodes;
+
+    // the request leaves the APB port offset cycles after a full flit leaves the host
+    full = sent_seen;
+    do
+    @(negedge clk);
+    while (sent_seen == full || $countones(
+        decode_flit(u_host.sent_flit_q[sent_seen-1].flit).slot_valid
+    ) != 3);
+    cycles(offset);
+    u_apb.write(RegCommand, CommandContain);
+    cycles(100);
+    wait_link_up("resync");
+    check(u_model.episodes == episodes_before + 1, $sformatf(
+          "offset %0d: %0d episodes for one request", offset, u_model.episodes - episodes_before));
+    cycles(500);
+  end
+  check(u_model.fences == 12, $sformatf("%0d fences for 12 requests", u_model.fences));
+endtask
+
+// the first error is logged with its verdict and sequence
+task automatic check_error_log(int verdict);
+  logic [31:0] data;
+  u_apb.read(RegErrorLog, data);
+  check(data[0] && data[3:1] == 3'(verdict), $sformatf(
+        "error log %h, expected a valid entry with verdict %0d", data, verdict));
+  u_apb.read(RegCountEpisodes, data);
+  check(data == u_model.episodes, $sformatf(
+        "episode counter %0d, %0d episodes seen", data, u_model.episodes));
 endtask
 
 // test selection and watchdog
@@ -701,6 +789,8 @@ initial begin
   occupancy_module_slots = 0;
   occupancy_module_flits = 0;
   foreach (tx_cycle_by_seq[i]) tx_cycle_by_seq[i] = -1;
+  u_model.set_owned('{default_limit(SLOT_DEPTH, 0), default_limit(SLOT_DEPTH, 1),
+                    default_limit(SLOT_DEPTH, 2)});
   if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no test named, give +test=<name>");
   if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = DefaultWatchdog;
   $display("test %s, %0d lanes, %0d slots", test_name, NUM_LANES, SLOT_DEPTH);
@@ -726,6 +816,7 @@ initial begin
     "uncorrectable": test_uncorrectable();
     "host_viral": test_host_viral();
     "credit_loss": test_credit_loss();
+    "soft_contain": test_soft_contain();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
