@@ -4,7 +4,6 @@ module tb_fec;
 
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned DecLatency = 2;
-  localparam int unsigned ReportHexW = ($bits(dec_report_t) + 3) / 4;
 
   typedef enum int {
     READY_ALWAYS,
