@@ -51,6 +51,8 @@ module fer_host_bfm
   int unsigned rx_verdicts[VERDICT_VIRAL+1];
   int unsigned rx_corrected_per_lane[8];
   int unsigned lock_losses;
+  string last_trigger;
+  bit verbose;
   int unsigned partner_errors;
 
   // queues seen by the tests
@@ -95,6 +97,30 @@ module fer_host_bfm
   seq_t partner_clean;
   bit partner_cold;
   int partner_grant[NumClasses];
+
+  // reconfiguration
+  typedef enum int {
+    SWITCH_IDLE,
+    SWITCH_REQUESTED,
+    SWITCH_GRANTING,
+    SWITCH_ANNOUNCING
+  } switch_state_e;
+  switch_state_e switch_state;
+  bit [7:0] switch_map;
+  bit switch_seq_valid;
+  seq_t switch_seq;
+  int switch_margin;
+  bit reject_next;
+  bit [7:0] reject_map;
+  int unsigned switches;
+  int unsigned switch_rejects;
+  bit recovery_req;
+  bit [7:0] recovery_map;
+  bit partner_recovery;
+  bit [7:0] partner_recovery_map;
+  int recovery_delay;
+  longint unsigned lane_lost_cycle[NUM_LANES];
+  int unsigned recoveries;
 
   // receive framer
   bit lane_locked[NUM_LANES];
@@ -142,7 +168,7 @@ module fer_host_bfm
   endtask
 
   task automatic force_viral();
-    if (state == LINK_ACTIVE) trigger();
+    if (state == LINK_ACTIVE) trigger("software request");
   endtask
 
   task automatic inject_bad_crc_next();
@@ -156,6 +182,30 @@ module fer_host_bfm
   task automatic send_protocol_error_next();
     protocol_error_next = 1'b1;
   endtask
+
+  // ask the partner for a new map in both directions
+  task automatic request_switch(input bit [7:0] map);
+    if (!map_allowed(map)) $error("%m: map %b is not four or eight lanes of this link", map);
+    switch_state = SWITCH_REQUESTED;
+    switch_map = map;
+    switch_seq_valid = 1'b0;
+  endtask
+
+  // ask the partner, through the markers, to send on this map
+  task automatic request_recovery(input bit [7:0] map);
+    if (!map_allowed(map)) $error("%m: map %b is not four or eight lanes of this link", map);
+    recovery_req = 1'b1;
+    recovery_map = map;
+  endtask
+
+  function automatic bit map_allowed(bit [7:0] map);
+    return (lane_count(map) == 4 || lane_count(map) == 8) && (map & ~FullMap) == 0;
+  endfunction
+
+  function automatic bit map_locked(bit [7:0] map);
+    for (int lane = 0; lane < NUM_LANES; lane++) if (map[lane] && !lane_locked[lane]) return 1'b0;
+    return 1'b1;
+  endfunction
 
   function automatic int tx_backlog();
     return tx_slot_q.size();
@@ -186,7 +236,9 @@ module fer_host_bfm
     ack_sent = 1'b0;
   endtask
 
-  task automatic trigger();
+  task automatic trigger(input string reason);
+    last_trigger = reason;
+    if (verbose) $display("%m: cycle %0d, %s in %s", cycle, reason, state.name());
     enter_contain(episode + 1'b1);
   endtask
 
@@ -310,6 +362,7 @@ module fer_host_bfm
       end
     end
 
+    reconfig_control(control);
     if (protocol_error_next) begin
       header.kind = KIND_INVALID;
       protocol_error_next = 1'b0;
@@ -325,6 +378,102 @@ module fer_host_bfm
       bad_crc_next = 1'b0;
     end
     tx_seq++;
+  endtask
+
+  // first flit after a marker at least switch_margin flits after this one
+  function automatic seq_t next_switch_seq();
+    int ahead = FlitsPerMarker - tx_period_flits;
+    if (ahead < switch_margin) ahead += FlitsPerMarker;
+    return tx_seq + seq_t'(ahead);
+  endfunction
+
+  task automatic reconfig_control(inout link_control_t control);
+    if (reject_next) begin
+      control.opcode = OP_REJECT;
+      control.lane_map = reject_map;
+      reject_next = 1'b0;
+      return;
+    end
+    case (switch_state)
+      SWITCH_REQUESTED: begin
+        control.opcode   = OP_REQUEST;
+        control.lane_map = switch_map;
+      end
+      SWITCH_GRANTING, SWITCH_ANNOUNCING: begin
+        if (!switch_seq_valid) begin
+          switch_seq = next_switch_seq();
+          switch_seq_valid = 1'b1;
+        end
+        control.opcode = switch_state == SWITCH_GRANTING ? OP_GRANT : OP_SWITCH;
+        control.lane_map = switch_map;
+        control.switch_seq = switch_seq;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // The partner reads these from every flit that passes the crc, in any
+  // link state, so a switch already granted completes through containment.
+  task automatic reconfig_receive(input link_control_t control);
+    case (control.opcode)
+      OP_REQUEST: begin
+        if (control.lane_map == tx_map || switch_state == SWITCH_GRANTING) return;
+        if (switch_state == SWITCH_REQUESTED) return;
+        if (switch_state != SWITCH_IDLE || state == LINK_CONTAIN || !map_allowed(
+                control.lane_map
+            ) || !map_locked(
+                control.lane_map
+            )) begin
+          reject_next = 1'b1;
+          reject_map  = control.lane_map;
+          return;
+        end
+        switch_state = SWITCH_GRANTING;
+        switch_map = control.lane_map;
+        switch_seq_valid = 1'b0;
+      end
+      OP_GRANT: begin
+        if (switch_state != SWITCH_REQUESTED || control.lane_map != switch_map) return;
+        switch_state = SWITCH_ANNOUNCING;
+        switch_seq_valid = 1'b0;
+      end
+      OP_REJECT: begin
+        if (switch_state != SWITCH_REQUESTED || control.lane_map != switch_map) return;
+        switch_state = SWITCH_IDLE;
+        switch_rejects++;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // the transmit map changes only at a marker, which carries the new map
+  task automatic marker_map_step();
+    if ((switch_state == SWITCH_GRANTING || switch_state == SWITCH_ANNOUNCING) &&
+        switch_seq_valid && tx_seq == switch_seq) begin
+      tx_map = switch_map;
+      switch_state = SWITCH_IDLE;
+      switches++;
+    end
+    if (partner_recovery && partner_recovery_map != tx_map) begin
+      tx_map = partner_recovery_map;
+      recoveries++;
+    end
+  endtask
+
+  // a lane of the receive map lost past recovery_delay asks for the first
+  // four locked lanes
+  task automatic recovery_step();
+    bit overdue = 1'b0;
+    bit [7:0] map = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lane_locked[lane]) lane_lost_cycle[lane] = cycle;
+      else if (rx_map[lane] && cycle - lane_lost_cycle[lane] > longint'(recovery_delay))
+        overdue = 1'b1;
+    end
+    if (recovery_delay == 0 || NUM_LANES < 8 || recovery_req || !overdue) return;
+    for (int lane = 0; lane < NUM_LANES && lane_count(map) < 4; lane++)
+      if (lane_locked[lane]) map[lane] = 1'b1;
+    if (lane_count(map) == 4) request_recovery(map);
   endtask
 
   task automatic stripe_flit(input flit_t flit);
@@ -349,7 +498,9 @@ module fer_host_bfm
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       int logical = logical_lane(tx_map, lane);
       if (tx_enabled[lane])
-        entry.word[lane] = make_marker(tx_map, 8'd0, 1'b0, 3'(logical < 0 ? 0 : logical));
+        entry.word[lane] = make_marker(
+            tx_map, recovery_map, recovery_req, 3'(logical < 0 ? 0 : logical)
+        );
     end
     tx_word_q.push_back(entry);
   endtask
@@ -357,7 +508,10 @@ module fer_host_bfm
   task automatic refill();
     flit_t flit;
     sent_flit_t record;
-    if (tx_period_flits == 0) push_marker();
+    if (tx_period_flits == 0) begin
+      marker_map_step();
+      push_marker();
+    end
     build_flit(flit);
     stripe_flit(flit);
     record.flit  = flit;
@@ -430,6 +584,9 @@ module fer_host_bfm
       if (marker && valid_map) begin
         lane_bad[lane] = 0;
         lane_map[lane] = map;
+        partner_recovery = fields.recovery_req && map_allowed(fields.recovery_map);
+        partner_recovery_map = fields.recovery_map;
+        if (recovery_req && map == recovery_map) recovery_req = 1'b0;
         if (map[lane] && fields.logical_lane != 3'(logical_lane(map, lane))) partner_errors++;
       end else begin
         lane_bad[lane]++;
@@ -455,7 +612,7 @@ module fer_host_bfm
   endtask
 
   task automatic lose_alignment();
-    if (aligned && state == LINK_ACTIVE) trigger();
+    if (aligned && state == LINK_ACTIVE) trigger("lane lost");
     aligned = 1'b0;
     rx_flit_word = 0;
   endtask
@@ -635,16 +792,19 @@ module fer_host_bfm
     else verdict = VERDICT_CLEAN;
     rx_flits++;
     rx_verdicts[verdict]++;
+    if (!decoded.uncorrectable && crc32(flit) == flit[8*CrcByte+:32]) reconfig_receive(control);
     rx_corrected_symbols += decoded.corrected;
     for (int logical = 0; logical < lanes; logical++)
       if (decoded.corrected_lanes[logical]) rx_corrected_per_lane[physical_lane(rx_map, logical)]++;
 
     case (state)
       LINK_ACTIVE: begin
-        if (verdict != VERDICT_CLEAN) trigger();
+        if (verdict != VERDICT_CLEAN) trigger(verdict.name());
         else if (is_control) begin
-          if (newer_episode(get_resync(flit).episode)) enter_contain(get_resync(flit).episode);
-          else rx_expected++;
+          if (newer_episode(get_resync(flit).episode)) begin
+            last_trigger = "new episode";
+            enter_contain(get_resync(flit).episode);
+          end else rx_expected++;
         end else begin
           accept_flit(flit);
           accepted = 1'b1;
@@ -666,7 +826,7 @@ module fer_host_bfm
             accepted = 1'b1;
           end else begin
             rx_expected = partner_next;
-            trigger();
+            trigger("sequence after resync");
           end
         end
       end
@@ -688,6 +848,7 @@ module fer_host_bfm
   task automatic receive_step();
     for (int lane = 0; lane < NUM_LANES; lane++) if (rx_valid[lane]) lane_word(lane, rx_data[lane]);
     assemble_step();
+    recovery_step();
     if (state == LINK_LOCKING && aligned) state = LINK_DRAIN;
   endtask
 
@@ -731,6 +892,16 @@ module fer_host_bfm
     tx_enabled = FullMap;
     bad_crc_next = 1'b0;
     skip_seq_next_flag = 1'b0;
+    switch_state = SWITCH_IDLE;
+    switch_map = '0;
+    switch_seq_valid = 1'b0;
+    switch_seq = '0;
+    reject_next = 1'b0;
+    reject_map = '0;
+    recovery_req = 1'b0;
+    recovery_map = '0;
+    partner_recovery = 1'b0;
+    partner_recovery_map = '0;
     protocol_error_next = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_locked[lane] = 1'b0;
@@ -740,6 +911,7 @@ module fer_host_bfm
       lane_map[lane] = '0;
       lane_epoch[lane] = 0;
       lane_q[lane].delete();
+      lane_lost_cycle[lane] = 0;
     end
     global_epoch = 0;
     global_marker_cycle = 0;
@@ -752,6 +924,13 @@ module fer_host_bfm
     cycle = 0;
     episodes = 0;
     rx_drain_rate = 100;
+    verbose = 1'b0;
+    last_trigger = "";
+    switch_margin = 8;
+    recovery_delay = 0;
+    switches = 0;
+    switch_rejects = 0;
+    recoveries = 0;
     set_limits(128, 48, 48, 32);
     reset_state();
   end

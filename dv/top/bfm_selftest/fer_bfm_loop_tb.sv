@@ -258,6 +258,62 @@ module fer_bfm_loop_tb
              u_host_b.episodes, poisoned_ab - poisoned_before);
   endtask
 
+  task automatic switch_case(input string phase, input bit requester_a, input bit [7:0] map);
+    int a_before = u_host_a.episodes;
+    int b_before = u_host_b.episodes;
+    int waited = 0;
+    longint unsigned start = u_host_a.cycle;
+    send_a(300);
+    send_b(300);
+    repeat (30) @(posedge clk);
+    if (requester_a) u_host_a.request_switch(map);
+    else u_host_b.request_switch(map);
+    while (u_host_a.tx_map != map || u_host_b.tx_map != map) begin
+      @(posedge clk);
+      if (++waited > PhaseTimeout) begin
+        fail($sformatf(
+             "%s: maps a %b b %b after %0d cycles", phase, u_host_a.tx_map, u_host_b.tx_map, waited
+             ));
+        return;
+      end
+    end
+    $display("%s: both transmitters on %b after %0d cycles", phase, map, u_host_a.cycle - start);
+    wait_quiet(phase);
+    if (u_host_a.episodes != a_before || u_host_b.episodes != b_before)
+      fail($sformatf("%s: containment ran", phase));
+  endtask
+
+  // a lane stuck both ways is lost, and each side asks for a map without it
+  task automatic recovery_case(input string phase, input int lane);
+    int a_before = u_host_a.episodes;
+    int b_before = u_host_b.episodes;
+    int waited = 0;
+    u_host_a.verbose = $test$plusargs("verbose");
+    u_host_b.verbose = $test$plusargs("verbose");
+    u_host_a.recovery_delay = 300;
+    u_host_b.recovery_delay = 300;
+    send_a(200);
+    send_b(200);
+    repeat (30) @(posedge clk);
+    u_channel_ab.stuck_lane(lane, 64'h5a5a_c3c3_0ff0_a55a);
+    u_channel_ba.stuck_lane(lane, 64'h3c3c_a5a5_f00f_5aa5);
+    while (u_host_a.tx_map[lane] || u_host_b.tx_map[lane]) begin
+      @(posedge clk);
+      if (++waited > PhaseTimeout) begin
+        fail($sformatf(
+             "%s: maps a %b b %b after %0d cycles", phase, u_host_a.tx_map, u_host_b.tx_map, waited
+             ));
+        return;
+      end
+    end
+    wait_quiet(phase);
+    u_channel_ab.release_lane(lane);
+    u_channel_ba.release_lane(lane);
+    check_episodes(phase, a_before, b_before);
+    $display("%s: maps a %b b %b, episodes a %0d b %0d", phase, u_host_a.tx_map, u_host_b.tx_map,
+             u_host_a.episodes, u_host_b.episodes);
+  endtask
+
   task automatic check_code(input string build_dir, input string script);
     int file;
     string path = {build_dir, "/encoder_flits.hex"};
@@ -341,6 +397,13 @@ module fer_bfm_loop_tb
     containment_case("sequence gap", 2);
     containment_case("protocol error", 3);
     containment_case("software viral", 4);
+
+    if (NUM_LANES == 8) begin
+      switch_case("degrade to x4", 1'b1, 8'h0f);
+      switch_case("x4 to x4", 1'b0, 8'hf0);
+      switch_case("upgrade to x8", 1'b1, 8'hff);
+      recovery_case("lane recovery", 2);
+    end
 
     if (u_host_a.partner_errors != 0 || u_host_b.partner_errors != 0)
       fail("partner message errors counted");
