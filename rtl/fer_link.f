@@ -17,5 +17,6 @@ fer_contain.sv
 fer_reconfig_health.sv
 fer_reconfig_sched.sv
 fer_reconfig.sv
+fer_csr_log.sv
 fer_csr.sv
 fer_link.sv

@@ -1,0 +1,2 @@
+tb_csr.sv
+fer_regs_dpi.c
