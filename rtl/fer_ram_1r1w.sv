@@ -49,8 +49,8 @@ module fer_ram_1r1w #(
     assign wr_data_padded = PaddedWidth'(wr_data_i);
     assign wr_row = RowWidth'(wr_addr_i);
     assign rd_row = RowWidth'(rd_addr_i);
-    assign wr_bank = BankWidth'(wr_addr_i >> TallRowWidth);
-    assign rd_bank = BankWidth'(rd_addr_i >> TallRowWidth);
+    assign wr_bank = BankWidth'(32'(wr_addr_i) >> TallRowWidth);
+    assign rd_bank = BankWidth'(32'(rd_addr_i) >> TallRowWidth);
 
     // 128-row banks first, then at most one 64-row bank
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
