@@ -83,7 +83,9 @@ Transmit pipeline
 -----------------
 
 The packer forms one whole flit at a time (bytes 0 to 227, the rest zero) and
-offers it to the encoder on ``flit_valid_o``/``flit_ready_i``. The encoder
+offers it to the encoder on ``flit_valid_o``/``flit_ready_i``. Unlike the
+ports, this offer is not stable until taken: the packer keeps binding slots
+and credit returns to it until the cycle in which the encoder takes it. The encoder
 takes a flit in the cycle in which the last beat of the previous flit is
 taken by the framer, or whenever it is empty, and offers beat 0 registered in
 the next cycle. It fills the CRC (bytes 228 to 231) and the check bytes

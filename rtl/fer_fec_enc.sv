@@ -159,7 +159,9 @@ module fer_fec_enc
 
   // assertions
   `FER_ASSERT_KNOWN(a_ctl_known, {flit_ready_o, beat_valid_o})
-  `FER_ASSERT_HOLD(a_flit_hold, flit_valid_i, flit_ready_o, flit_data_i[CrcCoverBits-1:0])
+  // the packer keeps binding slots and returns until the flit is taken, so
+  // only the offer itself must hold
+  `FER_ASSERT(a_flit_offer_held, flit_valid_i && !flit_ready_o |=> flit_valid_i)
   `FER_ASSERT_HOLD(a_beat_hold, beat_valid_o, beat_ready_i, {beat_idx_o, beat_data_o})
   `FER_ASSERT(a_first_beat, flit_take |=> beat_valid_o && beat_idx_o == '0)
   `FER_ASSERT(a_beat_order, beat_take && !last_take |=> beat_idx_o == $past(beat_idx_o) + 1'b1)
