@@ -499,7 +499,7 @@ module fer_host_bfm
       int logical = logical_lane(tx_map, lane);
       if (tx_enabled[lane])
         entry.word[lane] = make_marker(
-            tx_map, recovery_map, recovery_req, 3'(logical < 0 ? 0 : logical)
+            tx_map, recovery_map, recovery_req, 3'(logical < 0 ? lane : logical)
         );
     end
     tx_word_q.push_back(entry);
@@ -561,7 +561,15 @@ module fer_host_bfm
     marker_t fields = marker_t'(word);
     bit marker = is_marker(word);
     bit [7:0] map = fields.lane_map;
-    bit valid_map = lane_count(map) == 4 || lane_count(map) == 8;
+    bit valid_map = map_allowed(map);
+
+    // a marker naming this lane must give its rank in the map
+    if (marker && valid_map && map[lane] && fields.logical_lane != 3'(logical_lane(
+            map, lane
+        ))) begin
+      marker = 1'b0;
+      partner_errors++;
+    end
     if (!lane_locked[lane]) begin
       if (marker && valid_map) begin
         if (lane_candidate[lane] && lane_position[lane] == marker_period(
@@ -587,7 +595,6 @@ module fer_host_bfm
         partner_recovery = fields.recovery_req && map_allowed(fields.recovery_map);
         partner_recovery_map = fields.recovery_map;
         if (recovery_req && map == recovery_map) recovery_req = 1'b0;
-        if (map[lane] && fields.logical_lane != 3'(logical_lane(map, lane))) partner_errors++;
       end else begin
         lane_bad[lane]++;
         if (lane_bad[lane] >= LostLockMarkers) begin
@@ -725,13 +732,14 @@ module fer_host_bfm
   function automatic bit protocol_error(header_t header, link_control_t control);
     int count[NumClasses] = '{default: 0};
     if (header.kind == KIND_INVALID || control.opcode > OP_SWITCH) return 1'b1;
-    if (header.kind != KIND_PAYLOAD || state != LINK_ACTIVE) return 1'b0;
+    if (header.kind != KIND_PAYLOAD) return header.slot_valid != 0;
     for (int slot = 0; slot < SlotsPerFlit; slot++)
     if (header.slot_valid[slot]) begin
       int cls = header.slot_class[2*slot+:2];
       if (cls >= NumClasses) return 1'b1;
       count[cls]++;
     end
+    if (state != LINK_ACTIVE && state != LINK_SYNC) return 1'b0;
     foreach (count[cls])
     if (count[cls] > rx_owned[cls] - rx_held[cls] - rx_pending[cls]) return 1'b1;
     return 1'b0;
@@ -788,7 +796,7 @@ module fer_host_bfm
     else if (crc32(flit) != flit[8*CrcByte+:32]) verdict = VERDICT_CRC;
     else if (state == LINK_ACTIVE && header.seq != rx_expected) verdict = VERDICT_SEQUENCE;
     else if (protocol_error(header, control)) verdict = VERDICT_PROTOCOL;
-    else if (state == LINK_ACTIVE && !is_control && header.viral) verdict = VERDICT_VIRAL;
+    else if (!is_control && header.viral) verdict = VERDICT_VIRAL;
     else verdict = VERDICT_CLEAN;
     rx_flits++;
     rx_verdicts[verdict]++;
