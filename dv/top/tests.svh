@@ -14,6 +14,12 @@ longint tx_cycle_by_seq[SeqSpace];
 logic [7:0] rx_map;
 logic [7:0] tx_map;
 bit credit_checks_on;
+bit switch_watch;
+logic [7:0] switch_target;
+longint grant_cycle;
+longint module_switch_cycle;
+bit host_switch_seen;
+flit_t host_switch_flit;
 bit becoming_active;
 bit watch_bad_returns;
 int bad_flit_returns;
@@ -91,6 +97,12 @@ always @(negedge clk) begin
     flit   = u_host.sent_flit_q[sent_seen].flit;
     fields = decode_flit(flit);
     u_model.host_sent(flit);
+    if (switch_watch && !host_switch_seen && u_host.switch_seq_valid
+        && fields.seq == u_host.switch_seq) begin
+      host_switch_seen = 1'b1;
+      host_switch_flit = flit;
+      rx_map = switch_target;
+    end
     sent_by_seq[fields.seq] = flit;
     if (occupancy_on && fields.kind != FlitControl) begin
       occupancy_host_flits++;
@@ -116,6 +128,13 @@ always @(negedge clk) begin
     clean = u_host.recv_flit_q[recv_seen].verdict == VERDICT_CLEAN
           || u_host.recv_flit_q[recv_seen].verdict == fer_tb_pkg::VERDICT_VIRAL;
     u_model.module_flit(flit, clean, u_host.recv_flit_q[recv_seen].accepted);
+    if (switch_watch && clean && grant_cycle < 0 && fields.opcode == 4'd2)
+      grant_cycle = u_timing.tx_first_word(flit, tx_map);
+    if (switch_watch && clean && module_switch_cycle < 0
+        && u_host.rx_map == switch_target) begin
+      tx_map = switch_target;
+      module_switch_cycle = u_timing.tx_first_word(flit, tx_map);
+    end
     tx_cycle_by_seq[fields.seq] = u_timing.tx_first_word(flit, tx_map);
     if (occupancy_on && clean && fields.kind != FlitControl) begin
       occupancy_module_flits++;
@@ -358,6 +377,11 @@ task automatic test_bringup();
   u_apb.write(RegSwitchMargin, 32'h0000_0020, 4'b0000);
   u_apb.read_check(RegSwitchMargin, 16);
   u_apb.write(RegSwitchMargin, 8);
+  u_apb.read_check(RegId | 12'h003, IdValue);
+  u_apb.write(RegId, 32'h0, 4'hF, 3'b000, 1'b1);
+  u_apb.read_check(RegId, IdValue);
+  u_apb.read(12'hFFC, data, 3'b000, 1'b1);
+  check(data == 0, $sformatf("read of an unmapped address returned %h", data));
   wait_link_up("bring-up");
   u_apb.read_check(RegLinkStatus, StateActive, 32'h0000_000F);
   check(u_media.cold_fences == 1, $sformatf("%0d cold fences at bring-up", u_media.cold_fences));
@@ -750,6 +774,45 @@ task automatic check_error_log(int verdict);
         "episode counter %0d, %0d episodes seen", data, u_model.episodes));
 endtask
 
+// the host asks for a new map under full load, timed from the block's grant
+task automatic test_degrade(logic [7:0] target);
+  int waited;
+  longint done;
+  longint host_side;
+  wait_link_up("degrade");
+  media_saturate(1'b1);
+  host_traffic_on = 1'b1;
+  host_backlog_target = 16;
+  cycles($urandom_range(3000, 1500));
+  switch_target = target;
+  switch_watch  = 1'b1;
+  u_host.request_switch(target);
+  waited = 0;
+  while (waited < 5000 && !(host_switch_seen && module_switch_cycle >= 0)) begin
+    @(posedge clk);
+    waited++;
+  end
+  cycles(100);
+  switch_watch = 1'b0;
+  check(grant_cycle >= 0, "no grant from the block");
+  check(host_switch_seen && module_switch_cycle >= 0, $sformatf(
+        "switch to %b not done in 5000 cycles (host sent on it %b, block sent on it %b)",
+        target,
+        host_switch_seen,
+        module_switch_cycle >= 0
+        ));
+  if (grant_cycle >= 0 && host_switch_seen && module_switch_cycle >= 0) begin
+    host_side = u_timing.rx_last_word(host_switch_flit, target);
+    check(host_side >= 0, "first host flit on the new map not found on the receive pins");
+    done = host_side > module_switch_cycle ? host_side : module_switch_cycle;
+    measure("degrade_cycles", done - grant_cycle);
+    check(done - grant_cycle <= 1000, $sformatf(
+          "switch done %0d cycles after the grant, the limit is 1000", done - grant_cycle));
+  end
+  check(u_model.episodes == 0, $sformatf("%0d episodes during the switch", u_model.episodes));
+  cycles(3000);
+endtask
+
 // test selection and watchdog
 
 initial begin
@@ -762,6 +825,10 @@ initial begin
   rx_map = FullMap;
   tx_map = FullMap;
   credit_checks_on = 1'b1;
+  switch_watch = 1'b0;
+  grant_cycle = -1;
+  module_switch_cycle = -1;
+  host_switch_seen = 1'b0;
   watch_bad_returns = 1'b0;
   bad_flit_returns = 0;
   host_traffic_on = 1'b0;
@@ -817,6 +884,8 @@ initial begin
     "host_viral": test_host_viral();
     "credit_loss": test_credit_loss();
     "soft_contain": test_soft_contain();
+    "degrade": test_degrade(8'h0F);
+    "remap": test_degrade(8'h5A);
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
