@@ -292,7 +292,7 @@ module fer_media_bfm
       end
     end else begin
       commit_armed = 1'b0;
-      commit_ready <= commit_eager && fence_ready();
+      commit_ready <= commit_eager;
     end
   end
 

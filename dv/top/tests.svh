@@ -130,8 +130,7 @@ always @(negedge clk) begin
     u_model.module_flit(flit, clean, u_host.recv_flit_q[recv_seen].accepted);
     if (switch_watch && clean && grant_cycle < 0 && fields.opcode == 4'd2)
       grant_cycle = u_timing.tx_first_word(flit, tx_map);
-    if (switch_watch && clean && module_switch_cycle < 0
-        && u_host.rx_map == switch_target) begin
+    if (switch_watch && clean && module_switch_cycle < 0 && u_host.rx_map == switch_target) begin
       tx_map = switch_target;
       module_switch_cycle = u_timing.tx_first_word(flit, tx_map);
     end
@@ -508,30 +507,43 @@ task automatic test_contain(string kind);
 endtask
 
 task automatic test_reset();
+  int dropped_before;
   wait_link_up("bring-up");
   media_saturate(1'b1);
   host_traffic_on = 1'b1;
   host_backlog_target = 8;
   random_back_pressure();
+  u_media.commit_delay_min = 20;
+  u_media.commit_delay_max = 80;
   cycles($urandom_range(4000, 2000));
 
-  // every port is offered a transfer in the first cycle after reset
+  // writes are left uncommitted, and every port is offered a transfer in the
+  // first cycle after reset
+  dropped_before = u_media.dropped;
+  u_media.set_request_pace(PaceAlways);
+  u_media.set_response_pace(PaceAlways);
   @(posedge clk);
   rst_n <= 1'b0;
+  u_media.commit_delay_min = 0;
+  u_media.commit_delay_max = 4;
+  u_media.commit_eager = 1'b1;
   cycles($urandom_range(20, 3));
   rst_n <= 1'b1;
-  u_media.set_request_pace(PaceAlways);
   fork
-    begin
-      logic [31:0] data;
-      u_apb.read(12'h000, data);
-    end
+    u_apb.read_check(RegId, IdValue);
   join_none
   @(posedge clk);
-  check(u_apb.psel === 1'b1, "no APB access in the first cycle after reset");
+  check(
+      psel === 1'b1 && penable === 1'b0 && media_rsp_valid === 1'b1 && media_req_ready === 1'b1
+        && commit_ready === 1'b1,
+      "not every port was offered a transfer in the first cycle");
+  u_media.commit_eager = 1'b0;
+  @(posedge clk);
+  check(pready === 1'b1, "the APB access of the first cycle after reset waited");
   wait_link_up("bring-up after reset");
   check(u_model.cold_fences == 2, $sformatf(
         "%0d cold fences over two bring-ups", u_model.cold_fences));
+  check(u_media.dropped > dropped_before, "no uncommitted write was left at the reset");
   random_back_pressure();
   cycles(4000);
 endtask
