@@ -44,12 +44,9 @@ package fer_lane_pkg;
   // logical lane of a physical lane, its rank among the lanes of the map
   function automatic logic [LaneIdW-1:0] lane_rank(input lane_map_t lane_map,
                                                    input int unsigned lane);
-    logic [LaneIdW-1:0] rank;
-    rank = '0;
-    for (int lower = 0; lower < int'(MaxLanes); lower++) begin
-      if (lower < int'(lane)) rank += LaneIdW'(lane_map[lower]);
-    end
-    return rank;
+    lane_map_t below;
+    below = lane_map & lane_map_t'((32'd1 << lane) - 32'd1);
+    return LaneIdW'(map_width(below));
   endfunction
 
   // physical lane of a logical lane of an x4 map

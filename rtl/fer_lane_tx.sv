@@ -42,7 +42,6 @@ module fer_lane_tx
   logic      [ WordIdxW-1:0]                   word_idx_q;
   lane_map_t                                   map_q;
   logic                                        narrow_q;
-  logic      [NUM_LANES-1:0][     LaneIdW-1:0] rank_q;
 
   // flit in flight
   logic                                        skip_q;
@@ -103,18 +102,12 @@ module fer_lane_tx
       word_idx_q <= '0;
       map_q <= FullMap;
       narrow_q <= map_narrow(FullMap);
-      for (int lane = 0; lane < int'(NUM_LANES); lane++) begin
-        rank_q[lane] <= lane_rank(FullMap, lane);
-      end
     end else if (phy_tx_ready_i) begin
       if (marker_due_q) begin
         marker_due_q <= 1'b0;
         word_idx_q <= '0;
         map_q <= new_map;
         narrow_q <= map_narrow(new_map);
-        for (int lane = 0; lane < int'(MaxLanes); lane++) begin
-          rank_q[lane] <= lane_rank(new_map, lane);
-        end
       end else begin
         marker_due_q <= last_word;
         word_idx_q   <= last_word ? '0 : word_idx_q + 1'b1;
@@ -149,18 +142,19 @@ module fer_lane_tx
     logic [LaneWordBits-1:0] marker_word_d;
     logic [LaneWordBits-1:0] data_word_d;
     logic [     LaneIdW-1:0] logical;
+    logic [     LaneIdW-1:0] rank;
 
     // A standby lane marks itself with its physical number, so the receiver
     // can tell it from the active lanes, whose logical numbers run 0 to 3.
+    assign rank = lane_rank(map_q, lane);
     assign logical = new_map[lane] ? lane_rank(new_map, lane) : LaneIdW'(lane);
     assign marker_word_d = marker_word(new_map, recovery_map_i, recovery_req_i, logical);
 
     always_comb begin
       data_word_d = IdleWord;
       if (map_q[lane]) begin
-        if (second_half && hold_valid_q)
-          data_word_d = hold_q[LaneWordBits*rank_q[lane][1:0]+:LaneWordBits];
-        else if (take) data_word_d = beat_word[LaneWordBits*rank_q[lane]+:LaneWordBits];
+        if (second_half && hold_valid_q) data_word_d = hold_q[LaneWordBits*rank[1:0]+:LaneWordBits];
+        else if (take) data_word_d = beat_word[LaneWordBits*rank+:LaneWordBits];
       end
     end
 

@@ -250,7 +250,9 @@ module tb_lanes
       m_flit_pos = 0;
       m_pins = '0;
       m_idle = '1;
-      if (tx_data !== '0 || tx_idle !== '1 || beat_ready !== 1'b0 || rx_beat_valid !== 1'b0) begin
+      // the first edge applies a reset that was low from time zero
+      if (cycle != 0
+          && (tx_data !== '0 || tx_idle !== '1 || beat_ready !== 1'b0 || rx_beat_valid !== 1'b0)) begin
         errors++;
         $error("cycle %0d: transfer or pins not idle in reset", cycle);
       end
@@ -380,6 +382,7 @@ module tb_lanes
   endfunction
 
   always @(posedge clk) begin
+    logic [BeatBits-1:0] expected;
     int arrival;
     int latency;
     int slot;
@@ -409,13 +412,13 @@ module tb_lanes
           end
         end
         if (sb_synced) begin
-          if (rx_beat_data !== expected_beat(
-                  sb_slot, sb_beat
-              ) || rx_beat_idx !== sb_beat || rx_beat_map !== slot_map[sb_slot]) begin
+          expected = expected_beat(sb_slot, sb_beat);
+          if (rx_beat_data !== expected || rx_beat_idx !== sb_beat
+              || rx_beat_map !== slot_map[sb_slot]) begin
             errors++;
             $error("cycle %0d: slot %0d beat %0d: data %s, index %0d, map %h/%h", cycle, sb_slot,
-                   sb_beat, (rx_beat_data === expected_beat(sb_slot, sb_beat)) ? "ok" : "wrong",
-                   rx_beat_idx, rx_beat_map, slot_map[sb_slot]);
+                   sb_beat, (rx_beat_data === expected) ? "ok" : "wrong", rx_beat_idx, rx_beat_map,
+                   slot_map[sb_slot]);
           end
           arrival = last_arrival(sb_slot, sb_beat);
           latency = cycle - arrival;
@@ -426,7 +429,8 @@ module tb_lanes
           end
           if (latency < latency_min) latency_min = latency;
           if (latency > latency_max) latency_max = latency;
-          if (sb_beat == 0 && slot_viral[sb_slot]) begin
+          // a burst in the channel may hit the header bit itself
+          if (sb_beat == 0 && slot_viral[sb_slot] && expected[ViralBit] === 1'b1) begin
             viral_received++;
             if (rx_beat_data[ViralBit] !== 1'b1) begin
               errors++;
