@@ -1,0 +1,263 @@
+Lane framing and deskew
+=======================
+
+The transmit framer ``fer_lane_tx`` spreads the encoder's 512-bit beats over
+the PHY lanes and inserts alignment markers. The receive framer
+``fer_lane_rx`` locks each lane on its markers in ``fer_lane_rx_lane``,
+removes the skew between lanes in an 8-word FIFO per lane, and rebuilds the
+beats for the decoder. Both follow the lane map, which selects all eight lanes
+(x8) or any four of them (x4). The 4-lane build runs x4 on lanes 0 to 3 only.
+Constants and the lock and read states are in ``fer_lane_pkg``.
+
+Lane format
+-----------
+
+Every lane word carries eight consecutive flit bytes. Logical lane ``k`` is the
+``k``-th set bit of the map, counted from lane 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - width
+     - word times per flit
+     - bytes on logical lane ``k`` in word ``w`` of the flit
+     - beat of the decoder
+   * - x8
+     - 4
+     - ``64w + 8k`` to ``64w + 8k + 7``
+     - one word from each lane
+   * - x4
+     - 8
+     - ``32w + 8k`` to ``32w + 8k + 7``
+     - two consecutive words from each lane
+
+A marker period is one marker word on every enabled lane followed by 64
+flits, which is 256 data words per lane at x8 and 512 at x4. Flits start right
+after a marker, so flit and beat boundaries follow from the marker position
+alone. Enabled lanes outside the map (standby lanes) carry markers in the same
+word time as the active lanes and ``IdleWord`` otherwise. A lane whose
+``lane_enable_i`` is low drives zero data with ``phy_tx_elec_idle_o`` high.
+
+The marker word is ``marker_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - content
+   * - 63:32
+     - ``pattern``
+     - ``MarkerPattern`` (``0x4f1db7a2``)
+   * - 31:24
+     - ``lane_map``
+     - map of the flits that follow the marker
+   * - 23:16
+     - ``recovery_map``
+     - map asked for by a recovery request
+   * - 15
+     - ``recovery_req``
+     - recovery request
+   * - 14:12
+     - ``logical_lane``
+     - logical lane in ``lane_map``, or the physical lane number on a standby
+       lane
+   * - 11:8
+     - ``reserved``
+     - zero
+   * - 7:0
+     - ``check``
+     - CRC-8 (polynomial ``0x07``, start value zero) over bits 63:8, most
+       significant bit first
+
+A standby lane carries its physical number, so that a marker can never be
+mistaken for that of an active lane, whose logical numbers run 0 to 3 at x4.
+
+Transmit framer
+---------------
+
+The framer advances one word time in every cycle with ``phy_tx_ready_i`` high
+and loads the next word of every lane into the output register, so a word
+taken from the encoder in cycle t is on the pins in cycle t+1 and stays there
+until the PHY takes it. The first load after reset is a marker. The PHY takes
+the reset value of the register (zero on every lane) before it.
+
+A beat is taken (``beat_ready_o``) in word times that are not marker slots, in
+every one at x8 and in the first of each pair at x4, where the second word of
+each lane is held in a 256-bit register. If ``beat_valid_i`` is low when beat
+0 of a flit is due, the whole flit slot goes out as ``IdleWord`` and its
+beats 1 to 3 are not asked for. The encoder must keep ``beat_valid_i`` high
+from beat 0 to beat 3 of a flit.
+
+The map changes only at a marker. The marker carries ``next_map_i`` as it is
+at the marker load, and that map applies from the next word. A request that
+is not a legal map keeps the current one. The 4-lane build ignores
+``next_map_i`` and always sends ``0x0f``. The recovery fields come from
+``recovery_req_i`` and ``recovery_map_i`` at the same load.
+
+The viral bit is set at the output register. When ``viral_i`` is high in the
+cycle that beat 0 of a flit is taken, every beat of that flit is XORed with
+its quarter of ``fer_gf_pkg::viral_flip_mask()``, which sets the header bit
+(flit bit 14) and corrects the CRC and the check bytes in beat 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - meaning
+   * - ``flit_due_o``
+     - cycles until beat 0 of the next flit is taken, counting the PHY as
+       ready and a marker slot in between, 0 meaning this cycle (at most 8)
+   * - ``flit_pos_o``
+     - position (0 to 63) in the marker period of the flit whose beat 0 was
+       taken last
+   * - ``marker_o``
+     - high in the cycle a marker is loaded
+   * - ``map_o``
+     - map of the words being loaded
+
+Lane lock
+---------
+
+Each lane passes ``phy_rx_block_lock_i`` and ``phy_rx_elec_idle_i`` through a
+``fer_sync``. A received word is a good marker when its pattern and check byte
+are right, its map is legal for the build, and, for a lane in that map, its
+logical lane equals the lane's rank in the map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - leaves on
+   * - ``LANE_SEARCH``
+     - a good marker, to ``LANE_CONFIRM``
+   * - ``LANE_CONFIRM``
+     - a good marker exactly one period later, to ``LANE_LOCKED``, where the
+       period is 256 or 512 valid words after the marker as its map is x8 or
+       x4. A good marker elsewhere restarts the count, and any other word in
+       the marker slot returns to ``LANE_SEARCH``.
+   * - ``LANE_LOCKED``
+     - the third bad or missing marker in a row
+
+Every state returns to ``LANE_SEARCH`` when block lock is low, electrical
+idle is high, the lane is disabled, or the deskew logic drops the lane. A
+locked lane writes every data word into its FIFO and skips the word in each
+marker slot. The first word after a marker slot is flagged as a start word,
+whether the marker was good or not, and a bad marker keeps the map and the
+spacing of the last good one. The recovery fields of the last good marker are
+kept while the lane is locked.
+
+Deskew and map adoption
+-----------------------
+
+The reader works in cycle 1. It reads the lanes of the read map together when
+each holds one word (x8) or two words (x4), with start flags that agree with
+its position, so a beat is loaded into the beat register in the cycle after
+the last of its words was written. The read map is the active map within a
+period, and the candidate map at a marker boundary. The candidate is the map
+carried by a locked lane whose map names only locked lanes that carry the same
+map, the lowest such lane winning, and it is registered one cycle after the
+lane maps change. It can therefore differ from the active map only at a
+boundary, and a switch takes effect for the words after the marker that
+carries it. ``beat_idx_o`` counts 0 to 3 from each boundary, and a period
+holds exactly 256 beats at either width.
+
+Lanes outside the read map never gate it. They drain their words as they
+arrive, two per cycle, and hold a start word until the reader passes that
+boundary. A standby lane is inside the skew window when its start word
+reaches the head no earlier than ``SkewWindowWords`` (8) words before the
+reader's boundary and no later than 8 words after it, and its FIFO never fills
+while it waits. Outside the window it raises ``skew_error_o`` and drops lock.
+
+The reader leaves the adopted state and waits for the next boundary at which
+the candidate's start words are all present when an active lane loses lock,
+when the start flags of the active lanes disagree, when an active lane's FIFO
+fills because another active lane has stopped (those that lack words are
+dropped and ``skew_error_o`` is raised), or when a FIFO fills while the reader
+waits at a boundary. While waiting, a lane whose FIFO fills discards its
+oldest word. The beat stream can therefore stop inside a flit, and the next
+beat delivered has index 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - meaning
+   * - ``beat_valid_o``, ``beat_data_o``, ``beat_idx_o``
+     - one beat with logical lane ``k`` in bytes ``8k`` to ``8k + 7`` (x8), or
+       in bytes ``8k`` and ``32 + 8k`` onwards (x4)
+   * - ``beat_map_o``
+     - map of the flit on the beat outputs
+   * - ``map_o``
+     - active map, zero until the first adoption
+   * - ``map_locked_o``
+     - the active map is adopted and all its lanes are locked
+   * - ``active_lost_o``
+     - a lane of the active map is not locked
+   * - ``lane_locked_o``
+     - per lane, ``LANE_LOCKED``
+   * - ``recovery_req_o``, ``recovery_map_o``
+     - a recovery request in the last good marker of any locked lane, with
+       the map of the lowest such lane, one cycle later
+   * - ``skew_error_o``
+     - one-cycle pulse per skew or stall fault
+
+Latency
+-------
+
+The last word of a beat that becomes valid on the pins of the last active lane
+to deliver it in cycle 0 is written into that lane's FIFO at the end of cycle
+0, and the beat is visible on ``beat_*_o`` in cycle 2. This holds at both
+widths, through a switch, for any skew within the window, and when the most
+skewed lane is on standby. Each lane FIFO covers 2 words (128 UI) of skew
+plus the difference of the valid gaps of two lanes.
+
+Limitations
+-----------
+
+A lane that stays locked while its valid is held low for good never misses a
+marker, so it keeps its lock. As an active lane it is dropped once another
+active lane's FIFO fills. Before a map is adopted, and as a standby lane in
+acquisition, it can hold back adoption of a map that includes it.
+
+Verification
+------------
+
+``tb_lanes`` connects ``fer_lane_tx`` to ``fer_lane_rx`` through
+``tb_lanes_channel``. The channel delays each lane by 3 cycles plus a skew of
+0 to 2 words (the largest on one lane chosen at random), gives each lane its
+own 15-in-16 valid phase with the transmit ready 15 in 16, flips bursts of up
+to 57 bits in data and marker words, and models a stuck lane, block lock low,
+electrical idle, dropouts that lose words, and larger skews. A reference of
+the lane format, written from this chapter, predicts every word on the
+transmit pins and the handshake outputs in every cycle, and checks every
+received beat against the flit sent, with the bursts the channel logged, the
+beat index, the map and a latency of exactly 2 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - content
+   * - ``lanes_x8``
+     - x8 with viral flits and bursts, two bad markers on one lane (kept),
+       three on another (dropped, relocked)
+   * - ``lanes_x4``
+     - x8, then two x4 maps with the most skewed lane on standby, an x4 map
+       with it active, and x8 again, with no beat lost across the switches
+   * - ``lanes_faults``
+     - at x4, recovery request, stuck, block lock, electrical idle, dropout,
+       a 14-word skew and a disabled transmitter on a standby lane, then a
+       stuck active lane recovered by a map without it and a return to x8
+   * - ``lanes_reset``
+     - reset in mid-traffic at x4, relock at x8
+   * - ``lanes_late_source``
+     - the encoder starts after the first flit slots
+   * - ``lanes_narrow``
+     - the 4-lane build, with bad markers and a dropout
+
+The tests were run with the lane modules alone, on seeds 1 to 3, in the
+simulator and in Verilator. ``make test`` runs them with the full RTL list,
+which did not yet compile when these figures were taken. Every run passed,
+with a latency of exactly 2 cycles on every beat (between 1,790 and 8,953
+beats per run).
