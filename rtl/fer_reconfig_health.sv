@@ -18,9 +18,8 @@ module fer_reconfig_health
     input logic      [          7:0] health_threshold_i,
     input logic      [         15:0] bucket_flits_i,
 
-    output logic                      degrade_o,
-    output lane_map_t                 degrade_map_o,
-    output logic      [NUM_LANES-1:0] lane_over_o
+    output logic      degrade_o,
+    output lane_map_t degrade_map_o
 );
 
   localparam int unsigned NumBuckets = 8;
@@ -31,6 +30,7 @@ module fer_reconfig_health
   localparam int unsigned WindowW = BucketW + BucketIdxW;
   localparam int unsigned RankW = 3;
   localparam int unsigned TargetLanes = 4;
+  localparam logic [3:0] TargetWidth = 4'(TargetLanes);
   localparam logic [BucketW-1:0] BucketMax = '1;
   localparam lane_map_t LaneMask = lane_map_t'((1 << NUM_LANES) - 1);
 
@@ -214,10 +214,8 @@ module fer_reconfig_health
 
   assign degrade_o = degrade_q;
   assign degrade_map_o = degrade_map_q;
-  assign lane_over_o = over_q;
 
-  `FER_ASSERT_IMPLY(DegradeMapFour, degrade_map_o != '0, map_width(degrade_map_o
-                    ) == 4'(TargetLanes))
+  `FER_ASSERT_IMPLY(DegradeMapFour, degrade_map_o != '0, map_width(degrade_map_o) == TargetWidth)
   `FER_ASSERT(DegradeMapInRange, (degrade_map_o & ~LaneMask) == '0)
   `FER_ASSERT(VerdictSpacing, verdict_valid_i |=> !verdict_valid_i)
   `FER_COVER(BucketTurns, bucket_end)
