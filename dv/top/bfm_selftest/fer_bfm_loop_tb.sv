@@ -247,12 +247,13 @@ module fer_bfm_loop_tb
       1: u_host_a.inject_bad_crc_next();
       2: u_host_a.skip_seq_next();
       3: u_host_a.send_protocol_error_next();
-      default: u_host_b.force_viral();
+      4: u_host_b.force_viral();
+      default: u_channel_ab.dropout(0, 6);
     endcase
     repeat (200) @(posedge clk);
     wait_quiet(phase);
     check_episodes(phase, a_before, b_before);
-    if (which != 4 && poisoned_ab == poisoned_before)
+    if (which < 4 && poisoned_ab == poisoned_before)
       $display("%s: no slot a to b was poisoned", phase);
     $display("%s: episodes a %0d b %0d, poisoned a to b %0d", phase, u_host_a.episodes,
              u_host_b.episodes, poisoned_ab - poisoned_before);
@@ -397,6 +398,7 @@ module fer_bfm_loop_tb
     containment_case("sequence gap", 2);
     containment_case("protocol error", 3);
     containment_case("software viral", 4);
+    containment_case("dropout", 5);
 
     if (NUM_LANES == 8) begin
       switch_case("degrade to x4", 1'b1, 8'h0f);
