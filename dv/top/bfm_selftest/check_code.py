@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""Check flits from the host model's encoder against galois and zlib.
-
-Each line of the input holds one 256-byte flit as a hexadecimal number in
-which byte i sits at bits 8i+7..8i.
-"""
 
 import sys
 import zlib
@@ -36,6 +31,7 @@ def main(path):
         return 1
 
     failures = 0
+    # byte i of a flit sits at bits 8i+7..8i of its line
     for number, line in enumerate(lines):
         flit = int(line, 16).to_bytes(FLIT_BYTES, "little")
         crc = int.from_bytes(flit[CRC_BYTE:CHECK_BYTE], "little")
