@@ -64,6 +64,7 @@ module fer_ref_model
   int delivered;
   int delivered_class[NumClasses];
   int dropped_req;
+  logic [SlotMetaBits-1:0] dropped_meta[$];
   seq_t last_delivered_seq;
   bit any_delivered;
   int last_delivered_index;
@@ -194,12 +195,13 @@ module fer_ref_model
     host_next_seq  = fields.seq + 1'b1;
 
     // after the fence, flits of the activation that was cut are dropped
-    if (fields.kind == FlitPayload && !fields.viral && !bad) begin
+    if (fields.kind == FlitPayload && !fields.viral) begin
       for (int k = 0; k < SlotsPerFlit; k++) begin
         if (fields.slot_valid[k]) begin
           record.slots++;
-          if (fence_done && host_activation <= cut_activation) begin
+          if (bad || (fence_done && host_activation <= cut_activation)) begin
             dropped_req++;
+            dropped_meta.push_back(flit_slot(flit, k).meta);
           end else begin
             expect_req.push_back('{flit_slot(flit, k), index, host_activation});
             in_queue[flit[18+2*k+:2]]++;
@@ -327,6 +329,7 @@ module fer_ref_model
       if (expect_req[i].activation <= cut_activation) begin
         in_queue[expect_req[i].slot.cls]--;
         dropped_req++;
+        dropped_meta.push_back(expect_req[i].slot.meta);
       end else begin
         keep.push_back(expect_req[i]);
       end
@@ -623,6 +626,7 @@ module fer_ref_model
     foreach (expect_req[i]) begin
       in_queue[expect_req[i].slot.cls]--;
       dropped_req++;
+      dropped_meta.push_back(expect_req[i].slot.meta);
     end
     expect_req.delete();
   endfunction

@@ -472,6 +472,7 @@ endtask
 task automatic test_contain(string kind);
   int episodes_before;
   int poisoned_before;
+  int dropped_before;
   wait_link_up("containment");
   media_saturate(1'b1);
   host_traffic_on = 1'b1;
@@ -479,6 +480,7 @@ task automatic test_contain(string kind);
   cycles(3000);
   episodes_before = u_model.episodes;
   poisoned_before = u_host.poisoned_q.size();
+  dropped_before = u_model.dropped_meta.size();
   viral_watch = 1'b1;
   case (kind)
     "crc": u_host.inject_bad_crc_next();
@@ -491,7 +493,8 @@ task automatic test_contain(string kind);
   check(u_model.episodes == episodes_before + 1, $sformatf(
         "%0d episodes for one trigger", u_model.episodes - episodes_before));
   check(u_model.fences == 1, $sformatf("%0d fences", u_model.fences));
-  $display("note: %0d host slots poisoned", u_host.poisoned_q.size() - poisoned_before);
+  cycles(50);
+  check_poisoned(poisoned_before, dropped_before);
   case (kind)
     "crc": check_error_log(VerdictCrc);
     "sequence": check_error_log(VerdictSequence);
@@ -773,6 +776,22 @@ task automatic test_soft_contain();
     cycles(500);
   end
   check(u_model.fences == 12, $sformatf("%0d fences for 12 requests", u_model.fences));
+endtask
+
+// The host poisons exactly the slots the block dropped, which it learns from
+// the last clean sequence of the resync message.
+task automatic check_poisoned(int poisoned_from, int dropped_from);
+  logic [SlotMetaBits-1:0] poisoned[$];
+  logic [SlotMetaBits-1:0] dropped [$];
+  for (int i = poisoned_from; i < u_host.poisoned_q.size(); i++)
+    poisoned.push_back(u_host.poisoned_q[i].slot.meta);
+  for (int i = dropped_from; i < u_model.dropped_meta.size(); i++)
+    dropped.push_back(u_model.dropped_meta[i]);
+  poisoned.sort();
+  dropped.sort();
+  check(poisoned == dropped, $sformatf(
+        "host poisoned %0d slots, the block dropped %0d", poisoned.size(), dropped.size()));
+  measure("poisoned_slots", poisoned.size());
 endtask
 
 // the first error is logged with its verdict and sequence
