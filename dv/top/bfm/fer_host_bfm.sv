@@ -417,9 +417,12 @@ module fer_host_bfm
   task automatic reconfig_receive(input link_control_t control);
     case (control.opcode)
       OP_REQUEST: begin
-        if (control.lane_map == tx_map || switch_state == SWITCH_GRANTING) return;
+        if (control.lane_map == tx_map) return;
+        if (switch_state == SWITCH_GRANTING && control.lane_map == switch_map) return;
+
+        // the module yields when both sides ask at once
         if (switch_state == SWITCH_REQUESTED) return;
-        if (switch_state != SWITCH_IDLE || state == LINK_CONTAIN || !map_allowed(
+        if (switch_state != SWITCH_IDLE || recovery_req || state == LINK_CONTAIN || !map_allowed(
                 control.lane_map
             ) || !map_locked(
                 control.lane_map
@@ -456,6 +459,7 @@ module fer_host_bfm
     end
     if (partner_recovery && partner_recovery_map != tx_map) begin
       tx_map = partner_recovery_map;
+      switch_state = SWITCH_IDLE;
       recoveries++;
     end
   endtask
