@@ -25,8 +25,12 @@ module fer_timing_monitor
   stamp_t tx_history[NUM_LANES][$];
   longint tx_gap_cycles[$];
   longint tx_marker_cycles[$];
+  int tx_markers_seen;
 
-  initial cycle = 0;
+  initial begin
+    cycle = 0;
+    tx_markers_seen = 0;
+  end
 
   // words as the pins carry them, rx when valid and tx when taken
   always @(posedge clk) begin
@@ -39,7 +43,10 @@ module fer_timing_monitor
       void'(tx_history[lane].pop_front());
     end
     if (tx_ready !== 1'b1) tx_gap_cycles.push_back(cycle);
-    else if (tx_data[0][63:32] == MarkerPattern) tx_marker_cycles.push_back(cycle);
+    else if (tx_data[0][63:32] == MarkerPattern) begin
+      tx_marker_cycles.push_back(cycle);
+      tx_markers_seen++;
+    end
     while (tx_gap_cycles.size() > 0 && tx_gap_cycles[0] < cycle - HistoryCycles)
     void'(tx_gap_cycles.pop_front());
     while (tx_marker_cycles.size() > 0 && tx_marker_cycles[0] < cycle - HistoryCycles)

@@ -844,6 +844,50 @@ task automatic test_degrade(logic [7:0] target);
   cycles(3000);
 endtask
 
+// viral latency with the bad flit timed so that a transmit marker and a PHY
+// gap fall inside the window, the worst case of the budget
+task automatic test_viral_sweep();
+  int worst;
+  bit covered;
+  int attempt;
+  worst   = -1;
+  covered = 1'b0;
+  attempt = 0;
+  wait_link_up("viral sweep");
+  media_saturate(1'b1);
+  host_traffic_on = 1'b1;
+  host_backlog_target = 16;
+  while (attempt < 24 && !(covered && attempt >= 6)) begin
+    int markers;
+    longint period;
+    longint target;
+    cycles(400);
+    markers = u_timing.tx_markers_seen;
+    while (u_timing.tx_markers_seen < markers + 2) @(posedge clk);
+    period = u_timing.tx_marker_cycles[$] - u_timing.tx_marker_cycles[$-1];
+    target = u_timing.tx_marker_cycles[$] + period - 16 - attempt % 12;
+    while (u_timing.cycle < target) @(posedge clk);
+    viral_watch = 1'b1;
+    u_host.inject_bad_crc_next();
+    cycles(100);
+    wait_link_up("resync");
+    check(viral_latency >= 0, $sformatf("attempt %0d: viral latency not measured", attempt));
+    if (viral_latency > worst) worst = int'(viral_latency);
+    if (u_timing.tx_marker_between(
+            viral_window_first, viral_window_last
+        ) && u_timing.tx_gap_between(
+            viral_window_first, viral_window_last
+        ))
+      covered = 1'b1;
+    attempt++;
+  end
+  measure($sformatf("viral_latency_x%0d", $countones(rx_map)), worst);
+  check(covered, "no window held both a marker and a PHY gap");
+  check(worst <= 16, $sformatf("viral %0d cycles after the bad flit, the limit is 16", worst));
+  check(u_model.episodes == attempt, $sformatf(
+        "%0d episodes for %0d bad flits", u_model.episodes, attempt));
+endtask
+
 // test selection and watchdog
 
 initial begin
@@ -916,6 +960,7 @@ initial begin
     "credit_loss": test_credit_loss();
     "soft_contain": test_soft_contain();
     "degrade": test_degrade(8'h0F);
+    "viral_sweep": test_viral_sweep();
     "remap": test_degrade(8'h5A);
     default: $fatal(1, "unknown test %s", test_name);
   endcase
