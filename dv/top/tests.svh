@@ -418,29 +418,52 @@ task automatic test_traffic(int slots);
 endtask
 
 task automatic test_latency();
+  int width;
   wait_link_up("latency");
+  width = $countones(rx_map);
   u_media.set_request_pace(PaceAlways);
   u_media.set_response_pace(PaceRandom, 10);
   u_media.originate = 1'b1;
-  repeat (200) begin
+
+  // every other round corrects a burst in the second word of each of the next three flits
+  for (int round = 0; round < 300; round++) begin
     repeat ($urandom_range(3, 1)) host_send_random();
+    if (round % 2 == 1) begin
+      repeat (3) begin
+        int index;
+        longint first_word;
+        next_host_flit(index, first_word);
+        u_to_module.inject_burst(physical_lane(rx_map, $urandom_range(width - 1)),
+                                 64 * (first_word + 1) + $urandom_range(7), $urandom_range(57, 1));
+      end
+    end
     cycles($urandom_range(60, 30));
   end
   u_media.originate = 1'b0;
   measure("rx_latency_min", rx_latency_min);
   measure("rx_latency_max", rx_latency_max);
+  measure("rx_latency_corrected_min", rx_latency_corrected_min);
+  measure("rx_latency_corrected_max", rx_latency_corrected_max);
   measure("tx_accept_latency_max", tx_latency_max);
   check(rx_latency_samples >= 100, $sformatf("only %0d receive latency samples", rx_latency_samples
         ));
-  check(rx_latency_min == 10 && rx_latency_max == 10, $sformatf(
-        "receive latency %0d to %0d, the specification's figure is exactly 10",
-        rx_latency_min,
-        rx_latency_max
-        ));
+  check(rx_latency_corrected_samples >= 30, $sformatf(
+        "only %0d receive latency samples with a correction", rx_latency_corrected_samples));
+  check(
+      rx_latency_min == 10 && rx_latency_max == 10 && rx_latency_corrected_min == 10
+        && rx_latency_corrected_max == 10,
+      $sformatf(
+      "receive latency %0d to %0d, corrected %0d to %0d, the specification's figure is exactly 10",
+      rx_latency_min,
+      rx_latency_max,
+      rx_latency_corrected_min,
+      rx_latency_corrected_max
+      ));
   check(tx_latency_samples >= 100, $sformatf("only %0d accept latency samples", tx_latency_samples
         ));
   check(tx_latency_max <= 6, $sformatf(
         "accept to first transmit word %0d, the limit is 6", tx_latency_max));
+  check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
 endtask
 
 task automatic test_throughput();
