@@ -1,0 +1,465 @@
+Verification
+============
+
+The block is verified at the top level by one SystemVerilog testbench,
+``tb_fer_link``, built from modules and tasks. It instantiates ``fer_link``
+with the tested ``NUM_LANES`` and ``SLOT_DEPTH``, a host link model on the far
+side of two lane channel models (one per direction), a media model on the
+media streams and the commit port, an APB4 model, a transaction-level
+reference model and a timing monitor on the pins. The same sources run in the
+simulator and in Verilator. A test is chosen with ``+test=<name>`` and runs on
+a fixed seed. Units that are hard to reach from the top (the codec, the lanes,
+the packer and the receive path) have testbenches of their own, described
+with those units.
+
+.. code-block:: text
+
+                 +-----------+   channel    +-----------+
+   host model -->| lanes in  |<------------ |           |
+      ^   |      |           |              |           |
+      |   +------|-----------|------------->| fer_link  |<--> media model
+      +----------|  channel  |              |           |<--> APB4 model
+                 +-----------+              +-----------+
+                        reference model and timing monitor
+                        watch the pins, the media ports and the host queues
+
+Every check that fails prints an error. ``TEST PASSED`` is printed only when
+no check failed, the reference model has nothing left that it expected, every
+slot delivered on the media request stream has been covered by an accepted
+commit token, and the test reached its end. A cycle watchdog (400,000 cycles
+unless ``+watchdog=`` says otherwise) ends a run that hangs with a fatal
+error.
+
+Host BFM and channel
+--------------------
+
+The host link model ``fer_host_bfm`` is a second endpoint of the link, written
+from the interface, code and lane chapters without the block's packages. Its
+flit layout, CRC-32, CRC-8 and Reed-Solomon code live in ``fer_tb_pkg``, which
+the reference model shares. It has the parameter ``NUM_LANES`` and works at
+the level of whole flits: a flit is built, encoded and striped when the last
+word of the previous one has been taken, and a received flit is decoded and
+checked when its last word arrives.
+
+Transmit
+   One word per lane is presented on ``tx_data`` and advances in every cycle
+   with ``tx_ready`` high. A marker on every lane precedes each group of 64
+   flits, carrying the transmit map, the logical lane (the physical lane on a
+   standby lane) and the host's recovery request. In active state a flit takes
+   up to three queued slots, in queue order, while the class of the next slot
+   holds a transmit credit, and carries the pending credit returns (at most
+   255 per class). It is a payload flit if it took a slot and a NOP flit
+   otherwise. In sync every flit is a control flit carrying the resync
+   message. The viral bit is set in every flit sent outside the active state.
+
+Receive
+   Each lane locks after two good markers one period apart and loses lock
+   after the third bad or missing marker in a row. A marker is good when its
+   pattern and check byte are right, its map is legal for ``NUM_LANES`` and,
+   on a lane of that map, its logical lane matches. Markers that arrive within
+   64 cycles of each other on different lanes start the same marker period,
+   which removes the skew. The receive map is taken from the markers once
+   every lane of it is locked and carries it, and from then on at every period.
+   The decoder corrects one symbol per codeword and the CRC is checked after
+   correction. The verdict is the first that applies of uncorrectable, CRC,
+   sequence (active state only), protocol (reserved type, opcode above 4, a
+   slot in a NOP or control flit, a slot of class 3, more slots of a class
+   than the host's room) and viral (a NOP or payload flit with the bit set).
+
+Receive buffer
+   Accepted slots enter the host's own buffer, which frees one entry in a
+   cycle with probability ``rx_drain_rate`` percent and moves it to
+   ``rx_slot_q``. A freed entry becomes a pending credit return, unless its
+   class owns more than its limit. A class below its limit takes free entries
+   one per cycle while the classes own less than the depth. The default is a
+   depth of 128 with limits of 48, 48 and 32.
+
+The link protocol follows the chapter *Link protocol*. After reset
+the host is in locking until its receive map is adopted, passes through
+drain, and enters sync with the cold-start flag. A trigger in active state
+(uncorrectable, CRC, sequence, protocol or viral verdict, loss of a lane of
+the receive map, ``force_viral()``) enters contain with the next episode
+number and records the last clean sequence. A control flit of the next
+episode enters contain with that number. Contain ends when the host's buffer
+is empty, and sync then grants the limits as they stand. The host leaves sync
+when it holds the partner's message of its episode with the acknowledge set
+and has sent a control flit with its own acknowledge, or on a clean NOP or
+payload flit with viral clear at the partner's next sequence. On leaving, each
+slot sent after the partner's last clean sequence and before the host's own
+trigger is moved to ``poisoned_q``, as is every outstanding slot when the
+partner's message carries the cold-start flag. While the host's own cold-start
+flag is set it adopts the episode of the partner's control flits, so that a
+reset of either side alone can complete its handshake.
+
+Reconfiguration uses the link-control field of every flit. ``request_switch()``
+sends the request until a grant or a reject for that map arrives, then
+announces the host's own switch sequence. A request from the module is
+granted unless a switch is in progress, the host's own recovery request is
+up, the host is in contain, or a lane of the map is not locked at the host's
+receiver, in which case one reject is sent. A request for the current
+transmit map is taken as a late repeat and ignored, and so is every request
+while the host's own request is up, because the module yields. Both the grant and the announcement name the first flit after a marker
+at least ``switch_margin`` (default 8) flits ahead, repeat in every flit, and
+the transmitter switches at that marker. A recovery request in the module's
+markers moves the host's transmitter to its map at the next marker and ends
+any switch in progress. With
+``recovery_delay`` set, the host asks for recovery itself when a lane of its
+receive map has been unlocked for that many cycles, naming the four
+lowest-numbered locked lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task or function
+     - effect
+   * - ``send_slot(cls, data, meta)``
+     - queue a slot for the module
+   * - ``set_limits(depth, request, response, flush)``
+     - receive buffer depth and class limits, applied as a repartition
+   * - ``force_viral()``
+     - software containment request
+   * - ``inject_bad_crc_next()``
+     - the next flit carries a wrong CRC and a valid code
+   * - ``skip_seq_next()``
+     - the next flit skips one sequence number
+   * - ``send_protocol_error_next()``
+     - the next flit has the reserved type
+   * - ``request_switch(map)``
+     - request a new map for both directions
+   * - ``request_recovery(map)``
+     - recovery request in the host's markers until the module's markers
+       carry that map
+   * - ``tx_backlog()``, ``rx_buffered()``
+     - slots queued to send, slots in the receive buffer
+
+.. list-table::
+   :header-rows: 1
+
+   * - variable
+     - content
+   * - ``rx_slot_q``
+     - received slots (``slot_t``: class, data, metadata, flit sequence) in
+       arrival order, drained by the test
+   * - ``sent_flit_q``
+     - every flit sent, encoded, with its sequence and the cycle its last word
+       was taken; ``tx_flight_q`` holds flits built and not yet sent
+   * - ``recv_flit_q``
+     - every flit received, corrected, with its verdict, the number and
+       logical lanes of corrected symbols, whether it was accepted, and the
+       cycle its last word arrived
+   * - ``poisoned_q``
+     - slots poisoned at the end of an episode, with the episode count
+   * - ``outstanding_q``
+     - slots sent and not yet resolved by an episode; a slot leaves it
+       unpoisoned once 2048 flits have followed it
+   * - ``state``, ``viral``, ``episode``, ``episodes``, ``last_trigger``
+     - link state, viral, current episode number, episodes entered, cause of
+       the last trigger
+   * - ``tx_credits``, ``last_clean_seq``
+     - transmit credits per class, last clean sequence
+   * - ``rx_owned``, ``rx_held``, ``rx_pending``, ``rx_limit``
+     - receive buffer accounting per class
+   * - ``tx_map``, ``rx_map``, ``lane_locked``
+     - transmit map, receive map, lock per lane
+   * - ``tx_flits``, ``tx_slots``, ``rx_flits``, ``rx_slots``,
+       ``rx_verdicts``, ``rx_corrected_symbols``, ``rx_corrected_per_lane``
+     - counters
+   * - ``switches``, ``switch_rejects``, ``recoveries``, ``lock_losses``,
+       ``partner_errors``
+     - counters; ``partner_errors`` counts markers with a wrong logical lane
+       and resync messages whose next sequence is not their own plus one
+   * - ``cycle``
+     - rising edges of ``clk`` since time zero; a word is stamped with the edge
+       at which it was sampled, which is the time base of the queues
+
+The lane channel model ``fer_lane_channel`` carries one direction. It offers
+``in_ready`` 15 cycles in 16 and delivers each word ``LATENCY`` (3) cycles
+plus the lane's skew later, with a valid gap once in 16 cycles at a phase of
+its own on each lane. A lane with ``in_elec_idle`` high, or in a dropout,
+drives block lock low and electrical idle high and loses its words. Burst
+positions count bits of the words a lane has delivered, 64 to a word, so a
+burst can straddle two words and two flits. In random mode a burst of 1 to 57
+bits is placed on a random lane of a mask at least 32 cycles after the
+previous one, so no flit gets two and every burst stays correctable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task or function
+     - effect
+   * - ``set_skew(lane, ui)``
+     - skew of 0 to 128 UI, rounded to whole words
+   * - ``set_gap_phase(lane, phase)``, ``set_ready_phase(phase)``
+     - cycle of the valid gap of a lane, and of the ready gap
+   * - ``inject_burst(lane, start_bit, length)``
+     - flip ``length`` bits (1 to 57) from ``start_bit`` of the lane's stream
+   * - ``next_bit(lane)``
+     - first bit of the lane's stream not yet delivered
+   * - ``stuck_lane(lane, value)``, ``release_lane(lane)``
+     - deliver a fixed word on every valid cycle, and undo it and any dropout
+   * - ``dropout(lane, cycles)``
+     - block lock low, electrical idle high and words lost
+   * - ``set_random_bursts(mean_gap, lanes)``
+     - random bursts on the lanes of a mask, a mean gap of zero stops them
+
+``word_count``, ``words_in``, ``bursts_applied`` and ``random_bursts`` count
+words delivered and taken per lane and bursts applied.
+
+The self-test ``bfm_loop`` (and ``bfm_loop_x4`` with ``NUM_LANES`` of 4)
+connects two host models back to back through two channels with random skew
+and gap phases on every lane. It brings the link up, sends 400 slots each way
+with a slow drain on one side so that credits run out, corrects a 57-bit burst
+straddling two words and random bursts both ways with no episode, and then
+runs one containment each for a flit made uncorrectable by two stuck lanes, a
+bad CRC, a sequence gap, a reserved type, a software request and a
+6-cycle dropout of one lane. Each must
+give exactly one episode on each side, and every slot sent must come out
+exactly once, in order, either delivered or poisoned. At x8 it then switches
+to x4, to another x4 map and back to x8 under traffic with no episode, and
+recovers from a lane stuck in both directions through the markers with one
+episode. It also writes 24 flits of the host's encoder to the run folder and
+calls ``check_code.py``, which recomputes their CRC with zlib and their check
+bytes with galois (GF(2^8) on 0x11D, first root 1), and the run fails if that
+script fails.
+
+The self-test was run with the testbench files alone, in the simulator on
+seeds 1 to 3 and in Verilator on seeds 1 and 2, with 8 and with 4 lanes, and
+every run passed. ``make test TESTS_ONLY="bfm_loop bfm_loop_x4"`` compiles the
+RTL list with it and has not yet been run to a result, because the list names
+a unit that is not yet in the tree.
+
+Media model
+-----------
+
+The media model takes slots from the media request stream and offers slots on
+the media response stream. Each stream has its own pacing: always, random
+with a given percentage, or bursty with random runs on and off. A presented
+response slot is held until it is taken. In its originating mode the model
+keeps the response stream full with slots of all three classes, drawn with
+per-class weights. It answers every request-class slot it receives with a
+response-class slot, and every flush once the flush is persistent or dropped.
+Answers carry a mark in the upper 16 bits of the metadata so that owed
+responses can be counted.
+
+Every slot taken from the request stream is logged as a pending write. A
+commit token is accepted after a random delay and makes persistent every
+pending write taken before the cycle of acceptance. A fence is accepted only
+once every owed response has been offered and taken, and it makes the writes
+it covers persistent. A cold fence is accepted under the same condition and
+drops every write that no earlier token covered. The model keeps running
+while the block is in reset. In its flush-stall mode it holds
+``media_req_ready_i`` low after each flush until a token covering the flush
+has been accepted, which is the media controller of finding R5 in the design
+review.
+
+APB4 model
+----------
+
+The APB4 model runs one transfer at a time, with a setup phase and an access
+phase held until ``pready_o``. Reads drive ``pstrb_i`` to zero. Each task
+states whether ``pslverr_o`` is expected, and a read that completes without an
+error must return known bits. A transfer that sees no ``pready_o`` within 64
+cycles is an error.
+
+Reference model
+---------------
+
+The reference model works on slots, flits and tokens, never on cycles inside
+the block. It reads the host model's queues of sent flits, received flits and
+received slots, and watches the media ports, the commit port and ``viral_o``
+directly.
+
+Slots from the host
+   Every valid slot of a payload flit that the host sends with viral clear is
+   expected on the media request stream, in flit order and slot order, with
+   its class, data, metadata and flit sequence. A flit with a bad CRC, a
+   reserved type or a sequence gap is recognized by the model itself and is
+   the trigger of the next episode, so its slots and those of every later
+   flit sent before the host resynchronizes are not expected. A test that
+   corrupts a flit in the channel names that flit to the model.
+
+Slots to the host
+   Every slot taken on the media response stream while ``viral_o`` is low is
+   expected at the host in the order taken, all classes in one stream. A slot
+   taken while ``viral_o`` is high must never reach the host. A slot taken in
+   the 6 cycles before ``viral_o`` rises, or the 12 cycles before a reset of
+   the block, may be lost, because its flit can leave with viral set or be cut
+   by the reset. The same holds for slots in flight when the host leaves the
+   active state on its own.
+
+Commit tokens
+   A commit token must carry the flit sequence of the latest slot delivered
+   before the cycle in which it was raised, and it must not be raised with
+   nothing delivered since the last accepted token. Its fields hold until it
+   is accepted, except that a waiting commit token can become the fence. A
+   fence is presented only while ``viral_o`` is high. Its sequence ``L`` must
+   be a flit the host sent before the episode, every expected slot of flits
+   up to ``L`` must have been delivered before the fence is raised, no slot
+   of a later flit may have been delivered, and no slot is delivered while
+   the fence waits. Where the test named the bad flit, ``L`` must be the flit
+   before it. The cold fence must come once after every reset of the block,
+   before the link becomes active.
+
+Credits
+   While both sides are active and ``viral_o`` is low, the model checks for
+   each class that the host's transmit credits, plus the slots the host has
+   built into flits or sent and the block has not yet delivered, plus the
+   slots delivered whose credits the host has not yet taken back, equal the
+   credits the class owns. The credits owned are taken when the link first
+   becomes active and must be the same after every later resync. Returns may
+   never exceed the credits freed.
+
+Flits from the block
+   Clean flits from the block must carry consecutive sequence numbers, NOP
+   flits no slot, payload flits one to three slots with a valid class, and no
+   reserved type.
+
+Timing monitor and measured figures
+-----------------------------------
+
+The timing monitor records the words on the receive pins (when valid) and on
+the transmit pins (when taken) with their cycle numbers. Cycle 0 of a
+received flit is the cycle of its last word on the last lane to deliver it,
+found by matching the words the host sent. A transmitted flit is located by
+its first word on the lane of logical lane 0. Each figure is printed as a line
+``MEASURE <name> <value>`` and checked against the specification's figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - what is measured
+     - limit
+   * - ``rx_latency_min``, ``rx_latency_max``
+     - cycle 0 of a flit to the first cycle its first slot is valid on the
+       media request stream, for flits that found the request stream idle
+     - exactly 10
+   * - ``rx_latency_corrected_min``, ``rx_latency_corrected_max``
+     - the same for flits with a corrected burst
+     - exactly 10
+   * - ``tx_accept_latency_max``
+     - cycle a slot is taken on the media response stream to the cycle the
+       first word of its flit is taken by the PHY
+     - at most 6
+   * - ``viral_latency_x8``, ``viral_latency_x4``
+     - cycle 0 of the bad flit to the cycle the first header with viral set
+       is taken by the PHY
+     - at most 16
+   * - ``occupancy_to_module_percent``, ``occupancy_from_module_percent``
+     - valid slots over slot positions in NOP and payload flits, every class
+       saturated, over 20,000 cycles
+     - at least 96 in the default build
+
+Tests
+-----
+
+Every test runs with back-pressure on both media streams unless its purpose
+needs the streams open, and ends by draining both directions. The model's
+checks run in every test. The list below gives what each test adds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``bringup``
+     - register reset values, strobed and protected writes, a write to a
+       read-only register and a read of an unmapped address refused with
+       ``pslverr_o``; the link comes up with one cold fence and no episode,
+       and 40 slots pass each way
+   * - ``traffic``
+     - random traffic both ways under changing back-pressure and host drain
+       rates; the slot counters per class match the model
+   * - ``skew``
+     - traffic with random skew up to 128 UI and a random valid gap phase on
+       every lane in both directions
+   * - ``burst``
+     - random correctable bursts of 1 to 57 bits on every lane, then 20
+       bursts each straddling the boundary of two flits; no episode, every
+       slot intact, and the corrected-symbol counter of each lane grows by
+       the number of bytes its bursts touched
+   * - ``latency``
+     - sparse traffic with a correctable burst in half of the flits; receive
+       latency with and without correction, accept-to-transmit latency
+   * - ``throughput``
+     - slot occupancy both ways with every class saturated
+   * - ``contain_crc``, ``contain_sequence``, ``contain_protocol``
+     - a flit with a bad CRC, a sequence gap or a reserved type under
+       saturated traffic; one episode, the fence at the flit before it,
+       resync, the error log and episode counter, traffic resuming, and the
+       host poisoning exactly the slots the block dropped
+   * - ``uncorrectable``
+     - the same for a flit made uncorrectable in the channel by errors on two
+       lanes in one word
+   * - ``viral_sweep``
+     - bad flits timed over the transmit marker phase until a window holds a
+       marker and a PHY gap; the worst viral latency
+   * - ``host_viral``
+     - the host goes viral on its own and the block follows it
+   * - ``credit_loss``
+     - a credit return carried only in a corrupted flit, after which the
+       block sends exactly the host's grant of requests while the host drains
+       nothing
+   * - ``soft_contain``
+     - a software containment request written 0 to 11 cycles after a full
+       flit leaves the host (finding R6), one episode each
+   * - ``reset``
+     - a reset of the block in mid-traffic with commit tokens held back, then
+       an APB read, a response slot, request ready and commit ready in the
+       first cycle after reset; the read has no wait state, uncommitted writes
+       are dropped by the second cold fence
+   * - ``flush_stall``
+     - the media model stalls behind each flush until it is committed
+       (finding R5) with no deadlock
+   * - ``degrade``, ``remap``
+     - the host asks for x4 on lanes 0 to 3, or on lanes 1, 3, 4 and 6, under
+       full load; both directions switch without loss or episode, timed from
+       the block's grant
+
+The builds and seeds are listed in the test fragment of the make flow. Each
+test runs on the default build (8 lanes, 128 slots). ``traffic`` also runs at
+64, 192 and 256 slots, and ``bringup``, ``traffic``, ``burst``, ``latency``,
+``contain_crc`` and ``viral_sweep`` on the 4-lane build. ``throughput`` also
+runs at 64 slots, where the specification expects occupancy near 76% and the
+test reports the figure without a limit on the receive direction.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - where it is reached and checked
+   * - burst straddling two flits
+     - ``burst``, by construction of the burst position
+   * - credit return carried only in a corrupted flit
+     - ``credit_loss``, which fails unless a corrupted flit carried a return
+   * - viral window holding a marker and a PHY gap
+     - ``viral_sweep``, which fails unless one window held both
+   * - reset with writes not yet committed
+     - ``reset``, which fails unless the cold fence dropped a write
+   * - software containment in each cycle after a full flit's verdict
+     - ``soft_contain``, over twelve offsets
+   * - media controller stalled behind a flush
+     - ``flush_stall``
+   * - corrected and uncorrected flits at the receive latency
+     - ``latency``, which needs 30 and 100 samples
+   * - uncorrectable flit during the degrade switchover
+     - not yet covered
+   * - failure on a lane that the new map selected
+     - not yet covered
+   * - shrinking a class that holds its full allotment
+     - not yet covered at the top level
+
+Results
+-------
+
+The testbench has been compiled against the port list of ``fer_link`` in the
+simulator and in Verilator. No top-level test has run against the RTL,
+because the containment unit is not yet in the tree and the top level does
+not build. Every top-level test is listed as failing for that reason. The
+recovery remap, the repartition and the uncorrectable flit during a switch
+have no top-level test yet, and the tests do not yet start from a random
+initial state in the simulator (Verilator runs start from random register
+values).
