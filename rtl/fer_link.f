@@ -14,6 +14,7 @@ fer_rx_check.sv
 fer_rx_credit.sv
 fer_rx_unpack.sv
 fer_contain.sv
+fer_reconfig_pkg.sv
 fer_reconfig_health.sv
 fer_reconfig_sched.sv
 fer_reconfig.sv

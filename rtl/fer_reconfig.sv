@@ -1,0 +1,422 @@
+`include "fer_assert.svh"
+
+module fer_reconfig
+  import fer_pkg::*;
+  import fer_reconfig_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // received flits
+    input logic        verdict_valid_i,
+    input rx_verdict_t verdict_i,
+    input dec_report_t report_i,
+
+    // receive framer
+    input lane_map_t                 rx_map_i,
+    input logic      [NUM_LANES-1:0] rx_lane_locked_i,
+    input logic                      rx_active_lost_i,
+    input logic                      rx_recovery_req_i,
+    input lane_map_t                 rx_recovery_map_i,
+
+    // transmit framer and packer
+    input lane_map_t                tx_map_i,
+    input logic                     tx_marker_i,
+    input logic      [FlitPosW-1:0] tx_flit_pos_i,
+    input logic                     tx_flit_sent_i,
+    input seq_t                     tx_seq_i,
+
+    input link_state_e link_state_i,
+
+    // control
+    input logic      [NUM_LANES-1:0] lane_enable_i,
+    input logic      [          7:0] health_threshold_i,
+    input logic      [         15:0] bucket_flits_i,
+    input logic      [ FlitPosW-1:0] switch_margin_i,
+    input logic      [         15:0] recovery_delay_i,
+    input logic                      sw_rcfg_req_i,
+    input lane_map_t                 sw_rcfg_map_i,
+
+    // link-control field of every flit sent
+    output rcfg_op_e  rcfg_op_o,
+    output lane_map_t rcfg_map_o,
+    output seq_t      rcfg_seq_o,
+
+    // marker content
+    output lane_map_t tx_next_map_o,
+    output logic      tx_recovery_req_o,
+    output lane_map_t tx_recovery_map_o,
+
+    // status
+    output logic switch_busy_o,
+    output logic switch_done_o,
+    output logic recovery_remap_o,
+    output logic degrade_request_o
+);
+
+  localparam int unsigned DelayW = 16;
+
+  // unused verdict fields
+  logic unused_verdict;
+  assign unused_verdict = ^{verdict_i.deliver, verdict_i.hdr, verdict_i.resync,
+                            verdict_i.link_ctl.credit_return, verdict_i.link_ctl.reserved};
+
+  // lanes this side can use
+  lane_map_t enabled_lanes;
+  lane_map_t usable_lanes;
+
+  always_comb begin
+    enabled_lanes = '0;
+    usable_lanes = '0;
+    enabled_lanes[NUM_LANES-1:0] = lane_enable_i;
+    usable_lanes[NUM_LANES-1:0] = rx_lane_locked_i & lane_enable_i;
+  end
+
+  // lane health
+  logic      health_degrade;
+  lane_map_t health_map;
+
+  fer_reconfig_health #(
+      .NUM_LANES(NUM_LANES)
+  ) u_health (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .verdict_valid_i   (verdict_valid_i),
+      .report_i          (report_i),
+      .rx_map_i          (rx_map_i),
+      .rx_lane_locked_i  (rx_lane_locked_i),
+      .lane_enable_i     (lane_enable_i),
+      .health_threshold_i(health_threshold_i),
+      .bucket_flits_i    (bucket_flits_i),
+      .degrade_o         (health_degrade),
+      .degrade_map_o     (health_map)
+  );
+
+  // partner message, read from every flit that passed the crc
+  logic      partner_valid;
+  rcfg_op_e  partner_op;
+  lane_map_t partner_map;
+  seq_t      partner_seq;
+
+  assign partner_valid = verdict_valid_i && (verdict_i.verdict != VERDICT_UNCORRECTABLE)
+      && (verdict_i.verdict != VERDICT_CRC);
+  assign partner_op = verdict_i.link_ctl.opcode;
+  assign partner_map = verdict_i.link_ctl.lane_map;
+  assign partner_seq = verdict_i.link_ctl.switch_seq;
+
+  logic partner_request;
+  logic partner_grant;
+  logic partner_reject;
+  logic partner_announce;
+
+  assign partner_request  = partner_valid && (partner_op == RCFG_REQUEST);
+  assign partner_grant    = partner_valid && (partner_op == RCFG_GRANT);
+  assign partner_reject   = partner_valid && (partner_op == RCFG_REJECT);
+  assign partner_announce = partner_valid && (partner_op == RCFG_SWITCH);
+
+  // switch state
+  switch_state_e state_q;
+  switch_state_e state_d;
+  lane_map_t     target_q;
+  lane_map_t     target_d;
+  logic          number_valid_q;
+  seq_t          number_q;
+  logic          rejected_valid_q;
+  seq_t          rejected_q;
+  logic          reply_q;
+  lane_map_t     reply_map_q;
+  seq_t          reply_seq_q;
+  logic          holdoff_q;
+  lane_map_t     grant_rx_map_q;
+  logic          heard;
+  logic          plan;
+  logic          reject_now;
+  logic          done;
+  logic          abandon;
+  logic          active;
+  logic          sched_switched;
+  seq_t          plan_seq;
+  logic          sched_armed;
+  logic          recovery_switch;
+  logic          answer_q;
+  lane_map_t     answer_map_q;
+  logic          answer_start;
+  logic          answer_done;
+  logic          recovery_req_q;
+
+  assign active = link_state_i == LINK_ACTIVE;
+
+  // A receive map that already was the granted one says nothing, so only a
+  // change to it counts as the requester's marker.
+  assign heard = (partner_announce && (partner_map == target_q))
+      || ((rx_map_i == target_q) && (rx_map_i != grant_rx_map_q));
+
+  // local requests
+  // After a reject, lane health waits for the next marker before it asks
+  // again, so that a refusing partner is not asked in every flit.
+  logic      sw_start;
+  logic      health_start;
+  lane_map_t local_map;
+
+  assign sw_start = sw_rcfg_req_i && map_usable(
+      sw_rcfg_map_i, usable_lanes, NUM_LANES
+  ) && ((sw_rcfg_map_i != tx_map_i) || (sw_rcfg_map_i != rx_map_i));
+  assign health_start = health_degrade && !holdoff_q && (health_map != '0) && map_usable(
+      health_map, usable_lanes, NUM_LANES
+  );
+  assign local_map = sw_start ? sw_rcfg_map_i : health_map;
+
+  // partner requests
+  // A number rejected once is rejected for good, so that a late copy of a
+  // refused request can never be granted.
+  logic rejected_before;
+  logic partner_ok;
+  logic can_grant;
+
+  assign rejected_before = rejected_valid_q && (partner_seq == rejected_q);
+  assign partner_ok = active && !rejected_before && map_usable(
+      partner_map, usable_lanes, NUM_LANES
+  );
+  assign can_grant = !sched_armed && !answer_start && !recovery_req_q;
+
+  always_comb begin
+    state_d = state_q;
+    target_d = target_q;
+    plan = 1'b0;
+    reject_now = 1'b0;
+    done = 1'b0;
+    case (state_q)
+      // a partner request meeting this side's own request wins
+      SWITCH_IDLE, SWITCH_REQUEST: begin
+        if (partner_request) begin
+          if (partner_ok && can_grant) begin
+            state_d  = SWITCH_GRANT;
+            target_d = partner_map;
+            plan     = 1'b1;
+          end else begin
+            reject_now = 1'b1;
+          end
+        end else if (state_q == SWITCH_IDLE) begin
+          if ((sw_start || health_start) && active && !recovery_switch && !recovery_req_q) begin
+            state_d  = SWITCH_REQUEST;
+            target_d = local_map;
+          end
+        end else if (partner_grant && (partner_map == target_q)) begin
+          state_d = SWITCH_ANNOUNCE;
+          plan    = 1'b1;
+        end else if (partner_reject && number_valid_q && (partner_seq == number_q)) begin
+          state_d = SWITCH_IDLE;
+        end
+      end
+
+      // The grant repeats until the requester's announcement, or the map in
+      // its markers, shows that it was heard, even past this side's switch,
+      // because every flit that carried it may have been lost.
+      SWITCH_GRANT: begin
+        if (partner_request && (rejected_before || (partner_map != target_q))) reject_now = 1'b1;
+        if (heard) state_d = SWITCH_SETTLE;
+      end
+      SWITCH_ANNOUNCE: begin
+        if (partner_request) reject_now = 1'b1;
+        if (sched_switched) state_d = SWITCH_SETTLE;
+      end
+      SWITCH_SETTLE: begin
+        if (partner_request && (rejected_before || (partner_map != target_q))) reject_now = 1'b1;
+        if ((tx_map_i == target_q) && (rx_map_i == target_q) && !sched_armed) begin
+          state_d = SWITCH_IDLE;
+          done = 1'b1;
+        end
+      end
+      default: state_d = SWITCH_IDLE;
+    endcase
+    if (abandon) state_d = SWITCH_IDLE;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SWITCH_IDLE;
+      target_q <= '0;
+      number_valid_q <= 1'b0;
+      number_q <= '0;
+      rejected_valid_q <= 1'b0;
+      rejected_q <= '0;
+      reply_q <= 1'b0;
+      reply_map_q <= '0;
+      reply_seq_q <= '0;
+      holdoff_q <= 1'b0;
+      grant_rx_map_q <= '0;
+    end else begin
+      state_q  <= state_d;
+      target_q <= target_d;
+      if (state_d == SWITCH_GRANT && state_q != SWITCH_GRANT) grant_rx_map_q <= rx_map_i;
+
+      // request number, the sequence of the first flit that carries it
+      if (state_q != SWITCH_REQUEST) begin
+        number_valid_q <= 1'b0;
+      end else if (tx_flit_sent_i && (rcfg_op_o == RCFG_REQUEST)) begin
+        number_valid_q <= 1'b1;
+        if (!number_valid_q) number_q <= tx_seq_i;
+      end
+
+      // a reject goes out in the next flit, ahead of any other message
+      if (reject_now) begin
+        reply_q <= 1'b1;
+        reply_map_q <= partner_map;
+        reply_seq_q <= partner_seq;
+        rejected_valid_q <= 1'b1;
+        rejected_q <= partner_seq;
+      end else if (tx_flit_sent_i) begin
+        reply_q <= 1'b0;
+      end
+
+      if (state_q == SWITCH_REQUEST && state_d == SWITCH_IDLE && !abandon) begin
+        holdoff_q <= 1'b1;
+      end else if (tx_marker_i) begin
+        holdoff_q <= 1'b0;
+      end
+    end
+  end
+
+  // link-control field
+  always_comb begin
+    rcfg_op_o  = RCFG_NONE;
+    rcfg_map_o = '0;
+    rcfg_seq_o = '0;
+    if (reply_q) begin
+      rcfg_op_o  = RCFG_REJECT;
+      rcfg_map_o = reply_map_q;
+      rcfg_seq_o = reply_seq_q;
+    end else begin
+      case (state_q)
+        SWITCH_REQUEST: begin
+          rcfg_op_o  = RCFG_REQUEST;
+          rcfg_map_o = target_q;
+          rcfg_seq_o = number_valid_q ? number_q : tx_seq_i;
+        end
+        SWITCH_GRANT: begin
+          rcfg_op_o  = RCFG_GRANT;
+          rcfg_map_o = target_q;
+          rcfg_seq_o = plan_seq;
+        end
+        SWITCH_ANNOUNCE: begin
+          rcfg_op_o  = RCFG_SWITCH;
+          rcfg_map_o = target_q;
+          rcfg_seq_o = plan_seq;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // recovery, this side's receive direction
+  // A lane of the receive map lost past the delay leaves nothing to decode,
+  // so the request goes out in the markers, which the partner reads lane by
+  // lane. A delay of zero turns recovery off.
+  logic      [DelayW-1:0] lost_cycles_q;
+  logic                   overdue;
+  lane_map_t              recovery_map_q;
+  logic                   own_recovered;
+
+  assign overdue = rx_active_lost_i && (recovery_delay_i != '0) && (lost_cycles_q >= recovery_delay_i);
+  assign own_recovered = recovery_req_q && (rx_map_i == recovery_map_q) && !rx_active_lost_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_cycles_q  <= '0;
+      recovery_req_q <= 1'b0;
+      recovery_map_q <= '0;
+    end else begin
+      if (!rx_active_lost_i) begin
+        lost_cycles_q <= '0;
+      end else if (lost_cycles_q != '1) begin
+        lost_cycles_q <= lost_cycles_q + DelayW'(1);
+      end
+      if (own_recovered) begin
+        recovery_req_q <= 1'b0;
+      end else if (!recovery_req_q && overdue && (health_map != '0) && (NUM_LANES == 8)) begin
+        recovery_req_q <= 1'b1;
+        recovery_map_q <= health_map;
+      end
+    end
+  end
+
+  assign tx_recovery_req_o = recovery_req_q;
+  assign tx_recovery_map_o = recovery_map_q;
+
+  // recovery, the partner's receive direction
+  assign answer_start = rx_recovery_req_i && map_usable(
+      rx_recovery_map_i, enabled_lanes, NUM_LANES
+  ) && (rx_recovery_map_i != tx_map_i) && !(answer_q && (answer_map_q == rx_recovery_map_i));
+  assign answer_done = answer_q && sched_switched;
+  assign recovery_switch = answer_start || answer_q;
+  assign abandon = answer_start && (state_q != SWITCH_IDLE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_q <= 1'b0;
+      answer_map_q <= '0;
+    end else if (answer_start) begin
+      answer_q <= 1'b1;
+      answer_map_q <= rx_recovery_map_i;
+    end else if (answer_done) begin
+      answer_q <= 1'b0;
+    end
+  end
+
+  // transmit map schedule
+  fer_reconfig_sched u_sched (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tx_map_i       (tx_map_i),
+      .tx_marker_i    (tx_marker_i),
+      .tx_flit_pos_i  (tx_flit_pos_i),
+      .tx_flit_sent_i (tx_flit_sent_i),
+      .tx_seq_i       (tx_seq_i),
+      .switch_margin_i(switch_margin_i),
+      .plan_i         (plan && !answer_start),
+      .now_i          (answer_start),
+      .map_i          (answer_start ? rx_recovery_map_i : target_d),
+      .plan_seq_o     (plan_seq),
+      .armed_o        (sched_armed),
+      .switched_o     (sched_switched),
+      .tx_next_map_o  (tx_next_map_o)
+  );
+
+  // status
+  logic done_q;
+  logic remap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q  <= 1'b0;
+      remap_q <= 1'b0;
+    end else begin
+      done_q  <= done;
+      remap_q <= own_recovered || answer_done;
+    end
+  end
+
+  assign switch_busy_o = state_q != SWITCH_IDLE;
+  assign switch_done_o = done_q;
+  assign recovery_remap_o = remap_q;
+  assign degrade_request_o = health_degrade;
+
+  // assertions
+  `FER_ASSERT_IMPLY(SwitchPlanned, state_q inside {SWITCH_GRANT, SWITCH_ANNOUNCE, SWITCH_SETTLE},
+                    sched_armed || (tx_map_i == target_q))
+  `FER_ASSERT_IMPLY(SwitchTargetUsable, switch_busy_o, map_width(target_q) inside {4'd4, 4'd8})
+  if (NUM_LANES == 4) begin : g_narrow_assert
+    `FER_ASSERT(NoSwitchInNarrowBuild, !switch_busy_o && !tx_recovery_req_o)
+  end
+  `FER_ASSERT_IMPLY(RecoveryMapFour, tx_recovery_req_o, map_width(tx_recovery_map_o) == 4'd4)
+  `FER_ASSERT(DonePulse, switch_done_o |=> !switch_done_o)
+  `FER_ASSERT_KNOWN(ControlKnown, {rcfg_op_o, switch_busy_o, tx_next_map_o, tx_recovery_req_o})
+  `FER_COVER(BothRequest, state_q == SWITCH_REQUEST && partner_request)
+  `FER_COVER(GrantInContainment, state_q == SWITCH_GRANT && link_state_i == LINK_CONTAIN)
+  `FER_COVER(GrantPastSwitch, state_q == SWITCH_GRANT && !sched_armed)
+  `FER_COVER(RejectAgain, partner_request && rejected_before)
+  `FER_COVER(RecoveryAnswered, answer_done)
+
+endmodule
