@@ -1,0 +1,2 @@
+tb_reconfig_framer.sv
+tb_reconfig.sv

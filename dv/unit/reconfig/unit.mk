@@ -1,0 +1,8 @@
+TESTS += reconfig reconfig_x4
+reconfig.files := dv/unit/reconfig/tb.f
+reconfig.top := tb_reconfig
+reconfig.seeds := 1 2 3
+reconfig_x4.files := dv/unit/reconfig/tb.f
+reconfig_x4.top := tb_reconfig
+reconfig_x4.seeds := 1 2
+reconfig_x4.params := NUM_LANES=4
