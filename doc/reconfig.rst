@@ -1,0 +1,338 @@
+Reconfiguration and lane health
+===============================
+
+``fer_reconfig`` watches the corrected symbols of every physical lane, decides
+when the link should leave a lane, and carries out lane map switches with the
+partner under traffic. It contains three parts:
+
+* ``fer_reconfig_health`` counts corrected symbols per lane over a sliding
+  window and chooses the four best lanes;
+* the switch controller in ``fer_reconfig`` exchanges requests, grants,
+  rejects and switch announcements in the link-control field of every flit,
+  and runs the recovery remap through the alignment markers;
+* ``fer_reconfig_sched`` picks the switch sequence from the transmit framer's
+  marker position and moves the transmit map at the right marker.
+
+The switch states and the map check are in ``fer_reconfig_pkg``. The message
+rules are those of the chapter *Link protocol*, and this chapter describes how
+the unit carries them out.
+
+Lane health
+-----------
+
+Every verdict comes with the decoder's report of that flit, aligned by the flit
+check. For each of the eight codewords the report gives a status and, for a
+corrected codeword, the physical lane of the corrected symbol. A flit can
+therefore add up to eight corrected symbols to one lane. Uncorrectable
+codewords add nothing. Every received flit counts, whatever its verdict.
+
+Each lane has eight buckets. The open bucket takes the corrected symbols of
+``bucket_flits_i`` received flits, and then the next bucket opens and is
+cleared. The window count of a lane is the sum of its eight buckets, kept as
+a running sum. Each flit adds its symbols, and when a bucket closes, the count
+of the bucket about to be cleared is taken off in the same cycle. The window
+therefore spans the open bucket and the seven before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - width
+     - limit
+   * - corrected symbols of one lane in one flit
+     - 4 bits
+     - 8
+   * - bucket
+     - 10 bits
+     - saturates at 1023
+   * - window count
+     - 13 bits
+     - at most 8184, never wraps
+   * - flits in the open bucket
+     - 16 bits
+     - ``bucket_flits_i``
+
+A full bucket takes no more symbols, and the window adds only what the bucket
+took, so the window always equals the sum of its buckets (assertion
+``WindowIsBucketSum``). The bucket length is sampled when a bucket opens, so a
+new ``bucket_flits_i`` applies from the next bucket and nothing restarts. A
+length of zero counts as one flit. After reset every bucket is empty and the
+first bucket is one flit long.
+
+A lane is over the threshold when ``health_threshold_i`` is not zero and its
+window count is above it. It is healthy when it is locked
+(``rx_lane_locked_i``), enabled (``lane_enable_i``) and not over the
+threshold. ``degrade_request_o`` is high while a lane of the active receive
+map (``rx_map_i``) is over the threshold. A threshold of zero turns lane
+health off. A changed threshold applies from the next compare.
+
+The choice of lanes is a compare network over the eight window counts in two
+pipeline stages. The first registers, for every pair of lanes, which one sorts
+first, with unhealthy lanes after every healthy one and the lower lane first
+on equal counts. The second counts, for every lane, the lanes that sort before
+it, and selects the healthy lanes with a count below four. If fewer than four
+lanes are healthy the chosen map is empty and no degrade is requested.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - timing
+   * - window count updated
+     - visible two cycles after ``verdict_valid_i``
+   * - ``degrade_request_o`` and the chosen map
+     - visible four cycles after the ``verdict_valid_i`` of the flit whose
+       symbols take a lane of the receive map over the threshold
+   * - ``rcfg_op_o`` becomes a request
+     - one cycle after ``degrade_request_o``, when a request can start
+
+Degrade decision
+----------------
+
+A map is usable when it names exactly four or all eight lanes and every lane
+it names is locked and enabled. The 4-lane build has no usable map, so there a
+degrade is only reported on ``degrade_request_o``, and every request from
+software or from the partner is rejected.
+
+Lane health starts a request for its chosen map when ``degrade_request_o`` is
+high, the map is usable, the switch controller is idle, no recovery is in
+progress and the link is active. A software request (``sw_rcfg_req_i``, a
+one-cycle pulse, with ``sw_rcfg_map_i``) starts under the same conditions,
+provided that its map differs from the transmit or the receive map, and wins
+over lane health in the same cycle. A software request that cannot start is
+dropped and ``switch_busy_o`` stays low. After the partner rejects a request,
+lane health waits for the next transmit marker before it asks again, so that
+a refusing partner is not asked in every flit.
+
+Switch controller
+-----------------
+
+The controller implements the lane switch of the chapter *Link protocol*,
+section *Lane switch*. It reads the partner's link-control field from every
+verdict whose flit passed the CRC, which is every verdict other than
+uncorrectable and CRC error, in any link state. It drives ``rcfg_op_o``,
+``rcfg_map_o`` and ``rcfg_seq_o``, which the packer inserts into every flit
+it builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - sent in every flit
+     - leaves on
+   * - ``SWITCH_IDLE``
+     - none
+     - a local request (to ``SWITCH_REQUEST``), or a partner request that is
+       granted (to ``SWITCH_GRANT``)
+   * - ``SWITCH_REQUEST``
+     - request, map, request number
+     - a grant of the map (to ``SWITCH_ANNOUNCE``), a reject of the request
+       number (to ``SWITCH_IDLE``), or a partner request, handled as in
+       ``SWITCH_IDLE``
+   * - ``SWITCH_GRANT``
+     - grant, map, own switch sequence
+     - the partner's announcement of the map, or a change of ``rx_map_i`` to
+       the map (to ``SWITCH_SETTLE``)
+   * - ``SWITCH_ANNOUNCE``
+     - switch, map, own switch sequence
+     - the marker that carries the new map (to ``SWITCH_SETTLE``)
+   * - ``SWITCH_SETTLE``
+     - none
+     - the own switch marker passed and ``rx_map_i`` equal to the map (to
+       ``SWITCH_IDLE``, with a pulse on ``switch_done_o`` in the next cycle)
+
+``switch_busy_o`` is high in every state but ``SWITCH_IDLE``. The request
+number is the sequence of the first flit that carries the request. It is
+``tx_seq_i`` until that flit is handed to the encoder and is held from then
+on. The grant goes on past this side's own switch until the requester is
+heard, because every flit that carried it may have been lost. A receive map
+that already equalled the granted map when the grant was given does not count
+as hearing the requester.
+
+A partner request is granted in ``SWITCH_IDLE`` and ``SWITCH_REQUEST`` when
+the link is active, its map is usable, its number has not been rejected, and
+no recovery request or answer is pending. In ``SWITCH_REQUEST`` this drops the
+own request, so the module yields to the host. Every other partner request
+is rejected, except repeats of the granted map while granting or settling.
+The reject takes the next flit alone, with the request's number as its
+sequence argument, and the number of the last reject is kept. A request with
+that number is rejected again in any state, so that a late copy of a refused
+request is never granted.
+
+A switch that has been granted goes ahead through containment, because both
+transmitters switch by marker position and the receivers follow the markers.
+The receive framer adopts the map that the markers carry, so ``rx_map_i``
+changes when the partner's transmitter has switched, and the controller needs
+no receive command.
+
+Switch timing
+-------------
+
+The switch sequence of a grant or an announcement is the sequence of the
+first flit after a marker, chosen as the first such flit that is at least
+``switch_margin_i`` flits after the first flit to carry the message.
+``fer_reconfig_sched`` plans it in the cycle the controller decides and holds
+it until the switch.
+
+The planner tracks the flit that the framer started last. A change of
+``tx_flit_pos_i`` means that the framer took beat 0 of a new flit. The encoder
+holds at most that one flit, so its sequence is ``tx_seq_i`` minus one at that
+moment. From that flit's position ``p`` the planner knows how many flits are
+still to start before the next marker, 63 minus ``p``, or 64 once
+``tx_marker_i`` has been seen since the flit started. The next flit the packer
+builds is ``tx_seq_i``, or ``tx_seq_i`` plus one in a cycle with
+``tx_flit_sent_i``. If ``d`` is the distance from that flit to the first flit
+after the next marker, the switch sequence is that flit plus ``d`` when ``d``
+is at least the margin, and plus ``d + 64`` otherwise, one marker later. The
+switch sequence is therefore between the margin and the margin plus 63 flits
+ahead (assertions ``PlanMargin`` and ``PlanWithinTwoPeriods``).
+
+``tx_next_map_o`` equals ``tx_map_i`` except from the cycle after the plan
+when the next marker is the switch marker, or from the first marker after the
+plan when it is the one after. The framer samples it as it builds a marker,
+so exactly the marker before the switch sequence carries the new map, and
+the flit after it is the planned one (assertion ``SwitchSeqLands``).
+
+The plan is one cycle of logic, a 9-bit distance and a 12-bit add, from the
+framer's and the packer's registers into ``plan_seq_q``.
+
+From the grant, the granter switches within the margin plus 63 flits, and
+the requester, after a one-way latency, within the same again. At x8 with the
+default margin of 8 flits that is at most 72 flits, or 307 cycles, on each
+side. The specification's limit for x8 to x4 under full load is 1,000 cycles
+from the grant.
+
+Recovery remap
+--------------
+
+When a lane of the active receive map is lost (``rx_active_lost_i``) for more
+than ``recovery_delay_i`` consecutive cycles, the module cannot decode the
+partner any more. In the cycle after the loss has lasted
+``recovery_delay_i + 1`` cycles it raises ``tx_recovery_req_o`` with
+``tx_recovery_map_o`` set to the chosen map of lane health, four healthy
+locked lanes with the lowest window counts, and the framer carries both in
+every marker. The request
+stays up, with its map fixed, until ``rx_map_i`` equals that map with no
+active lane lost, and ``recovery_remap_o`` then pulses. A delay of zero turns
+recovery off. The 4-lane build never asks for recovery, because it has no
+other map. If no four healthy lanes exist, no request is made until they do.
+
+A recovery request from the partner (``rx_recovery_req_i`` with
+``rx_recovery_map_i``, from the markers of any locked lane) is answered when
+its map names four or eight enabled lanes and differs from the transmit map.
+Locks are not checked, because the map is for this side's transmitter.
+The transmit map switches to it at the next marker, and ``recovery_remap_o``
+pulses in the cycle after that marker. An answer ends a switch in progress,
+which returns to ``SWITCH_IDLE`` without ``switch_done_o``, and no new switch
+starts while an answer or a recovery request is pending.
+
+Limits
+------
+
+The planner relies on the framer filling every flit slot, which holds once
+the packer offers a flit in every cycle after reset. A skipped slot would move
+the switch by one flit, and ``SwitchSeqLands`` would fail. Only the number of
+the last reject is kept, so a new request whose number equals one rejected
+4,096 flits or more earlier is rejected once, and the requester asks again
+under a new number.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - description
+   * - ``verdict_valid_i``, ``verdict_i``, ``report_i``
+     - in
+     - verdict of each received flit with its decoder report; the partner's
+       link-control field is read from ``verdict_i.link_ctl``
+   * - ``rx_map_i``, ``rx_lane_locked_i``, ``rx_active_lost_i``
+     - in
+     - active receive map, lock per lane, a lane of the receive map lost
+   * - ``rx_recovery_req_i``, ``rx_recovery_map_i``
+     - in
+     - the partner's recovery request from its markers
+   * - ``tx_map_i``, ``tx_marker_i``, ``tx_flit_pos_i``
+     - in
+     - transmit map, marker built this cycle, position of the flit started
+       last
+   * - ``tx_flit_sent_i``, ``tx_seq_i``
+     - in
+     - the packer hands a flit to the encoder, sequence of the next flit
+   * - ``link_state_i``
+     - in
+     - link state, for the containment rules
+   * - ``lane_enable_i``, ``health_threshold_i``, ``bucket_flits_i``,
+       ``switch_margin_i``, ``recovery_delay_i``
+     - in
+     - settings from the registers, the threshold and bucket length shadowed
+   * - ``sw_rcfg_req_i``, ``sw_rcfg_map_i``
+     - in
+     - software request pulse and its map
+   * - ``rcfg_op_o``, ``rcfg_map_o``, ``rcfg_seq_o``
+     - out
+     - link-control message of the next flit
+   * - ``tx_next_map_o``
+     - out
+     - map for the next marker
+   * - ``tx_recovery_req_o``, ``tx_recovery_map_o``
+     - out
+     - recovery request for the markers
+   * - ``switch_busy_o``, ``switch_done_o``
+     - out
+     - a switch is in progress, both directions have switched (pulse)
+   * - ``recovery_remap_o``
+     - out
+     - pulse when this side's recovery request is met or when the transmitter
+       has taken the partner's recovery map
+   * - ``degrade_request_o``
+     - out
+     - a lane of the receive map is over the threshold
+
+Verification
+------------
+
+The unit testbench (``make test TESTS_ONLY="reconfig reconfig_x4"``) drives
+verdicts every four or five cycles and emulates the packer's sequence, the
+encoder's one-flit hold and the framer's markers, widths and PHY gaps. It
+checks:
+
+* every window count against a model of the buckets before each verdict,
+  with random corrections, uncorrectable codewords, bucket lengths changed in
+  flight, and buckets driven to their limit;
+* the threshold crossing to the cycle, and the chosen map against the
+  model's lowest counts, with ties, unlocked and disabled lanes and too few
+  healthy lanes;
+* no request for a lane outside the receive map;
+* software requests from x8 to x4, x4 to x4 and x4 to x8, the request number
+  in every request flit, a reject of another number being ignored, and the
+  refusal of unlocked, disabled or three-lane maps, the current map,
+  containment, sync and a switch in progress;
+* for every grant and announcement, that the switch sequence is the first
+  flit after a marker at least the margin ahead, at margins 4 to 63, at both
+  widths, with and without PHY gaps, with the margin equal to the distance
+  and one above it, and with the plan in a cycle in which the packer takes a
+  flit, that only the marker before it carries the new map, and that
+  ``switch_done_o`` waits for the receive map;
+* the grant in every flit until the announcement or the marker, at random
+  times before and after the own switch, and only the announcement ending it
+  when the receive map already was the granted one;
+* rejects by number in containment, in sync, for unlocked lanes and during a
+  switch, a rejected number rejected again once the link is active, and a
+  granted switch finishing in containment with the grant going on past the
+  switch while the partner keeps asking;
+* messages read from flits with sequence, viral and protocol verdicts, and
+  ignored in uncorrectable and CRC-failed flits;
+* yielding when both sides request, against software and lane health;
+* recovery after the delay and not at it, its map, its end, the answer to a
+  partner's request at the next marker, and the end of a switch by an answer.
+
+The 4-lane build runs the same tests and checks that nothing is requested or
+granted. For an x8 to x4 switch requested by this side, the test checks that
+``switch_done_o`` follows the partner's grant within the specification's
+1,000 cycles, with a partner whose transmitter switches at most 40 cycles
+after the module's. The degrade under full load with the partner's real loop
+is measured by the top-level tests.
