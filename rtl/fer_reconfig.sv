@@ -319,7 +319,8 @@ module fer_reconfig
   lane_map_t              recovery_map_q;
   logic                   own_recovered;
 
-  assign overdue = rx_active_lost_i && (recovery_delay_i != '0) && (lost_cycles_q >= recovery_delay_i);
+  assign overdue = rx_active_lost_i && (recovery_delay_i != '0)
+      && (lost_cycles_q >= recovery_delay_i);
   assign own_recovered = recovery_req_q && (rx_map_i == recovery_map_q) && !rx_active_lost_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

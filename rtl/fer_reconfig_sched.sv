@@ -66,6 +66,7 @@ module fer_reconfig_sched
   // cycle counts as gone, because the arming below is only seen next cycle.
   seq_t               next_build;
   logic  [AheadW-1:0] ahead;
+  logic               period_gone;
   logic  [FlitPosW:0] remaining;
   dist_t              first_dist;
   logic               skip_one;
@@ -73,7 +74,8 @@ module fer_reconfig_sched
 
   assign next_build = tx_seq_i + seq_t'(tx_flit_sent_i);
   assign ahead = AheadW'(next_build - current_seq);
-  assign remaining = ((after_marker_q && !started) || tx_marker_i) ? (FlitPosW + 1)'(MarkerPeriodFlits)
+  assign period_gone = (after_marker_q && !started) || tx_marker_i;
+  assign remaining = period_gone ? (FlitPosW + 1)'(MarkerPeriodFlits)
       : (FlitPosW + 1)'(MarkerPeriodFlits - 1) - (FlitPosW + 1)'(tx_flit_pos_i);
   assign first_dist = dist_t'(remaining) + dist_t'(1) - dist_t'(ahead);
   assign skip_one = first_dist < dist_t'(switch_margin_i);
