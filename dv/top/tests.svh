@@ -1,5 +1,4 @@
 import fer_tb_pkg::LINK_ACTIVE;
-import fer_tb_pkg::VERDICT_CLEAN;
 
 string test_name;
 int errors;
@@ -125,8 +124,8 @@ always @(negedge clk) begin
     bit clean;
     flit = u_host.recv_flit_q[recv_seen].flit;
     fields = decode_flit(flit);
-    clean = u_host.recv_flit_q[recv_seen].verdict == VERDICT_CLEAN
-          || u_host.recv_flit_q[recv_seen].verdict == fer_tb_pkg::VERDICT_VIRAL;
+    clean = u_host.recv_flit_q[recv_seen].verdict != fer_tb_pkg::VERDICT_UNCORRECTABLE
+          && u_host.recv_flit_q[recv_seen].verdict != fer_tb_pkg::VERDICT_CRC;
     u_model.module_flit(flit, clean, u_host.recv_flit_q[recv_seen].accepted);
     if (switch_watch && clean && grant_cycle < 0 && fields.opcode == 4'd2)
       grant_cycle = u_timing.tx_first_word(flit, tx_map);
