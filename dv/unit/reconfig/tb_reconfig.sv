@@ -913,8 +913,9 @@ module tb_reconfig;
     await_reject(12'd100, 100, found);
     check(found && !switch_busy, "partner: no reject of number 100 in containment");
     link_state = LINK_ACTIVE;
+    await_reject(12'd100, 100, found);
     wait_flits(10);
-    check(!switch_busy && sent_log[$].op == RCFG_REJECT && sent_log[$].switch_seq == 12'd100,
+    check(found && !switch_busy && sent_none_since(mark, RCFG_GRANT),
           "partner: a rejected number was not rejected again");
     link_state = LINK_SYNC;
     host_seq   = 12'd101;
