@@ -1,0 +1,45 @@
+# model checking of the link protocol, run outside CI
+
+MODEL_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+MODEL_BUILD := build/model
+MODEL_NAMES := contain switch pipeline
+MODEL_TIMEOUT := 300
+MODEL_CFLAGS := -O2 -mcx16
+RUMUR ?= rumur
+
+# each rule choice, set false in a copy, must give a counterexample
+MODEL_VARIANTS := contain:FENCE_BY_DELIVERY contain:SYNC_RESTART contain:EPISODES \
+  contain:FREEZE_GRANT switch:MARKER_ALIGNED switch:GRANT_UNTIL_ANNOUNCED \
+  switch:REQUEST_NUMBERED switch:MARKER_ANNOUNCES pipeline:FENCE_WAITS_FOR_WRITES \
+  pipeline:FREE_AT_BOUNDARY_KEPT
+
+.PHONY: model model-variants
+
+model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .log,$(MODEL_NAMES)))
+
+$(MODEL_BUILD)/%.c: $(MODEL_DIR)%.m
+	@mkdir -p $(MODEL_BUILD)
+	$(RUMUR) --deadlock-detection stuck --output $@ $<
+
+$(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
+	gcc $(MODEL_CFLAGS) -o $@ $< -lpthread
+
+# the verifier exits non-zero on any error, and a run cut by the timeout has no summary
+$(MODEL_BUILD)/%.log: $(MODEL_BUILD)/%.bin
+	timeout $(MODEL_TIMEOUT) $< > $@.tmp 2>&1 || { tail -n 40 $@.tmp; exit 1; }
+	grep -q 'No error found' $@.tmp
+	mv $@.tmp $@
+	@grep -a 'states,' $@
+
+model-variants:
+	@mkdir -p $(MODEL_BUILD)
+	@for v in $(MODEL_VARIANTS); do \
+	  m=$${v%%:*}; c=$${v#*:}; out=$(MODEL_BUILD)/$$m-$$c; \
+	  sed "s/^  $$c: true;/  $$c: false;/" $(MODEL_DIR)$$m.m > $$out.m; \
+	  cmp -s $(MODEL_DIR)$$m.m $$out.m && { echo "$$v: constant not found"; exit 1; }; \
+	  $(RUMUR) --deadlock-detection stuck --output $$out.c $$out.m || exit 1; \
+	  gcc $(MODEL_CFLAGS) -o $$out.bin $$out.c -lpthread || exit 1; \
+	  timeout $(MODEL_TIMEOUT) $$out.bin > $$out.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 124 ] || ! grep -qa 'error(s) found' $$out.log; then echo "$$v: no counterexample"; exit 1; fi; \
+	  echo "$$v: $$(grep -a -m1 'failed\|violated' $$out.log | sed 's/^[[:space:]]*//')"; \
+	done
