@@ -241,8 +241,11 @@ module fer_lane_rx_lane
     end
   end
 
+  // Leave the flush term out of the write enable to keep the marker check of
+  // the incoming word off it. A data word is only written while the lane
+  // stays locked, which DeskewWriteKept checks.
   always_ff @(posedge clk_i) begin
-    if (write && !flush) begin
+    if (write) begin
       mem_q[wr_ptr_q] <= '{start: word_count_q == '0, data: phy_data_i};
     end
   end
@@ -279,9 +282,9 @@ module fer_lane_rx_lane
   end
 `endif
 
-  `FER_ASSERT(DeskewOverflow,
-              !(write && !flush && (fill_q == DeskewCountW'(DeskewDepth)) && (pop == '0)))
+  `FER_ASSERT(DeskewOverflow, !(write && (fill_q == DeskewCountW'(DeskewDepth)) && (pop == '0)))
   `FER_ASSERT(DeskewUnderflow, DeskewCountW'(pop) <= fill_q)
+  `FER_ASSERT_IMPLY(DeskewWriteKept, write, !flush)
   `FER_ASSERT_IMPLY(DeskewPairAligned, gate_i && read_i && read_two_i, !head1_start)
   `FER_ASSERT_IMPLY(
       LaneMarkerSpacing, (state_q == LANE_LOCKED) && phy_valid_i && at_marker_q && counting_q,
