@@ -1,5 +1,11 @@
 # Times are in picoseconds, the unit of the ASAP7 libraries.
 set clock_period 3000
+
+# The integrator is given 30% of the cycle on each side of the block, enough
+# for a register and a wire across the chip at the PHY and the media
+# controller. The one port-to-port path, from media_rsp_class_i to
+# media_rsp_ready_o (the class picks the credit that gates ready), is bounded
+# by the two delays together and so has 40% of the cycle inside the block.
 set input_delay_max [expr {0.3 * $clock_period}]
 set input_delay_min 100
 set output_delay_max [expr {0.3 * $clock_period}]
