@@ -1,0 +1,346 @@
+Link protocol
+=============
+
+The link protocol keeps the two ends of the link in agreement on sequence numbers, credits, persistence and lane maps. It has no replay. An uncorrectable flit or a sequence gap stops delivery at the last clean flit, fences the media side there and resynchronizes both ends in control flits. Both ends run the rules in this chapter. Where the host end behaves differently, the text says so.
+
+In this chapter *sequence* means the 12-bit flit sequence number, and every comparison of two sequences is modulo 4096. *Clean* means that the flit passed correction and the CRC. A clean flit can still carry viral. The slot buffer, the commit port and the media streams are those of the module. The host end has the same link rules, and its persistence and poison handling is specified here from the view of the link.
+
+Fields
+------
+
+The protocol uses the following fields. Widths are in bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Use
+   * - header type
+     - 2
+     - NOP, payload or control
+   * - header sequence
+     - 12
+     - every flit, control and NOP flits included, takes the next sequence
+   * - header viral
+     - 1
+     - set in every flit that leaves a side which is not active
+   * - header slot valid and class
+     - 3 x 3
+     - one valid bit and class per slot
+   * - credit returns
+     - 3 x 8
+     - credits returned per class (request, response, persistent flush)
+   * - reconfiguration opcode
+     - 4
+     - none, request, grant, reject, switch announcement
+   * - lane map
+     - 8
+     - map of the reconfiguration message
+   * - sequence argument
+     - 12
+     - request number, switch sequence or rejected request number
+   * - control: next sequence
+     - 12
+     - sequence of the carrying flit plus one
+   * - control: last clean sequence
+     - 12
+     - last clean sequence received by the sender in the current episode
+   * - control: cold start
+     - 1
+     - the sender has come out of reset, and the last clean sequence is void
+   * - control: acknowledge
+     - 1
+     - the sender holds a message of the current episode from its partner
+   * - control: episode
+     - 8
+     - containment episode number
+   * - control: credit grant
+     - 3 x 9
+     - credits granted per class for the first flits after resync
+   * - marker: lane map
+     - 8
+     - map of the flits that follow the marker
+   * - marker: recovery request and map
+     - 1 + 8
+     - recovery remap carried lane by lane
+
+The receiver ignores viral and the credit returns of a control flit. The reconfiguration message of every clean flit is read in every link state, so an agreed switch is never missed.
+
+Link states
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Sent at each flit boundary
+     - Received flits
+   * - locking
+     - viral NOP flits
+     - none decoded until the receive lanes lock
+   * - drain
+     - viral NOP flits
+     - dropped, reconfiguration messages read
+   * - contain
+     - viral NOP flits
+     - dropped, reconfiguration messages read
+   * - sync
+     - control flits
+     - resync rules below
+   * - active
+     - payload, NOP or control flits
+     - checked and delivered
+
+``viral_o`` is high in every state but active. The packer accepts and discards every slot of the media response stream in locking, drain, contain and sync, and counts them.
+
+Active state
+------------
+
+A received flit is checked against the expected sequence. A clean flit at the expected sequence without viral is delivered: its credit returns are added to the transmit credits, its slots are written to the slot buffer, the expected sequence advances and a commit token is presented. A clean control flit at the expected sequence only advances the expected sequence, unless its episode number is newer than the own one (see Episodes).
+
+The following trigger containment:
+
+- a flit that is uncorrectable or fails the CRC;
+- a flit whose sequence is not the expected one;
+- a clean NOP or payload flit with viral set;
+- a clean control flit with a newer episode number;
+- a protocol error (bad type, bad opcode, a slot beyond the credits of its class);
+- loss of lock on a lane of the receive map;
+- a software request.
+
+Commit and fence tokens
+-----------------------
+
+A commit or fence token covers every write slot that was delivered on the media request stream before the token is accepted (the cycle with ``commit_valid_o`` and ``commit_ready_i`` both high). The media controller never compares sequences to decide what a token covers. ``commit_seq_o`` reports the sequence of the latest clean flit for logging only, because a write can wait in the media controller while the 12-bit sequence wraps. The rule is safe because only slots of clean flits at or below the last clean sequence ever enter the slot buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``commit_fence_o``
+     - ``commit_cold_o``
+     - Token
+     - Media action before ``commit_ready_i``
+   * - 0
+     - 0
+     - commit
+     - may make persistent every write delivered so far
+   * - 1
+     - 0
+     - fence
+     - makes persistent every write delivered so far and offers every response it owes
+   * - 1
+     - 1
+     - cold fence
+     - drops every write not yet persistent and offers every response it owes
+
+``commit_cold_o`` and ``commit_fence_o`` are stable while ``commit_valid_o`` is high, and ``commit_seq_o`` is ignored when ``commit_cold_o`` is set. A commit token is presented after each clean verdict and tokens not yet accepted coalesce into the latest one. A clean flit arrives at every flit time in the active state, so a write delivered after a token was accepted is covered by a later token, and the media side never needs a token before it accepts a slot.
+
+Containment
+-----------
+
+On a trigger a side records its last clean sequence ``L`` as the expected sequence minus one and enters contain. A trigger in the same cycle as a clean verdict follows that verdict, so the flit counts as clean and its slots are written. The flit that triggered and every later flit are dropped. Slots already in the slot buffer, and slots of clean flits at or below ``L`` between the flit check and the buffer, are delivered normally. A side that was active also records its payload stop, the sequence of its next transmitted flit.
+
+The fence is presented once the slot buffer is empty and no slot is left between the flit check and the buffer. When the media side accepts it, the side enters sync. On that entry the credit grant of every class is frozen at the current limit, the owned credits are set to the frozen grant and the pending returns are dropped. The transmit credits are void until the partner's grant is held.
+
+Episodes
+--------
+
+Every side keeps an 8-bit episode number, zero after reset. A trigger raised by the side itself increments it. A side that enters contain because of a control flit with a newer number takes that number. A number is newer when it differs from the own number by 1 to 127 modulo 256, and older when it differs by 129 to 255. A control flit with an older number has no effect beyond advancing the expected sequence of an active side, and a side in drain, contain or sync that receives a newer number takes it. The two sides never differ by more than one.
+
+The episode number is needed because a fence can be accepted before the first flit after a trigger is sent. The partner then sees only control flits, in which viral is ignored, and without the number it would stay active while the other side waits in sync.
+
+Resync
+------
+
+In sync a side sends a control flit at every flit boundary. Its message carries its next sequence, ``L`` (or the cold-start flag after reset), the acknowledge flag, the episode number and the frozen grant. The acknowledge flag is set when the side holds a message of the current episode from its partner. A side has sent its acknowledge once a control flit with the flag set has left it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Received in sync
+     - Action
+   * - uncorrectable or CRC-failed flit
+     - dropped, no new fence
+   * - control flit, older episode
+     - ignored
+   * - control flit, newer episode
+     - takes the number, clears the held message and the sent acknowledge, stays in sync and then treats the flit as one of the current episode
+   * - control flit, current episode
+     - holds the message (the latest one replaces an earlier one), completes the outstanding transactions on the first one, then leaves if the message has acknowledge set and the own acknowledge has been sent
+   * - NOP or payload flit without viral at the announced sequence, message held
+     - leaves sync and processes the flit as the first flit after resync
+   * - NOP or payload flit without viral at any other sequence, message held
+     - dropped, then a new trigger with ``L`` set to the announced sequence minus one
+   * - any other NOP or payload flit
+     - dropped
+
+The announced sequence is the next sequence of the latest held message. The restart in the second last row catches a lost control flit with acknowledge set, after which the partner sends only NOP and payload flits at a later sequence than announced. A restarted side sends viral NOP flits until its fence is accepted and then control flits with the new episode number, so the partner leaves the active state again.
+
+On leaving, a side sets its transmit credits to the partner's held grant and its expected sequence to the partner's announced sequence, clears the cold-start flag and viral, and enters active. Its owned credits stay at the frozen grant. Limits committed while the side was in contain or sync are applied after leaving as an ordinary repartition, so the two sides never use different grants. Control flits that arrive after a side has left only advance its expected sequence.
+
+Completion of outstanding transactions
+--------------------------------------
+
+On the first message it holds in an episode, a side completes every transaction that it sent and has no response for. A cold-start message completes all of them as poisoned. Otherwise the flits lost in the episode are those after the partner's ``L`` and before the own payload stop. Let ``D`` be the payload stop minus ``L`` modulo 4096. If ``D`` is below 2048 the lost flits are ``L`` + 1 to the payload stop minus one, and otherwise ``L`` is at or past the stop and no flit was lost. A write sent in a lost flit is completed as poisoned and any other outstanding write is taken as persistent. A write after which the side has sent 2048 flits in the active state is never in the lost range, because the partner triggers within a few flits of receiving it. Without this ageing a write that waits for its response while the sequence wraps would be poisoned although it is persistent.
+
+Completing on the first held message, and not on leaving sync, matters when the partner restarts containment before this side leaves. ``L`` of the new episode is then past the writes lost in the first one.
+
+Bring-up
+--------
+
+After reset a side locks its lanes and then enters drain with the cold-start flag set. In drain the commit port presents a cold fence (``commit_fence_o`` and ``commit_cold_o`` both high). When the media side accepts it the side enters sync with episode number zero and sends the cold-start flag in every control flit until it leaves sync. The resync rules are those above.
+
+Timeouts
+--------
+
+If the media side does not accept a fence, or sync does not end, within the timeouts in the CSRs, the side stays where it is, logs the cause and raises the interrupt. No state is left on a timeout.
+
+Credits and repartition
+-----------------------
+
+For every class, while both sides are active and no fault is outstanding, the sender's credits, plus slots in flight, plus buffer entries held, plus credits pending return, plus returns in flight equal the credits that the receiver owns. The sum of owned credits never exceeds ``SLOT_DEPTH``. A slot that leaves the buffer frees one credit of its class. If the class owns more than its limit, the credit is withheld and ownership drops by one; otherwise it becomes pending. A class below its limit takes extra credits from entries that no class owns, one at a time, each becoming pending. At a flit boundary the packer takes every pending credit into the flit. A credit freed in the same cycle stays pending for the next flit, so a return is never lost when a free and a boundary meet.
+
+Lane switch
+-----------
+
+A switch changes the lane map of both directions. The requester asks for a map, the granter answers, and each transmitter switches at its own switch sequence. The switch sequence of a side is the first flit after an alignment marker at least the switch margin ahead of the flit being formed. The marker before that flit carries the new map, and the receiver adopts the map at that marker and counts flits by position from there, so a receiver never decodes a flit with another map than it was sent with.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - Lane map
+     - Sequence argument
+     - Repeated
+   * - request
+     - requested map
+     - request number, the sequence of the first flit that carried this request
+     - in every flit until a grant for the map or a reject of this number is received
+   * - grant
+     - granted map
+     - granter's switch sequence
+     - in every flit until the announcement is received or a marker from the requester carries the granted map
+   * - switch announcement
+     - granted map
+     - requester's switch sequence
+     - in every flit up to its switch sequence
+   * - reject
+     - unused
+     - rejected request number
+     - one flit, sent ahead of any other message in that flit
+
+A side is idle, requesting, granting or switching.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Received message
+     - Side
+     - Action
+   * - request with a number the side has rejected before
+     - any
+     - reject again
+   * - request
+     - idle and active
+     - grant, switch the transmitter at the own switch sequence
+   * - request
+     - module requesting
+     - drop the own request and grant the host's map
+   * - request
+     - host requesting
+     - none, the module yields
+   * - request for the granted map
+     - granting
+     - none, the grant repeats
+   * - request
+     - otherwise
+     - reject and remember the number
+   * - grant for the requested map
+     - requesting
+     - switching, announce the own switch sequence
+   * - switch announcement, or a marker with the granted map
+     - granting
+     - the requester has switched, idle once the own transmitter has switched
+   * - reject of the own request number
+     - requesting
+     - idle
+
+Any other message has no effect. A request is rejected when the side is not active, when a switch is in progress, or when a lane of the map is not locked. The requester accepts a grant even when the granter's switch sequence has passed, because each transmitter switches on its own sequence. A switch that was already granted goes ahead through containment, because both transmitters switch by position.
+
+When an active lane stays lost past the recovery delay, the recovery request and its map travel in the alignment markers. The partner switches its transmitter to that map at its next marker and the side adopts it from the markers and relocks. Containment runs as for any other trigger, and resync follows the relock.
+
+Model checking
+--------------
+
+The protocol was model-checked with three Murphi models, run by ``make model`` outside CI. Each must report no error within five minutes. ``make model-variants`` sets each rule choice of the models to the rule of the plan in a copy and requires a counterexample, which shows that every property below can fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Covers
+     - Sizes
+     - Properties
+   * - ``contain.m``
+     - bring-up, containment, fence, resync, episodes, credit returns and repartition, host writes and their completion
+     - 2 classes, 4 slots, 2 credits per class, sequence modulo 12, episode modulo 4, 1 write per class, 1 flit in flight per direction, skew of 1 flit, 1 fault, 1 software request, 1 limit change while the module is not active
+     - in-order exactly-once delivery, poisoned writes never committed, persistent writes committed, credit conservation, owned credits within the buffer, episodes within one, return to active from every state
+   * - ``switch.m``
+     - request, grant, reject, announcement, collision, uncorrectable flits and containment during the switchover
+     - 3 lane maps, marker every 2 flits, margin 1, sequence modulo 4, 1 request per side, 2 uncorrectable flits
+     - flits decoded with the map they were sent with, one map in both directions when neither side switches, every switch settles
+   * - ``pipeline.m``
+     - verdict, slot staging and buffer writes, fence condition, credit returns at flit formation, withholding, limit change at a flit boundary
+     - 2 classes, 4 slots, 2 slots per flit, a flit every 3 cycles, 2 triggers
+     - no slot after ``L`` staged, fence only with nothing left to write, credit conservation cycle by cycle, return to active
+
+The models leave out the following: the locking state and lane lock, mid-traffic reset of one side (bring-up is checked from reset of both), slot payloads and metadata, the module's own writes to the host, responses (a committed write completes at the host only while both sides are active), reads, the third class, recovery remap through the markers, the timeouts and sequence widths above the model sizes. The containment model uses a lost-range and ageing threshold of 8 flits in a sequence space of 12 in place of 2048 in 4096. Limit changes in the active state are checked only in the pipeline model. The switch model replaces the resync handshake with one step once both sides are in contain.
+
+Counterexamples
+---------------
+
+Each case below was found by a model, with the rule of the plan or with an earlier draft of the rule in this chapter, and is the basis of a directed test. The cases restart before leaving and ``L`` past the payload stop came from drafts that have no switch in the models, so ``make model-variants`` does not reproduce them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What happened
+     - Rule that fixes it
+   * - fence after a wrap
+     - A write waited in the media controller while the sequence wrapped, and the fence at ``L`` dropped it as later than ``L`` although the host took it as persistent.
+     - Tokens cover every write delivered before acceptance, without comparing sequences.
+   * - last acknowledge lost
+     - The partner's control flit with acknowledge set was lost, the partner left and sent NOP flits at a later sequence, and this side stayed in sync for ever.
+     - A NOP or payload flit without viral at another sequence than announced restarts containment.
+   * - quick fence
+     - The fence was accepted before the first flit after the trigger, the partner saw only control flits and stayed active, and the link hung.
+     - Episode numbers in control flits, a newer number triggers an active side, acknowledge counts only in the current episode.
+   * - limit change in sync
+     - Limits were committed while both sides were in sync, the partner left with the first grant and the owner counted the new one, so credits were not conserved.
+     - The grant is frozen on entry to sync and later limits become a repartition after leaving.
+   * - restart before leaving
+     - A side completed its writes on leaving sync with the ``L`` of a restarted episode, which lay past a write lost in the first episode, and took that write as persistent.
+     - Outstanding writes are completed on the first held message of the episode.
+   * - ``L`` past the payload stop
+     - ``L`` of a restarted episode was ahead of the sender's payload stop, and a window taken from ``L`` to the stop covered almost the whole sequence space.
+     - The lost range is used only when the stop minus ``L`` is below 2048, and writes age out of it.
+   * - unaligned switch
+     - A transmitter switched between markers, the last marker carried the old map and the receiver decoded the next flit with it.
+     - Switch sequences are the first flit after a marker, and that marker carries the new map.
+   * - grant lost
+     - Every grant flit was uncorrectable, the granter switched its transmitter and rejected the repeated request as a switch in progress, and the directions stayed on different maps.
+     - The grant repeats until the announcement is received and is accepted after the granter's switch sequence.
+   * - reject crossed by a grant
+     - A request was rejected during containment, a later copy of it was granted, and with a collision both sides ended up granting.
+     - Requests carry a number, a rejected number is rejected again and never granted, and a reject takes the next flit ahead of any other message.
+   * - announcement lost
+     - The only announcement flit was uncorrectable and the granter waited for ever although the requester had switched.
+     - A marker from the requester with the granted map counts as the announcement.
+   * - fence before the last writes
+     - A software trigger came while slots of a clean flit were still staged, the fence was presented with the buffer empty, and those slots reached the buffer after it.
+     - The fence also waits until no slot is staged.
+   * - free at a flit boundary
+     - A credit freed in the cycle in which the packer took the pending returns was overwritten and lost.
+     - The freed credit stays pending for the next flit.
