@@ -46,9 +46,12 @@ The verdict is the first of these that applies:
      - none of the above
 
 The link state and the room are sampled in cycle 5. ``deliver`` is set for a
-clean payload or NOP flit while the link is ``LINK_ACTIVE`` in that cycle, and
-only then are its slots written and its credit returns passed to the packer on
-``credit_return_valid_o`` and ``credit_return_o`` in the verdict cycle. The
+clean payload or NOP flit while the link is ``LINK_ACTIVE`` in that cycle, or
+while it is ``LINK_SYNC`` with ``resync_held_i`` high and the flit at the
+sequence ``resync_next_i`` that the partner announced (the first flit after
+resync). Only then are its slots written and its credit returns passed to the
+packer on ``credit_return_valid_o`` and ``credit_return_o`` in the verdict
+cycle. The
 viral bit and the credit returns of a control flit are not acted on. The
 resync field of ``verdict_o`` is always decoded from bytes 12 to 19, and is
 meaningful for control flits only.

@@ -146,6 +146,8 @@ module fer_link
   seq_t                                            seq_load_value;
   logic                                            cause_valid;
   cause_e                                          cause;
+  logic                                            resync_held;
+  seq_t                                            resync_next;
 
   // reconfiguration
   rcfg_op_e                                        rcfg_op;
@@ -270,6 +272,8 @@ module fer_link
       .link_state_i         (link_state),
       .seq_load_i           (seq_load),
       .seq_load_value_i     (seq_load_value),
+      .resync_held_i        (resync_held),
+      .resync_next_i        (resync_next),
       .class_room_i         (class_room),
       .verdict_valid_o      (verdict_valid),
       .verdict_o            (verdict),
@@ -348,7 +352,9 @@ module fer_link
       .seq_load_value_o(seq_load_value),
       .credit_resync_o (credit_resync),
       .cause_valid_o   (cause_valid),
-      .cause_o         (cause)
+      .cause_o         (cause),
+      .resync_held_o   (resync_held),
+      .resync_next_o   (resync_next)
   );
 
   fer_reconfig #(

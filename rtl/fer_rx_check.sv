@@ -13,6 +13,8 @@ module fer_rx_check
     input link_state_e                  link_state_i,
     input logic                         seq_load_i,
     input seq_t                         seq_load_value_i,
+    input logic                         resync_held_i,
+    input seq_t                         resync_next_i,
     input credit_t     [NumClasses-1:0] class_room_i,
 
     output logic                       verdict_valid_o,
@@ -154,8 +156,12 @@ module fer_rx_check
     end else begin
       verdict_d.verdict = VERDICT_CLEAN;
     end
-    verdict_d.deliver = verdict_d.verdict == VERDICT_CLEAN && link_state_i == LINK_ACTIVE
-        && (hdr.ftype == FLIT_PAYLOAD || hdr.ftype == FLIT_NOP);
+    // In sync the partner's first flit at its announced sequence ends resync
+    // and is delivered as the first flit after it.
+    verdict_d.deliver = verdict_d.verdict == VERDICT_CLEAN
+        && (hdr.ftype == FLIT_PAYLOAD || hdr.ftype == FLIT_NOP)
+        && (link_state_i == LINK_ACTIVE
+            || (link_state_i == LINK_SYNC && resync_held_i && hdr.seq == resync_next_i));
   end
 
   assign passed_crc = !uncorrectable_q && !crc_error && !seq_error;

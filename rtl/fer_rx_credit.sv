@@ -184,7 +184,8 @@ module fer_rx_credit
                       held_q[class_index] != '0)
   end
   `FER_ASSERT(owned_within_depth_a, owned_sum <= SumW'(SLOT_DEPTH))
-  `FER_ASSERT_IMPLY(resync_with_empty_buffer_a, credit_resync_i, held_q == '0 && !take_valid_i)
+  // the first flit after resync can be taken in the resync cycle itself
+  `FER_ASSERT_IMPLY(resync_with_empty_buffer_a, credit_resync_i, held_q == '0)
   `FER_ASSERT_IMPLY(free_class_known_a, free_valid_i, free_class_i != CLASS_RSVD)
 
 endmodule

@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/fer_rx_unpack.sv" -match "*verdict_i*"
 // The assertion macros disable on reset, which Verilator counts as a
 // synchronous use of the asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
+
+// Containment needs only the type of each flit sent.
+lint_off -rule UNUSEDSIGNAL -file "*/fer_contain.sv" -match "*tx_flit_hdr_i*"

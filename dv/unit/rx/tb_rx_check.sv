@@ -33,6 +33,8 @@ module tb_rx_check;
       .link_state_i         (link_state),
       .seq_load_i           (seq_load),
       .seq_load_value_i     (seq_load_value),
+      .resync_held_i        (1'b0),
+      .resync_next_i        ('0),
       .class_room_i         (class_room),
       .verdict_valid_o      (verdict_valid),
       .verdict_o            (verdict),
