@@ -315,10 +315,15 @@ module fer_contain
   end
 
   // The first flit after resync is taken in, so its credit returns join the
-  // grant, which the packer would otherwise load over them.
+  // grant, which the packer would otherwise load over them. Both values are
+  // selected by the flit type alone to keep the episode compare off the path.
+  logic leave_message;
+
+  assign leave_message = verdict_i.hdr.ftype == FLIT_CONTROL;
+
   always_comb begin
     for (int class_index = 0; class_index < NumClasses; class_index++) begin
-      if (leave_by_ack) begin
+      if (leave_message) begin
         credit_grant_o[class_index] = verdict_i.resync.grant[class_index];
       end else begin
         credit_grant_o[class_index] = partner_grant_q[class_index]
@@ -329,7 +334,8 @@ module fer_contain
 
   assign credit_load_o = leave;
   assign seq_load_o = leave;
-  assign seq_load_value_o = leave_by_ack ? verdict_i.resync.next_seq : verdict_i.hdr.seq + seq_t'(1);
+  assign seq_load_value_o = leave_message ? verdict_i.resync.next_seq
+      : verdict_i.hdr.seq + seq_t'(1);
   assign credit_resync_o = leave;
 
   assign cause_valid_o = cause_valid_q;
