@@ -16,11 +16,9 @@ package fer_pkg;
   localparam int unsigned HdrByte = 0;
   localparam int unsigned LinkCtlByte = 4;
   localparam int unsigned SlotAreaByte = 12;
-  localparam int unsigned SlotBytes = 72;
   localparam int unsigned CrcByte = 228;
   localparam int unsigned CheckByte = 232;
   localparam int unsigned CrcCoverBytes = CrcByte;
-  localparam int unsigned CodedBytes = CheckByte;
 
   // slots and classes
   localparam int unsigned NumSlots = 3;
