@@ -107,6 +107,7 @@ module fer_ref_model
 
   // credits
   bit credits_tracked;
+  bit credit_fault;
   int owned[NumClasses];
   int owned_known[NumClasses];
   bit owned_set;
@@ -157,6 +158,7 @@ module fer_ref_model
     token_open = 1'b0;
     delivered_at_token = 0;
     credits_tracked = 1'b0;
+    credit_fault = 1'b0;
     owned_set = 1'b0;
     credit_checks = 0;
     module_seq_known = 1'b0;
@@ -191,11 +193,13 @@ module fer_ref_model
     bad = !crc_good(flit) || fields.kind == 2'd3 || (host_seq_known && fields.seq != host_next_seq);
     if (bad && host_is_active && fence_done && !trigger_expected && !viral_q && !cold_expected)
       expect_trigger(index, index);
+    if (bad) credit_fault = 1'b1;
     host_seq_known = 1'b1;
     host_next_seq  = fields.seq + 1'b1;
 
-    // after the fence, flits of the activation that was cut are dropped
-    if (fields.kind == FlitPayload && !fields.viral) begin
+    // after the fence, flits of the activation that was cut are dropped, and
+    // so are the slots of a bad flit, reserved type included
+    if ((fields.kind == FlitPayload || fields.kind == 2'd3) && !fields.viral) begin
       for (int k = 0; k < SlotsPerFlit; k++) begin
         if (fields.slot_valid[k]) begin
           record.slots++;
@@ -219,6 +223,7 @@ module fer_ref_model
   // the first bad flit is one of the host flits first to last
   function automatic void expect_trigger(int first, int last);
     trigger_expected = 1'b1;
+    credit_fault = 1'b1;
     trigger_first = first;
     trigger_last = last;
     trigger_activation = host_activation;
@@ -427,8 +432,15 @@ module fer_ref_model
   endfunction
 
   // the host has just become active: what it holds now is what each class owns
+  // Conservation holds only while no fault is outstanding, so the check stops
+  // at a bad flit or a reset and starts again when the host next becomes active.
   function automatic void check_credits(int credits[NumClasses], bit baseline);
-    if (baseline) credits_tracked = 1'b0;
+    if (baseline) begin
+      credits_tracked = 1'b0;
+      credit_fault = 1'b0;
+    end
+    if (!credits_tracked && !baseline) return;
+    if (credit_fault) return;
     if (!credits_tracked) begin
       for (int c = 0; c < NumClasses; c++) begin
         owned[c] = credits[c] + queued(c);

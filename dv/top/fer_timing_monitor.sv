@@ -13,14 +13,18 @@ module fer_timing_monitor
     input logic                               tx_ready
 );
 
+  // index counts the valid words of a receive lane, which the channel
+  // delivers in the order the host sent them
   typedef struct {
     logic [WordBits-1:0] word;
     longint              cycle;
+    longint              index;
   } stamp_t;
 
   localparam logic [31:0] MarkerPattern = 32'h4F1D_B7A2;
 
   longint cycle;
+  longint rx_words[NUM_LANES];
   stamp_t rx_history[NUM_LANES][$];
   stamp_t tx_history[NUM_LANES][$];
   longint tx_gap_cycles[$];
@@ -30,13 +34,17 @@ module fer_timing_monitor
   initial begin
     cycle = 0;
     tx_markers_seen = 0;
+    foreach (rx_words[lane]) rx_words[lane] = 0;
   end
 
   // words as the pins carry them, rx when valid and tx when taken
   always @(posedge clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (rx_valid[lane] === 1'b1) rx_history[lane].push_back('{rx_data[lane], cycle});
-      if (tx_ready === 1'b1) tx_history[lane].push_back('{tx_data[lane], cycle});
+      if (rx_valid[lane] === 1'b1) begin
+        rx_history[lane].push_back('{rx_data[lane], cycle, rx_words[lane]});
+        rx_words[lane]++;
+      end
+      if (tx_ready === 1'b1) tx_history[lane].push_back('{tx_data[lane], cycle, 0});
       while (rx_history[lane].size() > 0 && rx_history[lane][0].cycle < cycle - HistoryCycles)
       void'(rx_history[lane].pop_front());
       while (tx_history[lane].size() > 0 && tx_history[lane][0].cycle < cycle - HistoryCycles)
@@ -60,17 +68,24 @@ module fer_timing_monitor
     return -1;
   endfunction
 
+  // receive cycle of the word with this index on a lane, -1 if not seen
+  function automatic longint rx_word_cycle(int lane, longint index);
+    longint offset;
+    if (rx_history[lane].size() == 0) return -1;
+    offset = index - rx_history[lane][0].index;
+    if (offset < 0 || offset >= rx_history[lane].size()) return -1;
+    return rx_history[lane][offset].cycle;
+  endfunction
+
   // cycle 0 of a received flit: its last word on the last lane to deliver it
-  function automatic longint rx_last_word(flit_t flit, logic [7:0] lane_map);
+  function automatic longint rx_last_word(longint first_word, logic [7:0] lane_map);
     int width;
     longint last;
     width = $countones(lane_map);
     last  = -1;
     for (int lane = 0; lane < width; lane++) begin
       longint seen;
-      int physical;
-      physical = physical_lane(lane_map, lane);
-      seen = latest(rx_history[physical], lane_word(flit, lane, words_per_lane(width) - 1, width));
+      seen = rx_word_cycle(physical_lane(lane_map, lane), first_word + words_per_lane(width) - 1);
       if (seen < 0) return -1;
       if (seen > last) last = seen;
     end
@@ -84,26 +99,20 @@ module fer_timing_monitor
     return latest(tx_history[physical_lane(lane_map, 0)], lane_word(flit, 0, 0, width));
   endfunction
 
-  // every word of the flit reached the pins as sent, in the cycles up to its last word
-  function automatic bit rx_words_intact(flit_t flit, logic [7:0] lane_map, longint last);
+  // every word of the flit reached the pins as sent
+  function automatic bit rx_words_intact(flit_t flit, longint first_word, logic [7:0] lane_map);
     int width;
     width = $countones(lane_map);
     for (int lane = 0; lane < width; lane++) begin
       int physical;
+      longint offset;
       physical = physical_lane(lane_map, lane);
+      if (rx_history[physical].size() == 0) return 1'b0;
+      offset = first_word - rx_history[physical][0].index;
       for (int word = 0; word < words_per_lane(width); word++) begin
-        bit found;
-        found = 1'b0;
-        for (int i = 0; i < rx_history[physical].size(); i++) begin
-          if (rx_history[physical][i].cycle > last - 64 && rx_history[physical][i].cycle <= last
-              && rx_history[physical][i].word === lane_word(
-                  flit, lane, word, width
-              )) begin
-            found = 1'b1;
-            break;
-          end
-        end
-        if (!found) return 1'b0;
+        if (offset + word < 0 || offset + word >= rx_history[physical].size()) return 1'b0;
+        if (rx_history[physical][offset+word].word !== lane_word(flit, lane, word, width))
+          return 1'b0;
       end
     end
     return 1'b1;

@@ -8,7 +8,7 @@ longint watchdog_cycles;
 int sent_seen;
 int recv_seen;
 int slot_seen;
-flit_t sent_by_seq[SeqSpace];
+fer_tb_pkg::sent_flit_t sent_by_seq[SeqSpace];
 longint tx_cycle_by_seq[SeqSpace];
 logic [7:0] rx_map;
 logic [7:0] tx_map;
@@ -18,7 +18,7 @@ logic [7:0] switch_target;
 longint grant_cycle;
 longint module_switch_cycle;
 bit host_switch_seen;
-flit_t host_switch_flit;
+fer_tb_pkg::sent_flit_t host_switch_flit;
 bit becoming_active;
 bit watch_bad_returns;
 int bad_flit_returns;
@@ -46,7 +46,7 @@ bit offer_seq_known;
 longint last_delivery;
 bit viral_watch;
 bit viral_watch_armed;
-flit_t viral_bad_flit;
+fer_tb_pkg::sent_flit_t viral_bad_flit;
 longint viral_latency;
 longint viral_window_first;
 longint viral_window_last;
@@ -73,15 +73,15 @@ function automatic bit host_active();
   return u_host.state == LINK_ACTIVE;
 endfunction
 
-// host credits, counting slots of flits it has built but not yet sent
+// host credits, counting slots of flits it has built but not yet sent, the
+// reserved type of a protocol error included
 function automatic void host_credits(output int credits[NumClasses]);
   for (int c = 0; c < NumClasses; c++) credits[c] = u_host.tx_credits[c];
   foreach (u_host.tx_flight_q[i]) begin
     flit_fields_t fields;
     fields = decode_flit(u_host.tx_flight_q[i].flit);
-    if (fields.kind == FlitPayload)
-      for (int k = 0; k < SlotsPerFlit; k++)
-      if (fields.slot_valid[k]) credits[fields.slot_class[k]]++;
+    for (int k = 0; k < SlotsPerFlit; k++)
+    if (fields.slot_valid[k]) credits[fields.slot_class[k]]++;
   end
 endfunction
 
@@ -99,10 +99,10 @@ always @(negedge clk) begin
     if (switch_watch && !host_switch_seen && u_host.switch_seq_valid
         && fields.seq == u_host.switch_seq) begin
       host_switch_seen = 1'b1;
-      host_switch_flit = flit;
+      host_switch_flit = u_host.sent_flit_q[sent_seen];
       rx_map = switch_target;
     end
-    sent_by_seq[fields.seq] = flit;
+    sent_by_seq[fields.seq] = u_host.sent_flit_q[sent_seen];
     if (occupancy_on && fields.kind != FlitControl) begin
       occupancy_host_flits++;
       occupancy_host_slots += $countones(fields.slot_valid);
@@ -113,7 +113,7 @@ always @(negedge clk) begin
     end
     if (viral_watch && !viral_watch_armed && !crc_good(flit)) begin
       viral_watch_armed = 1'b1;
-      viral_bad_flit = flit;
+      viral_bad_flit = u_host.sent_flit_q[sent_seen];
     end
     sent_seen++;
   end
@@ -189,14 +189,15 @@ function automatic void rx_latency_sample(seq_t seq);
   longint first;
   int latency;
   bit corrected;
-  first = u_timing.rx_last_word(sent_by_seq[seq], rx_map);
+  first = u_timing.rx_last_word(sent_by_seq[seq].first_word, sent_by_seq[seq].map);
   if (first < 0) begin
     rx_latency_missed++;
     return;
   end
   if (last_delivery >= first) return;
-  latency   = int'(u_timing.cycle - first);
-  corrected = !u_timing.rx_words_intact(sent_by_seq[seq], rx_map, first);
+  latency = int'(u_timing.cycle - first);
+  corrected = !u_timing.rx_words_intact(sent_by_seq[seq].flit, sent_by_seq[seq].first_word,
+                                        sent_by_seq[seq].map);
   if (corrected) begin
     rx_latency_corrected_samples++;
     if (latency < rx_latency_corrected_min) rx_latency_corrected_min = latency;
@@ -213,7 +214,7 @@ function automatic void viral_seen(flit_t flit);
   longint header_out;
   viral_watch_armed = 1'b0;
   viral_watch = 1'b0;
-  bad_last = u_timing.rx_last_word(viral_bad_flit, rx_map);
+  bad_last = u_timing.rx_last_word(viral_bad_flit.first_word, viral_bad_flit.map);
   header_out = u_timing.tx_first_word(flit, tx_map);
   if (bad_last < 0 || header_out < 0) begin
     fail("viral latency: the bad flit or the first viral header was not found on the pins");
@@ -419,6 +420,7 @@ endtask
 task automatic test_latency();
   int width;
   wait_link_up("latency");
+  disable_lane_health();
   width = $countones(rx_map);
   u_media.set_request_pace(PaceAlways);
   u_media.set_response_pace(PaceRandom, 10);
@@ -430,10 +432,11 @@ task automatic test_latency();
     if (round % 2 == 1) begin
       repeat (3) begin
         int index;
-        longint first_word;
-        next_host_flit(index, first_word);
-        u_to_module.inject_burst(physical_lane(rx_map, $urandom_range(width - 1)),
-                                 64 * (first_word + 1) + $urandom_range(7), $urandom_range(57, 1));
+        fer_tb_pkg::sent_flit_t started;
+        next_host_flit(index, started);
+        u_to_module.inject_burst(physical_lane(started.map, $urandom_range(width - 1)),
+                                 64 * (started.first_word + 1) + $urandom_range(7), $urandom_range(
+                                 57, 1));
       end
     end
     cycles($urandom_range(60, 30));
@@ -585,46 +588,16 @@ task automatic test_flush_stall();
   $display("note: longest stall behind a flush %0d cycles", u_media.max_stall);
 endtask
 
-// host flits as they enter the channel, by word index of the lane stream
-localparam logic [31:0] MarkerPattern = 32'h4F1D_B7A2;
-longint host_word_index;
-int host_flit_words;
-int host_flits_started;
-int host_flits_since_marker;
-longint host_flit_start[$];
-
-always @(posedge clk) begin
-  if (!host_rst_n) begin
-    host_word_index = 0;
-    host_flit_words = 0;
-    host_flits_started = 0;
-    host_flits_since_marker = 0;
-    host_flit_start.delete();
-  end else if (host_tx_ready) begin
-    if (host_tx_data[0][63:32] == MarkerPattern) begin
-      host_flit_words = 0;
-      host_flits_since_marker = 0;
-    end else begin
-      if (host_flit_words == 0) begin
-        host_flit_start.push_back(host_word_index);
-        host_flits_started++;
-        host_flits_since_marker++;
-      end
-      host_flit_words = (host_flit_words + 1) % words_per_lane($countones(rx_map));
-    end
-    host_word_index++;
-  end
-end
-
-// waits for the host to start a flit that is not the last before a marker
-task automatic next_host_flit(output int index, output longint first_word);
-  int started;
+// Waits for the host to start a flit that is not the last before a marker,
+// so that a burst placed at its end does not reach the marker.
+task automatic next_host_flit(output int index, output fer_tb_pkg::sent_flit_t started);
   do begin
-    started = host_flits_started;
-    while (host_flits_started == started) @(posedge clk);
-  end while (host_flits_since_marker >= 63);
-  index = host_flits_started - 1;
-  first_word = host_flit_start[index];
+    int count;
+    count = u_host.tx_flits_started;
+    while (u_host.tx_flits_started == count) @(posedge clk);
+    started = u_host.tx_started;
+    index   = u_host.tx_flits_started - 1;
+  end while (started.position == 63);
 endtask
 
 task automatic test_skew();
@@ -643,9 +616,10 @@ task automatic test_burst();
   logic [31:0] corrected_before[NUM_LANES];
   int corrected_expected[NUM_LANES];
   int index;
-  longint first_word;
+  fer_tb_pkg::sent_flit_t started;
   int width;
   wait_link_up("burst");
+  disable_lane_health();
   width = $countones(rx_map);
   u_media.originate = 1'b1;
   host_traffic_on = 1'b1;
@@ -669,11 +643,11 @@ task automatic test_burst();
     int head;
     int length;
     longint start;
-    next_host_flit(index, first_word);
-    lane   = physical_lane(rx_map, $urandom_range(width - 1));
+    next_host_flit(index, started);
+    lane   = physical_lane(started.map, $urandom_range(width - 1));
     head   = $urandom_range(56, 1);
     length = $urandom_range(57, head + 1);
-    start  = 64 * (first_word + words_per_lane(width)) - head;
+    start  = 64 * (started.first_word + words_per_lane(width)) - head;
     u_to_module.inject_burst(lane, start, length);
     corrected_expected[lane] += int'((start + length - 1) / 8 - start / 8 + 1);
     cycles($urandom_range(120, 60));
@@ -695,7 +669,7 @@ endtask
 // two lanes hit in one word of one flit
 task automatic test_uncorrectable();
   int index;
-  longint first_word;
+  fer_tb_pkg::sent_flit_t started;
   int episodes_before;
   wait_link_up("uncorrectable");
   media_saturate(1'b1);
@@ -703,10 +677,10 @@ task automatic test_uncorrectable();
   host_backlog_target = 16;
   cycles(3000);
   episodes_before = u_model.episodes;
-  next_host_flit(index, first_word);
+  next_host_flit(index, started);
   u_model.expect_trigger(index, index);
   for (int lane = 0; lane < 2; lane++)
-    u_to_module.inject_burst(physical_lane(rx_map, lane), 64 * (first_word + 1), 8);
+    u_to_module.inject_burst(physical_lane(started.map, lane), 64 * (started.first_word + 1), 8);
   cycles(100);
   wait_link_up("resync");
   check(u_model.episodes == episodes_before + 1, $sformatf(
@@ -816,6 +790,28 @@ task automatic check_poisoned(int poisoned_from, int dropped_from);
   measure("poisoned_slots", poisoned.size());
 endtask
 
+// shadowed registers take effect at a flit boundary once committed
+task automatic commit_shadow();
+  logic [31:0] status;
+  int reads;
+  u_apb.write(RegCommand, CommandCommit);
+  reads = 0;
+  do begin
+    u_apb.read(RegLinkStatus, status);
+    reads++;
+  end while (status[StatusCommitPending] && reads < 100);
+  check(!status[StatusCommitPending], "shadow commit still pending after 100 reads");
+  check(!status[StatusCommitRefused], "shadow commit refused");
+endtask
+
+// A test that injects correctable bursts for another purpose turns lane
+// health off, because the bursts would otherwise degrade the link under it.
+task automatic disable_lane_health();
+  u_apb.write(RegHealthThreshold, 0);
+  commit_shadow();
+  u_apb.read_check(RegActiveHealthThreshold, 0);
+endtask
+
 // the first error is logged with its verdict and sequence
 task automatic check_error_log(int verdict);
   logic [31:0] data;
@@ -855,7 +851,7 @@ task automatic test_degrade(logic [7:0] target);
         module_switch_cycle >= 0
         ));
   if (grant_cycle >= 0 && host_switch_seen && module_switch_cycle >= 0) begin
-    host_side = u_timing.rx_last_word(host_switch_flit, target);
+    host_side = u_timing.rx_last_word(host_switch_flit.first_word, host_switch_flit.map);
     check(host_side >= 0, "first host flit on the new map not found on the receive pins");
     done = host_side > module_switch_cycle ? host_side : module_switch_cycle;
     measure("degrade_cycles", done - grant_cycle);

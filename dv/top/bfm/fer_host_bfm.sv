@@ -23,6 +23,7 @@ module fer_host_bfm
 
   typedef struct {
     bit [NUM_LANES-1:0][63:0] word;
+    bit                       first;
     bit                       last;
   } tx_word_t;
 
@@ -78,6 +79,9 @@ module fer_host_bfm
   sent_flit_t tx_flight_q[$];
   tx_word_t tx_current;
   bit tx_presenting;
+  longint unsigned tx_words_taken;
+  int unsigned tx_flits_started;
+  sent_flit_t tx_started;
   bit [7:0] tx_map;
   bit [7:0] tx_enabled;
   int tx_period_flits;
@@ -261,6 +265,16 @@ module fer_host_bfm
   endtask
 
   task automatic leave_sync();
+    if (verbose)
+      $display(
+          "%m: cycle %0d, leaves sync of episode %0d with grant %0d %0d %0d, next %0d",
+          cycle,
+          episode,
+          partner_grant[0],
+          partner_grant[1],
+          partner_grant[2],
+          partner_next
+      );
     resolve_outstanding();
     state = LINK_ACTIVE;
     cold  = 1'b0;
@@ -485,8 +499,9 @@ module fer_host_bfm
     int words = FlitBytes / (8 * lanes);
     for (int word = 0; word < words; word++) begin
       tx_word_t entry;
-      entry.word = '0;
-      entry.last = word == words - 1;
+      entry.word  = '0;
+      entry.first = word == 0;
+      entry.last  = word == words - 1;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         int logical = logical_lane(tx_map, lane);
         if (logical >= 0) entry.word[lane] = flit[8*(8*lanes*word+8*logical)+:64];
@@ -497,8 +512,9 @@ module fer_host_bfm
 
   task automatic push_marker();
     tx_word_t entry;
-    entry.word = '0;
-    entry.last = 1'b0;
+    entry.word  = '0;
+    entry.first = 1'b0;
+    entry.last  = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       int logical = logical_lane(tx_map, lane);
       if (tx_enabled[lane])
@@ -518,15 +534,24 @@ module fer_host_bfm
     end
     build_flit(flit);
     stripe_flit(flit);
-    record.flit  = flit;
-    record.seq   = get_header(flit).seq;
+    record.flit = flit;
+    record.seq = get_header(flit).seq;
     record.cycle = 0;
+    record.first_word = 0;
+    record.map = tx_map;
+    record.position = tx_period_flits;
     tx_flight_q.push_back(record);
     tx_period_flits = (tx_period_flits + 1) % FlitsPerMarker;
   endtask
 
   task automatic transmit_step();
     if (tx_presenting && tx_ready) begin
+      if (tx_current.first) begin
+        tx_flight_q[0].first_word = tx_words_taken;
+        tx_started = tx_flight_q[0];
+        tx_flits_started++;
+      end
+      tx_words_taken++;
       if (tx_current.last) begin
         sent_flit_t record = tx_flight_q.pop_front();
         record.cycle = cycle;
@@ -899,6 +924,8 @@ module fer_host_bfm
     tx_flight_q.delete();
     outstanding_q.delete();
     tx_presenting = 1'b0;
+    tx_words_taken = 0;
+    tx_flits_started = 0;
     tx_period_flits = 0;
     tx_map = FullMap;
     tx_enabled = FullMap;
@@ -936,7 +963,7 @@ module fer_host_bfm
     cycle = 0;
     episodes = 0;
     rx_drain_rate = 100;
-    verbose = 1'b0;
+    verbose = $test$plusargs("host_verbose");
     last_trigger = "";
     switch_margin = 8;
     recovery_delay = 0;

@@ -111,10 +111,15 @@ package fer_tb_pkg;
     seq_t                  seq;
   } slot_t;
 
+  // first_word counts words taken on every lane since reset, so it also
+  // indexes the words that each lane of the channel delivers
   typedef struct {
     flit_t           flit;
     seq_t            seq;
     longint unsigned cycle;
+    longint unsigned first_word;
+    bit [7:0]        map;
+    int              position;
   } sent_flit_t;
 
   // verdict is taken against the receiver's state at arrival, accepted tells
