@@ -273,7 +273,7 @@ When an active lane stays lost past the recovery delay, the recovery request and
 Model checking
 --------------
 
-The protocol was model-checked with three Murphi models, run by ``make model`` outside CI. Each must report no error within five minutes. ``make model-variants`` sets each rule choice of the models to the rule of the plan in a copy and requires a counterexample, which shows that every property below can fail.
+The protocol was model-checked with three Murphi models, run by ``make model`` outside CI. Each must report no error within five minutes. Each rule choice is a boolean constant in its model. ``make model-variants`` sets each one to false in a copy, which restores the rule of the plan or of an earlier draft, and requires a counterexample, so every rule below is shown to matter.
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +284,7 @@ The protocol was model-checked with three Murphi models, run by ``make model`` o
      - Properties
    * - ``contain.m``
      - bring-up, containment, fence, resync, episodes, credit returns and repartition, host writes and their completion
-     - 2 classes, 4 slots, 2 credits per class, sequence modulo 12, episode modulo 4, 1 write per class, 1 flit in flight per direction, skew of 1 flit, 1 fault, 1 software request, 1 limit change while the module is not active
+     - 2 classes, 4 slots, 2 credits per class, sequence modulo 8, episode modulo 4, 1 host write in the first class, 1 flit in flight per direction, skew of 1 flit, either 1 uncorrectable flit from module to host or 1 lost flit from host to module, 1 software request at the module, 1 limit change while the module is in sync, at most 2 flits sent between a trigger and the fence
      - in-order exactly-once delivery, poisoned writes never committed, persistent writes committed, credit conservation, owned credits within the buffer, episodes within one, return to active from every state
    * - ``switch.m``
      - request, grant, reject, announcement, collision, uncorrectable flits and containment during the switchover
@@ -295,7 +295,7 @@ The protocol was model-checked with three Murphi models, run by ``make model`` o
      - 2 classes, 4 slots, 2 slots per flit, a flit every 3 cycles, 2 triggers
      - no slot after ``L`` staged, fence only with nothing left to write, credit conservation cycle by cycle, return to active
 
-The models leave out the following: the locking state and lane lock, mid-traffic reset of one side (bring-up is checked from reset of both), slot payloads and metadata, the module's own writes to the host, responses (a committed write completes at the host only while both sides are active), reads, the third class, recovery remap through the markers, the timeouts and sequence widths above the model sizes. The containment model uses a lost-range and ageing threshold of 8 flits in a sequence space of 12 in place of 2048 in 4096. Limit changes in the active state are checked only in the pipeline model. The switch model replaces the resync handshake with one step once both sides are in contain.
+The models leave out the following: the locking state and lane lock, mid-traffic reset of one side (bring-up is checked from reset of both), slot payloads and metadata, the module's own writes to the host, responses (a write completes at the host only through resync), writes in the second class, software requests at the host, uncorrectable flits from host to module and lost flits from module to host (the rules are the same at both ends), reads, the third class, recovery remap through the markers, slow fences (the containment model sends at most two viral flits before the fence is accepted), the timeouts and sequence widths above the model sizes. The containment model uses a lost-range and ageing threshold of 7 flits in a sequence space of 8 in place of 2048 in 4096. This is sound because ``L`` is at least one flit behind the payload stop whenever a write is outstanding, and the model finds no misclassified write at that size. Limit changes in the active state are checked only in the pipeline model. The switch model replaces the resync handshake with one step once both sides are in contain.
 
 Counterexamples
 ---------------
