@@ -58,6 +58,7 @@ module fer_media_bfm
   int commit_delay_min = 0;
   int commit_delay_max = 4;
   bit commit_eager = 1'b0;
+  bit commit_hold = 1'b0;
 
   // media state
   write_t writes[$];
@@ -288,7 +289,7 @@ module fer_media_bfm
         commit_wait--;
         commit_ready <= 1'b0;
       end else begin
-        commit_ready <= !(commit_fence || commit_cold) || fence_ready();
+        commit_ready <= (commit_fence || commit_cold) ? fence_ready() : !commit_hold;
       end
     end else begin
       commit_armed = 1'b0;

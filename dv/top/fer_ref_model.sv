@@ -95,6 +95,9 @@ module fer_ref_model
   int trigger_activation;
   bit trigger_expected;
   bit viral_q;
+  int restarts;
+  bit last_control_bad;
+  bit activation_started;
 
   // commit tokens
   bit token_open;
@@ -112,6 +115,7 @@ module fer_ref_model
   int owned_known[NumClasses];
   bit owned_set;
   int returned_since[NumClasses];
+  int growth[NumClasses];
   int delivered_since[NumClasses];
   int credit_checks;
 
@@ -155,6 +159,9 @@ module fer_ref_model
     last_fence_seq = '0;
     trigger_expected = 1'b0;
     viral_q = 1'b0;
+    restarts = 0;
+    last_control_bad = 1'b0;
+    activation_started = 1'b0;
     token_open = 1'b0;
     delivered_at_token = 0;
     credits_tracked = 1'b0;
@@ -197,6 +204,18 @@ module fer_ref_model
     host_seq_known = 1'b1;
     host_next_seq  = fields.seq + 1'b1;
 
+    // The first NOP or payload flit after a lost control flit of the host's
+    // resync reaches a module still in sync at a sequence it was not
+    // announced, so the module restarts containment and drops this activation.
+    if (fields.kind != FlitControl && !fields.viral && host_is_active && !activation_started
+        && viral_q && fence_done && last_control_bad) begin
+      restarts++;
+      cut_activation = host_activation;
+      fence_done = 1'b0;
+    end
+    if (fields.kind == FlitControl) last_control_bad = !crc_good(flit);
+    else if (host_is_active && !fields.viral) activation_started = 1'b1;
+
     // after the fence, flits of the activation that was cut are dropped, and
     // so are the slots of a bad flit, reserved type included
     if ((fields.kind == FlitPayload || fields.kind == 2'd3) && !fields.viral) begin
@@ -232,6 +251,7 @@ module fer_ref_model
   function automatic void set_host_state(bit active);
     if (active && !host_is_active) begin
       host_activation++;
+      activation_started = 1'b0;
       if (cold_expected) fail("link active before the cold fence was accepted");
       credits_tracked = 1'b0;
     end
@@ -446,6 +466,7 @@ module fer_ref_model
         owned[c] = credits[c] + queued(c);
         returned_since[c] = 0;
         delivered_since[c] = 0;
+        growth[c] = 0;
       end
       if (owned_set) begin
         for (int c = 0; c < NumClasses; c++)
@@ -470,7 +491,7 @@ module fer_ref_model
       int held;
       held = queued(c);
       sum  = credits[c] + held + delivered_since[c] - returned_since[c];
-      if (delivered_since[c] < returned_since[c])
+      if (delivered_since[c] + growth[c] < returned_since[c])
         fail($sformatf(
              "class %0d: %0d credits returned for %0d freed",
              c,
@@ -495,6 +516,15 @@ module fer_ref_model
   function automatic void set_owned(int limits[NumClasses]);
     owned_known = limits;
     owned_set   = 1'b1;
+  endfunction
+
+  // A repartition in the active state keeps the sum checked above, because a
+  // withheld credit leaves the class and the freed count alike. A class that
+  // grows is returned credits that no slot freed, up to its new limit.
+  function automatic void repartition(int limits[NumClasses]);
+    for (int c = 0; c < NumClasses; c++)
+    if (limits[c] > owned[c] + growth[c]) growth[c] = limits[c] - owned[c];
+    set_owned(limits);
   endfunction
 
   function automatic int pending_requests();

@@ -22,6 +22,8 @@ fer_tb_pkg::sent_flit_t host_switch_flit;
 bit becoming_active;
 bit watch_bad_returns;
 int bad_flit_returns;
+int module_requests_seen;
+int module_grants_seen;
 
 // host traffic
 bit host_traffic_on;
@@ -96,12 +98,13 @@ always @(negedge clk) begin
     flit   = u_host.sent_flit_q[sent_seen].flit;
     fields = decode_flit(flit);
     u_model.host_sent(flit);
-    if (switch_watch && !host_switch_seen && u_host.switch_seq_valid
-        && fields.seq == u_host.switch_seq) begin
+    rx_map = u_host.sent_flit_q[sent_seen].map;
+    if (switch_watch && !host_switch_seen && rx_map == switch_target) begin
       host_switch_seen = 1'b1;
       host_switch_flit = u_host.sent_flit_q[sent_seen];
-      rx_map = switch_target;
     end
+    if (switch_watch && grant_cycle < 0 && crc_good(flit) && fields.opcode == 4'd2)
+      grant_cycle = longint'(u_host.sent_flit_q[sent_seen].first_cycle) - 1;
     sent_by_seq[fields.seq] = u_host.sent_flit_q[sent_seen];
     if (occupancy_on && fields.kind != FlitControl) begin
       occupancy_host_flits++;
@@ -127,12 +130,13 @@ always @(negedge clk) begin
     clean = u_host.recv_flit_q[recv_seen].verdict != fer_tb_pkg::VERDICT_UNCORRECTABLE
           && u_host.recv_flit_q[recv_seen].verdict != fer_tb_pkg::VERDICT_CRC;
     u_model.module_flit(flit, clean, u_host.recv_flit_q[recv_seen].accepted);
+    if (u_host.rx_map != 0) tx_map = u_host.rx_map;
+    if (clean && fields.opcode == 4'd1) module_requests_seen++;
+    if (clean && fields.opcode == 4'd2) module_grants_seen++;
     if (switch_watch && clean && grant_cycle < 0 && fields.opcode == 4'd2)
       grant_cycle = u_timing.tx_first_word(flit, tx_map);
-    if (switch_watch && clean && module_switch_cycle < 0 && u_host.rx_map == switch_target) begin
-      tx_map = switch_target;
+    if (switch_watch && clean && module_switch_cycle < 0 && tx_map == switch_target)
       module_switch_cycle = u_timing.tx_first_word(flit, tx_map);
-    end
     tx_cycle_by_seq[fields.seq] = u_timing.tx_first_word(flit, tx_map);
     if (occupancy_on && clean && fields.kind != FlitControl) begin
       occupancy_module_flits++;
@@ -417,17 +421,17 @@ task automatic test_traffic(int slots);
   end
 endtask
 
-task automatic test_latency();
+// Sparse traffic in which every other round corrects a burst in the second
+// word of each of the next three host flits, then the latency figures.
+task automatic latency_rounds(int rounds);
   int width;
-  wait_link_up("latency");
-  disable_lane_health();
+  int episodes_before;
+  episodes_before = u_model.episodes;
   width = $countones(rx_map);
   u_media.set_request_pace(PaceAlways);
   u_media.set_response_pace(PaceRandom, 10);
   u_media.originate = 1'b1;
-
-  // every other round corrects a burst in the second word of each of the next three flits
-  for (int round = 0; round < 300; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     repeat ($urandom_range(3, 1)) host_send_random();
     if (round % 2 == 1) begin
       repeat (3) begin
@@ -447,9 +451,9 @@ task automatic test_latency();
   measure("rx_latency_corrected_min", rx_latency_corrected_min);
   measure("rx_latency_corrected_max", rx_latency_corrected_max);
   measure("tx_accept_latency_max", tx_latency_max);
-  check(rx_latency_samples >= 100, $sformatf("only %0d receive latency samples", rx_latency_samples
-        ));
-  check(rx_latency_corrected_samples >= 30, $sformatf(
+  check(rx_latency_samples >= rounds / 3, $sformatf(
+        "only %0d receive latency samples", rx_latency_samples));
+  check(rx_latency_corrected_samples >= rounds / 10, $sformatf(
         "only %0d receive latency samples with a correction", rx_latency_corrected_samples));
   check(
       rx_latency_min == 10 && rx_latency_max == 10 && rx_latency_corrected_min == 10
@@ -461,11 +465,18 @@ task automatic test_latency();
       rx_latency_corrected_min,
       rx_latency_corrected_max
       ));
-  check(tx_latency_samples >= 100, $sformatf("only %0d accept latency samples", tx_latency_samples
-        ));
+  check(tx_latency_samples >= rounds / 3, $sformatf(
+        "only %0d accept latency samples", tx_latency_samples));
   check(tx_latency_max <= 6, $sformatf(
         "accept to first transmit word %0d, the limit is 6", tx_latency_max));
-  check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
+  check(u_model.episodes == episodes_before, $sformatf(
+        "%0d episodes", u_model.episodes - episodes_before));
+endtask
+
+task automatic test_latency();
+  wait_link_up("latency");
+  disable_lane_health();
+  latency_rounds(300);
 endtask
 
 task automatic test_throughput();
@@ -823,19 +834,27 @@ task automatic check_error_log(int verdict);
         "episode counter %0d, %0d episodes seen", data, u_model.episodes));
 endtask
 
-// the host asks for a new map under full load, timed from the block's grant
-task automatic test_degrade(logic [7:0] target);
+// Switches both directions to target, asked for by the host or by software
+// through the registers, and returns the cycles from the grant until both
+// directions carry flits on the new map, or -1.
+task automatic switch_link(logic [7:0] target, bit by_software, output longint took);
   int waited;
-  longint done;
   longint host_side;
-  wait_link_up("degrade");
-  media_saturate(1'b1);
-  host_traffic_on = 1'b1;
-  host_backlog_target = 16;
-  cycles($urandom_range(3000, 1500));
+  logic [31:0] switches_before;
+  logic [31:0] data;
+  took = -1;
+  u_apb.read(RegCountSwitches, switches_before);
   switch_target = target;
-  switch_watch  = 1'b1;
-  u_host.request_switch(target);
+  grant_cycle = -1;
+  module_switch_cycle = -1;
+  host_switch_seen = 1'b0;
+  switch_watch = 1'b1;
+  if (by_software) begin
+    u_apb.write(RegRcfgMap, 32'(target));
+    u_apb.write(RegCommand, CommandRcfg);
+  end else begin
+    u_host.request_switch(target);
+  end
   waited = 0;
   while (waited < 5000 && !(host_switch_seen && module_switch_cycle >= 0)) begin
     @(posedge clk);
@@ -843,7 +862,7 @@ task automatic test_degrade(logic [7:0] target);
   end
   cycles(100);
   switch_watch = 1'b0;
-  check(grant_cycle >= 0, "no grant from the block");
+  check(grant_cycle >= 0, $sformatf("no grant for the switch to %b", target));
   check(host_switch_seen && module_switch_cycle >= 0, $sformatf(
         "switch to %b not done in 5000 cycles (host sent on it %b, block sent on it %b)",
         target,
@@ -853,29 +872,56 @@ task automatic test_degrade(logic [7:0] target);
   if (grant_cycle >= 0 && host_switch_seen && module_switch_cycle >= 0) begin
     host_side = u_timing.rx_last_word(host_switch_flit.first_word, host_switch_flit.map);
     check(host_side >= 0, "first host flit on the new map not found on the receive pins");
-    done = host_side > module_switch_cycle ? host_side : module_switch_cycle;
-    measure("degrade_cycles", done - grant_cycle);
-    check(done - grant_cycle <= 1000, $sformatf(
-          "switch done %0d cycles after the grant, the limit is 1000", done - grant_cycle));
+    took = (host_side > module_switch_cycle ? host_side : module_switch_cycle) - grant_cycle;
+  end
+
+  // both sides settle on the map, and the block counts one switch
+  waited = 0;
+  do begin
+    cycles(50);
+    u_apb.read(RegLinkStatus, data);
+    waited += 50;
+  end while (data[StatusSwitch] && waited < 3000);
+  check(!data[StatusSwitch], $sformatf("block still switching to %b", target));
+  check(u_host.switch_state == u_host.SWITCH_IDLE, $sformatf(
+        "host still in %s after the switch to %b", u_host.switch_state.name(), target));
+  u_apb.read_check(RegMapStatus, {16'h0, target, target}, 32'h0000_FFFF);
+  u_apb.read_check(RegCountSwitches, switches_before + 1);
+endtask
+
+// the host asks for a new map under full load, timed from the block's grant
+task automatic test_degrade(logic [7:0] target);
+  longint took;
+  wait_link_up("degrade");
+  media_saturate(1'b1);
+  host_traffic_on = 1'b1;
+  host_backlog_target = 16;
+  cycles($urandom_range(3000, 1500));
+  switch_link(target, 1'b0, took);
+  if (took >= 0) begin
+    measure("degrade_cycles", took);
+    check(took <= 1000, $sformatf("switch done %0d cycles after the grant, the limit is 1000", took
+          ));
   end
   check(u_model.episodes == 0, $sformatf("%0d episodes during the switch", u_model.episodes));
   cycles(3000);
 endtask
 
-// viral latency with the bad flit timed so that a transmit marker and a PHY
-// gap fall inside the window, the worst case of the budget
-task automatic test_viral_sweep();
+// Viral latency with the bad flit timed so that a transmit marker and a PHY
+// gap fall inside the window, the worst case of the budget.
+task automatic viral_sweep_rounds(int min_attempts);
   int worst;
   bit covered;
   int attempt;
-  worst   = -1;
+  int episodes_before;
+  worst = -1;
   covered = 1'b0;
   attempt = 0;
-  wait_link_up("viral sweep");
+  episodes_before = u_model.episodes;
   media_saturate(1'b1);
   host_traffic_on = 1'b1;
   host_backlog_target = 16;
-  while (attempt < 24 && !(covered && attempt >= 6)) begin
+  while (attempt < 24 && !(covered && attempt >= min_attempts)) begin
     int markers;
     longint period;
     longint target;
@@ -885,7 +931,8 @@ task automatic test_viral_sweep();
     period = u_timing.tx_marker_cycles[$] - u_timing.tx_marker_cycles[$-1];
     target = u_timing.tx_marker_cycles[$] + period - 16 - attempt % 12;
     while (u_timing.cycle < target) @(posedge clk);
-    viral_watch = 1'b1;
+    viral_latency = -1;
+    viral_watch   = 1'b1;
     u_host.inject_bad_crc_next();
     cycles(100);
     wait_link_up("resync");
@@ -902,9 +949,18 @@ task automatic test_viral_sweep();
   measure($sformatf("viral_latency_x%0d", $countones(rx_map)), worst);
   check(covered, "no window held both a marker and a PHY gap");
   check(worst <= 16, $sformatf("viral %0d cycles after the bad flit, the limit is 16", worst));
-  check(u_model.episodes == attempt, $sformatf(
-        "%0d episodes for %0d bad flits", u_model.episodes, attempt));
+  check(u_model.episodes == episodes_before + attempt, $sformatf(
+        "%0d episodes for %0d bad flits", u_model.episodes - episodes_before, attempt));
 endtask
+
+task automatic test_viral_sweep();
+  wait_link_up("viral sweep");
+  viral_sweep_rounds(6);
+endtask
+
+`include "tests_switch.svh"
+`include "tests_credit.svh"
+`include "tests_resync.svh"
 
 // test selection and watchdog
 
@@ -924,6 +980,8 @@ initial begin
   host_switch_seen = 1'b0;
   watch_bad_returns = 1'b0;
   bad_flit_returns = 0;
+  module_requests_seen = 0;
+  module_grants_seen = 0;
   host_traffic_on = 1'b0;
   host_backlog_target = 0;
   host_rate_percent = 0;
@@ -956,6 +1014,10 @@ initial begin
   $display("test %s, %0d lanes, %0d slots", test_name, NUM_LANES, SLOT_DEPTH);
 
   if (test_name == "skew" || test_name == "burst") random_skew();
+  if (test_name == "standby_skew") begin
+    u_to_module.set_skew(NUM_LANES - 1, 128);
+    u_to_host.set_skew(NUM_LANES - 1, 128);
+  end
   cycles(4);
   host_rst_n <= 1'b1;
   cycles(4);
@@ -980,6 +1042,23 @@ initial begin
     "degrade": test_degrade(8'h0F);
     "viral_sweep": test_viral_sweep();
     "remap": test_degrade(8'h5A);
+    "sw_switch": test_sw_switch();
+    "both_request": test_both_request();
+    "switch_uncorrectable": test_switch_uncorrectable();
+    "new_map_burst": test_new_map_burst();
+    "recovery": test_recovery(1'b0);
+    "recovery_x4": test_recovery(1'b1);
+    "standby_skew": test_standby_skew();
+    "shrink_full": test_shrink_full();
+    "shrink_grow": test_shrink_grow();
+    "repartition_contain": test_repartition_contain();
+    "resync_order": test_resync_order();
+    "ack_lost": test_ack_lost();
+    "fence_wrap": test_fence_wrap();
+    "quick_fence": test_quick_fence();
+    "reject_contain": test_reject_contain();
+    "grant_lost": test_grant_lost();
+    "announce_lost": test_announce_lost();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

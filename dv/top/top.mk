@@ -193,3 +193,143 @@ top_viral_sweep_x4.top := tb_fer_link
 top_viral_sweep_x4.seeds := 1
 top_viral_sweep_x4.args := +test=viral_sweep
 top_viral_sweep_x4.params := NUM_LANES=4 SLOT_DEPTH=128
+
+TESTS += top_sw_switch
+top_sw_switch.files := dv/top/tb.f
+top_sw_switch.top := tb_fer_link
+top_sw_switch.seeds := 1 2
+top_sw_switch.args := +test=sw_switch
+top_sw_switch.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_both_request
+top_both_request.files := dv/top/tb.f
+top_both_request.top := tb_fer_link
+top_both_request.seeds := 1
+top_both_request.args := +test=both_request
+top_both_request.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_switch_uncorrectable
+top_switch_uncorrectable.files := dv/top/tb.f
+top_switch_uncorrectable.top := tb_fer_link
+top_switch_uncorrectable.seeds := 1 2
+top_switch_uncorrectable.args := +test=switch_uncorrectable
+top_switch_uncorrectable.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_new_map_burst
+top_new_map_burst.files := dv/top/tb.f
+top_new_map_burst.top := tb_fer_link
+top_new_map_burst.seeds := 1
+top_new_map_burst.args := +test=new_map_burst
+top_new_map_burst.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_recovery
+top_recovery.files := dv/top/tb.f
+top_recovery.top := tb_fer_link
+top_recovery.seeds := 1
+top_recovery.args := +test=recovery
+top_recovery.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_recovery_x4
+top_recovery_x4.files := dv/top/tb.f
+top_recovery_x4.top := tb_fer_link
+top_recovery_x4.seeds := 1
+top_recovery_x4.args := +test=recovery_x4
+top_recovery_x4.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_standby_skew
+top_standby_skew.files := dv/top/tb.f
+top_standby_skew.top := tb_fer_link
+top_standby_skew.seeds := 1
+top_standby_skew.args := +test=standby_skew
+top_standby_skew.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_shrink_full
+top_shrink_full.files := dv/top/tb.f
+top_shrink_full.top := tb_fer_link
+top_shrink_full.seeds := 1
+top_shrink_full.args := +test=shrink_full
+top_shrink_full.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_shrink_full_x4
+top_shrink_full_x4.files := dv/top/tb.f
+top_shrink_full_x4.top := tb_fer_link
+top_shrink_full_x4.seeds := 1
+top_shrink_full_x4.args := +test=shrink_full
+top_shrink_full_x4.params := NUM_LANES=4 SLOT_DEPTH=128
+
+TESTS += top_shrink_grow
+top_shrink_grow.files := dv/top/tb.f
+top_shrink_grow.top := tb_fer_link
+top_shrink_grow.seeds := 1
+top_shrink_grow.args := +test=shrink_grow
+top_shrink_grow.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_repartition_contain
+top_repartition_contain.files := dv/top/tb.f
+top_repartition_contain.top := tb_fer_link
+top_repartition_contain.seeds := 1
+top_repartition_contain.args := +test=repartition_contain
+top_repartition_contain.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_resync_order
+top_resync_order.files := dv/top/tb.f
+top_resync_order.top := tb_fer_link
+top_resync_order.seeds := 1
+top_resync_order.args := +test=resync_order
+top_resync_order.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_ack_lost
+top_ack_lost.files := dv/top/tb.f
+top_ack_lost.top := tb_fer_link
+top_ack_lost.seeds := 1
+top_ack_lost.args := +test=ack_lost
+top_ack_lost.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_fence_wrap
+top_fence_wrap.files := dv/top/tb.f
+top_fence_wrap.top := tb_fer_link
+top_fence_wrap.seeds := 1
+top_fence_wrap.args := +test=fence_wrap
+top_fence_wrap.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_quick_fence
+top_quick_fence.files := dv/top/tb.f
+top_quick_fence.top := tb_fer_link
+top_quick_fence.seeds := 1
+top_quick_fence.args := +test=quick_fence
+top_quick_fence.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_reject_contain
+top_reject_contain.files := dv/top/tb.f
+top_reject_contain.top := tb_fer_link
+top_reject_contain.seeds := 1
+top_reject_contain.args := +test=reject_contain
+top_reject_contain.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_grant_lost
+top_grant_lost.files := dv/top/tb.f
+top_grant_lost.top := tb_fer_link
+top_grant_lost.seeds := 1
+top_grant_lost.args := +test=grant_lost
+top_grant_lost.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_announce_lost
+top_announce_lost.files := dv/top/tb.f
+top_announce_lost.top := tb_fer_link
+top_announce_lost.seeds := 1
+top_announce_lost.args := +test=announce_lost
+top_announce_lost.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_resync_order_x4
+top_resync_order_x4.files := dv/top/tb.f
+top_resync_order_x4.top := tb_fer_link
+top_resync_order_x4.seeds := 1
+top_resync_order_x4.args := +test=resync_order
+top_resync_order_x4.params := NUM_LANES=4 SLOT_DEPTH=128
+
+TESTS += top_ack_lost_x4
+top_ack_lost_x4.files := dv/top/tb.f
+top_ack_lost_x4.top := tb_fer_link
+top_ack_lost_x4.seeds := 1
+top_ack_lost_x4.args := +test=ack_lost
+top_ack_lost_x4.params := NUM_LANES=4 SLOT_DEPTH=128

@@ -87,6 +87,20 @@ module fer_host_bfm
   int tx_period_flits;
   seq_t tx_seq;
   bit bad_crc_next;
+
+  // faults of the tests: flits sent with a bad crc, flits received as if
+  // corrupted in the channel, and a slow fence on the host's media side
+  bit corrupt_ack;
+  bit [15:0] corrupt_tx_opcode;
+  int lose_rx_flits;
+  bit [15:0] lose_rx_opcode;
+  int fence_delay;
+  longint unsigned contain_cycle;
+  bit ignore_reject;
+
+  // how the host last left sync
+  longint unsigned left_sync_cycle;
+  bit left_by_flit;
   bit skip_seq_next_flag;
   bit protocol_error_next;
 
@@ -115,7 +129,14 @@ module fer_host_bfm
   seq_t switch_seq;
   int switch_margin;
   bit reject_next;
-  bit [7:0] reject_map;
+  seq_t reject_number;
+  bit rejected_valid;
+  seq_t rejected_number;
+  bit request_numbered;
+  seq_t request_number;
+  bit own_switched;
+  bit partner_heard;
+  bit [7:0] rx_map_at_grant;
   int unsigned switches;
   int unsigned switch_rejects;
   bit recovery_req;
@@ -193,6 +214,7 @@ module fer_host_bfm
     switch_state = SWITCH_REQUESTED;
     switch_map = map;
     switch_seq_valid = 1'b0;
+    request_numbered = 1'b0;
   endtask
 
   // ask the partner, through the markers, to send on this map
@@ -233,7 +255,8 @@ module fer_host_bfm
     end else if (state == LINK_SYNC) begin
       last_clean_seq = rx_expected - 1'b1;
     end
-    state   = LINK_CONTAIN;
+    state = LINK_CONTAIN;
+    contain_cycle = cycle;
     episode = next_episode;
     episodes++;
     held = 1'b0;
@@ -277,7 +300,9 @@ module fer_host_bfm
       );
     resolve_outstanding();
     state = LINK_ACTIVE;
-    cold  = 1'b0;
+    left_sync_cycle = cycle;
+    left_by_flit = 1'b0;
+    cold = 1'b0;
     foreach (tx_credits[cls]) tx_credits[cls] = partner_grant[cls];
     rx_expected = partner_next;
     held = 1'b0;
@@ -286,7 +311,8 @@ module fer_host_bfm
   endtask
 
   task automatic fence_step();
-    if ((state == LINK_CONTAIN || state == LINK_DRAIN) && rx_buffer_q.size() == 0) begin
+    if ((state == LINK_CONTAIN || state == LINK_DRAIN) && rx_buffer_q.size() == 0 &&
+        cycle - contain_cycle >= longint'(fence_delay)) begin
       state = LINK_SYNC;
       foreach (rx_owned[cls]) begin
         rx_frozen[cls]  = rx_limit[cls];
@@ -377,6 +403,8 @@ module fer_host_bfm
     end
 
     reconfig_control(control);
+    if (corrupt_tx_opcode[control.opcode] || (corrupt_ack && header.kind == KIND_CONTROL && held))
+      bad_crc_next = 1'b1;
     if (protocol_error_next) begin
       header.kind = KIND_INVALID;
       protocol_error_next = 1'b0;
@@ -404,14 +432,19 @@ module fer_host_bfm
   task automatic reconfig_control(inout link_control_t control);
     if (reject_next) begin
       control.opcode = OP_REJECT;
-      control.lane_map = reject_map;
+      control.switch_seq = reject_number;
       reject_next = 1'b0;
       return;
     end
     case (switch_state)
       SWITCH_REQUESTED: begin
-        control.opcode   = OP_REQUEST;
+        if (!request_numbered) begin
+          request_number   = tx_seq;
+          request_numbered = 1'b1;
+        end
+        control.opcode = OP_REQUEST;
         control.lane_map = switch_map;
+        control.switch_seq = request_number;
       end
       SWITCH_GRANTING, SWITCH_ANNOUNCING: begin
         if (!switch_seq_valid) begin
@@ -426,50 +459,84 @@ module fer_host_bfm
     endcase
   endtask
 
+  task automatic reject_request(input seq_t number);
+    reject_next = 1'b1;
+    reject_number = number;
+    rejected_valid = 1'b1;
+    rejected_number = number;
+  endtask
+
   // The partner reads these from every flit that passes the crc, in any
   // link state, so a switch already granted completes through containment.
   task automatic reconfig_receive(input link_control_t control);
     case (control.opcode)
       OP_REQUEST: begin
-        if (control.lane_map == tx_map) return;
+        if (rejected_valid && control.switch_seq == rejected_number) begin
+          reject_request(control.switch_seq);
+          return;
+        end
         if (switch_state == SWITCH_GRANTING && control.lane_map == switch_map) return;
 
         // the module yields when both sides ask at once
         if (switch_state == SWITCH_REQUESTED) return;
-        if (switch_state != SWITCH_IDLE || recovery_req || state == LINK_CONTAIN || !map_allowed(
+        if (switch_state != SWITCH_IDLE || recovery_req || state != LINK_ACTIVE || !map_allowed(
                 control.lane_map
             ) || !map_locked(
                 control.lane_map
             )) begin
-          reject_next = 1'b1;
-          reject_map  = control.lane_map;
+          reject_request(control.switch_seq);
           return;
         end
         switch_state = SWITCH_GRANTING;
         switch_map = control.lane_map;
         switch_seq_valid = 1'b0;
+        own_switched = 1'b0;
+        partner_heard = 1'b0;
+        rx_map_at_grant = rx_map;
       end
       OP_GRANT: begin
         if (switch_state != SWITCH_REQUESTED || control.lane_map != switch_map) return;
         switch_state = SWITCH_ANNOUNCING;
         switch_seq_valid = 1'b0;
+        own_switched = 1'b0;
       end
       OP_REJECT: begin
-        if (switch_state != SWITCH_REQUESTED || control.lane_map != switch_map) return;
+        if (ignore_reject || switch_state != SWITCH_REQUESTED || !request_numbered
+            || control.switch_seq != request_number)
+          return;
         switch_state = SWITCH_IDLE;
         switch_rejects++;
+      end
+      OP_SWITCH: begin
+        if (switch_state == SWITCH_GRANTING && control.lane_map == switch_map) partner_heard = 1'b1;
       end
       default: ;
     endcase
   endtask
 
+  // The grant repeats past the own switch until the requester is heard, by
+  // its announcement or by its markers carrying the map, because every flit
+  // that carried the grant may have been lost.
+  task automatic grant_step();
+    if (switch_state != SWITCH_GRANTING) return;
+    if (rx_map == switch_map && rx_map_at_grant != switch_map) partner_heard = 1'b1;
+    if (partner_heard && own_switched) begin
+      switch_state = SWITCH_IDLE;
+      switches++;
+    end
+  endtask
+
   // the transmit map changes only at a marker, which carries the new map
   task automatic marker_map_step();
     if ((switch_state == SWITCH_GRANTING || switch_state == SWITCH_ANNOUNCING) &&
-        switch_seq_valid && tx_seq == switch_seq) begin
+        switch_seq_valid && !own_switched && tx_seq == switch_seq) begin
       tx_map = switch_map;
-      switch_state = SWITCH_IDLE;
-      switches++;
+      if (switch_state == SWITCH_ANNOUNCING) begin
+        switch_state = SWITCH_IDLE;
+        switches++;
+      end else begin
+        own_switched = 1'b1;
+      end
     end
     if (partner_recovery && partner_recovery_map != tx_map) begin
       tx_map = partner_recovery_map;
@@ -538,6 +605,7 @@ module fer_host_bfm
     record.seq = get_header(flit).seq;
     record.cycle = 0;
     record.first_word = 0;
+    record.first_cycle = 0;
     record.map = tx_map;
     record.position = tx_period_flits;
     tx_flight_q.push_back(record);
@@ -548,6 +616,7 @@ module fer_host_bfm
     if (tx_presenting && tx_ready) begin
       if (tx_current.first) begin
         tx_flight_q[0].first_word = tx_words_taken;
+        tx_flight_q[0].first_cycle = cycle;
         tx_started = tx_flight_q[0];
         tx_flits_started++;
       end
@@ -821,6 +890,11 @@ module fer_host_bfm
     bit accepted = 1'b0;
     bit is_control = header.kind == KIND_CONTROL;
 
+    if (lose_rx_flits > 0 || (lose_rx_opcode[control.opcode] && !decoded.uncorrectable)) begin
+      decoded.uncorrectable = 1'b1;
+      if (lose_rx_flits > 0) lose_rx_flits--;
+    end
+
     if (decoded.uncorrectable) verdict = VERDICT_UNCORRECTABLE;
     else if (crc32(flit) != flit[8*CrcByte+:32]) verdict = VERDICT_CRC;
     else if (state == LINK_ACTIVE && header.seq != rx_expected) verdict = VERDICT_SEQUENCE;
@@ -859,6 +933,7 @@ module fer_host_bfm
         end else if (verdict == VERDICT_CLEAN && held && !header.viral) begin
           if (header.seq == partner_next) begin
             leave_sync();
+            left_by_flit = 1'b1;
             accept_flit(flit);
             accepted = 1'b1;
           end else begin
@@ -886,6 +961,7 @@ module fer_host_bfm
     for (int lane = 0; lane < NUM_LANES; lane++) if (rx_valid[lane]) lane_word(lane, rx_data[lane]);
     assemble_step();
     recovery_step();
+    grant_step();
     if (state == LINK_LOCKING && aligned) state = LINK_DRAIN;
   endtask
 
@@ -930,13 +1006,25 @@ module fer_host_bfm
     tx_map = FullMap;
     tx_enabled = FullMap;
     bad_crc_next = 1'b0;
+    corrupt_ack = 1'b0;
+    corrupt_tx_opcode = '0;
+    lose_rx_flits = 0;
+    lose_rx_opcode = '0;
+    contain_cycle = 0;
     skip_seq_next_flag = 1'b0;
     switch_state = SWITCH_IDLE;
     switch_map = '0;
     switch_seq_valid = 1'b0;
     switch_seq = '0;
     reject_next = 1'b0;
-    reject_map = '0;
+    reject_number = '0;
+    rejected_valid = 1'b0;
+    rejected_number = '0;
+    request_numbered = 1'b0;
+    request_number = '0;
+    own_switched = 1'b0;
+    partner_heard = 1'b0;
+    rx_map_at_grant = '0;
     recovery_req = 1'b0;
     recovery_map = '0;
     partner_recovery = 1'b0;
@@ -967,6 +1055,10 @@ module fer_host_bfm
     last_trigger = "";
     switch_margin = 8;
     recovery_delay = 0;
+    fence_delay = 0;
+    ignore_reject = 1'b0;
+    left_sync_cycle = 0;
+    left_by_flit = 1'b0;
     switches = 0;
     switch_rejects = 0;
     recoveries = 0;

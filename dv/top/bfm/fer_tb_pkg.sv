@@ -118,6 +118,7 @@ package fer_tb_pkg;
     seq_t            seq;
     longint unsigned cycle;
     longint unsigned first_word;
+    longint unsigned first_cycle;
     bit [7:0]        map;
     int              position;
   } sent_flit_t;
