@@ -472,7 +472,7 @@ module tb_tx_packer;
       $fatal(1, "cycle %0d: no flit taken for %0d cycles", cycle, since_flit);
   endtask
 
-  // reset, checking both handshakes stay closed
+  // reset, checking both handshakes stay closed and no event is reported
   task automatic apply_reset(input int length);
     rst_n = 1'b0;
     model_reset();
@@ -480,9 +480,25 @@ module tb_tx_packer;
       @(negedge clk);
       checks++;
       if (media_rsp_ready !== 1'b0 || flit_valid !== 1'b0) fail("handshake open in reset");
+      checks++;
+      if (discarded !== 1'b0 || flit_sent !== 1'b0 || return_take !== 1'b0)
+        fail("event reported in reset");
     end
     rst_n = 1'b1;
   endtask
+
+  // A counter of discarded slots samples discarded_o at the clock edge, so the
+  // pulse is checked there too, from the first edge after reset.
+  logic slot_discarded_q;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      checks++;
+      if (discarded !== slot_discarded_q)
+        fail("discarded_o at the clock edge does not follow a discarded slot");
+    end
+    slot_discarded_q <= rst_n && media_rsp_valid && media_rsp_ready && discard;
+  end
 
   // per-cycle process
   bit in_reset;
