@@ -993,6 +993,25 @@ module tb_contain;
           "host acknowledges lost: %0d episodes, expected 2", module_episodes - earlier));
   endtask
 
+  // The host goes one episode ahead while the module still waits for its
+  // fence. The module takes the newer number from a control flit in contain,
+  // holding no message there, and resyncs in that episode.
+  task automatic case_newer_in_contain();
+    module_fence_delay = 150;
+    host_fence_delay   = 5;
+    pulse_sw_contain();
+    while (host_state != LINK_SYNC) @(negedge clk);
+    check(link_state == LINK_CONTAIN, "newer episode in contain: module left contain early");
+    host_episode = host_episode + 1'b1;
+    while (link_state == LINK_CONTAIN && resync_msg.episode != host_episode) @(negedge clk);
+    check(link_state == LINK_CONTAIN && resync_msg.episode == host_episode,
+          "newer episode in contain: the module did not take the host's number in contain");
+    module_fence_delay = 5;
+    wait_both_active("newer episode in contain");
+    check(resync_msg.episode == host_episode,
+          "newer episode in contain: the sides resynced in different episodes");
+  endtask
+
   // time-outs report once and leave the link where it is
   task automatic case_timeouts();
     int earlier;
@@ -1145,6 +1164,7 @@ module tb_contain;
     case_fence_delays();
     case_resync_order();
     case_lost_ack();
+    case_newer_in_contain();
     case_timeouts();
     case_reset();
     case_random();
