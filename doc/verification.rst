@@ -92,15 +92,19 @@ flag is set it adopts the episode of the partner's control flits, so that a
 reset of either side alone can complete its handshake.
 
 Reconfiguration uses the link-control field of every flit. ``request_switch()``
-sends the request until a grant or a reject for that map arrives, then
-announces the host's own switch sequence. A request from the module is
-granted unless a switch is in progress, the host's own recovery request is
-up, the host is in contain, or a lane of the map is not locked at the host's
-receiver, in which case one reject is sent. A request for the current
-transmit map is taken as a late repeat and ignored, and so is every request
-while the host's own request is up, because the module yields. Both the grant and the announcement name the first flit after a marker
-at least ``switch_margin`` (default 8) flits ahead, repeat in every flit, and
-the transmitter switches at that marker. A recovery request in the module's
+sends the request, numbered with the sequence of its first flit, until a
+grant for that map or a reject of that number arrives, then announces the
+host's own switch sequence. A request from the module is granted unless a
+switch is in progress, the host's own recovery request is up, the host is not
+active, or a lane of the map is not locked at the host's receiver, in which
+case one reject with the request's number is sent. A request with a number
+rejected before is rejected again, and every request is ignored while the
+host's own request is up, because the module yields. Both the grant and the
+announcement name the first flit after a marker at least ``switch_margin``
+(default 8) flits ahead, and the transmitter switches at that marker. The
+announcement repeats up to the switch. The grant repeats until the module's
+announcement arrives or its markers carry the granted map, also past the
+host's own switch. A recovery request in the module's
 markers moves the host's transmitter to its map at the next marker and ends
 any switch in progress. With
 ``recovery_delay`` set, the host asks for recovery itself when a lane of its
@@ -131,6 +135,15 @@ lowest-numbered locked lanes.
        carry that map
    * - ``tx_backlog()``, ``rx_buffered()``
      - slots queued to send, slots in the receive buffer
+   * - ``corrupt_ack``, ``corrupt_tx_opcode``
+     - every control flit with the acknowledge set, or every flit carrying
+       one of the opcodes of the mask, is sent with a wrong CRC
+   * - ``lose_rx_flits``, ``lose_rx_opcode``
+     - the next flits received, or every received flit carrying one of the
+       opcodes of the mask, are taken as uncorrectable
+   * - ``fence_delay``, ``ignore_reject``
+     - cycles the host's fence waits after contain is entered, and rejects
+       left unanswered
 
 .. list-table::
    :header-rows: 1
@@ -141,8 +154,10 @@ lowest-numbered locked lanes.
      - received slots (``slot_t``: class, data, metadata, flit sequence) in
        arrival order, drained by the test
    * - ``sent_flit_q``
-     - every flit sent, encoded, with its sequence and the cycle its last word
-       was taken; ``tx_flight_q`` holds flits built and not yet sent
+     - every flit sent, encoded, with its sequence, its map, its position in
+       the marker period, the index and cycle of its first word and the cycle
+       its last word was taken; ``tx_flight_q`` holds flits built and not yet
+       sent, and ``tx_started`` the flit whose first word was taken last
    * - ``recv_flit_q``
      - every flit received, corrected, with its verdict, the number and
        logical lanes of corrected symbols, whether it was accepted, and the
@@ -222,11 +237,8 @@ calls ``check_code.py``, which recomputes their CRC with zlib and their check
 bytes with galois (GF(2^8) on 0x11D, first root 1), and the run fails if that
 script fails.
 
-The self-test was run with the testbench files alone, in the simulator on
-seeds 1 to 3 and in Verilator on seeds 1 and 2, with 8 and with 4 lanes, and
-every run passed. ``make test TESTS_ONLY="bfm_loop bfm_loop_x4"`` compiles the
-RTL list with it and has not yet been run to a result, because the list names
-a unit that is not yet in the tree.
+``make test TESTS_ONLY="bfm_loop bfm_loop_x4"`` runs the self-test in the
+simulator on seeds 1 and 2, and every run passed.
 
 Media model
 -----------
@@ -301,13 +313,24 @@ Commit tokens
    before the link becomes active.
 
 Credits
-   While both sides are active and ``viral_o`` is low, the model checks for
-   each class that the host's transmit credits, plus the slots the host has
-   built into flits or sent and the block has not yet delivered, plus the
-   slots delivered whose credits the host has not yet taken back, equal the
-   credits the class owns. The credits owned are taken when the link first
-   becomes active and must be the same after every later resync. Returns may
-   never exceed the credits freed.
+   While both sides are active, ``viral_o`` is low and no fault is
+   outstanding, the model checks for each class that the host's transmit
+   credits, plus the slots the host has built into flits or sent and the
+   block has not yet delivered, plus the slots delivered whose credits the
+   host has not yet taken back, equal the credits the class owns. The credits
+   owned are taken when the host becomes active and must equal the grant
+   expected at every later resync. A bad flit sent by the host, or a reset of
+   the block, pauses the check until the host is active again. Returns may
+   never exceed the credits freed plus the growth that a repartition allows.
+   The sum holds through a repartition, because a withheld credit leaves the
+   owned count and the freed count alike, so a test checks the end of a
+   repartition by the credits each side holds once the link is idle.
+
+Restart
+   When the first NOP or payload flit that the host sends after leaving sync
+   follows a control flit of its own that failed the CRC, the block is still
+   in sync and sees an unannounced sequence, so the model expects the block to
+   restart containment and drop every slot of that activation.
 
 Flits from the block
    Clean flits from the block must carry consecutive sequence numbers, NOP
@@ -318,9 +341,11 @@ Timing monitor and measured figures
 -----------------------------------
 
 The timing monitor records the words on the receive pins (when valid) and on
-the transmit pins (when taken) with their cycle numbers. Cycle 0 of a
-received flit is the cycle of its last word on the last lane to deliver it,
-found by matching the words the host sent. A transmitted flit is located by
+the transmit pins (when taken) with their cycle numbers, and numbers the
+valid words of each receive lane. The channel delivers the words of a lane
+in order and loses none without a dropout, so the word index of a host flit
+on the receive pins is the index at which the host sent it. Cycle 0 of a
+received flit is the cycle of its last word on the last lane to deliver it. A transmitted flit is located by
 its first word on the lane of logical lane 0. Each figure is printed as a line
 ``MEASURE <name> <value>`` and checked against the specification's figure.
 
@@ -451,6 +476,141 @@ Cover points
      - not yet covered
    * - shrinking a class that holds its full allotment
      - not yet covered at the top level
+
+Formal proofs
+-------------
+
+Five units carry properties that are proved with SymbiYosys by k-induction
+at depth 4, so each proof holds for runs of any length. A proof starts in
+reset and lets reset rise again in any later cycle, which covers a reset in
+mid-traffic. The properties sit in checker modules in ``formal/`` that are
+bound to the units, so no RTL is changed. Every property is written twice:
+once as an immediate assertion of one expression, the form that the proof
+tool accepts, and once as a concurrent assertion in a second checker that
+the simulator binds in the test ``formal_props``. Helper assertions that only
+strengthen the induction, such as the pipeline stage of a tracked slot or
+the class count of the RAM contents, are proved but mostly not simulated.
+
+Order, loss and duplication are checked on one slot that the solver chooses
+as it arrives. A tracker counts the slots that arrived before it and have not
+yet left, and the chosen slot must leave, with its class, sequence, data and
+metadata, exactly when that count is zero. Because the choice is free, the
+proof covers every slot, and a lost, repeated or reordered slot appears as a
+mismatch. In simulation a slot is chosen at random, and another once it has
+left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - unit and size
+     - properties
+   * - ``rx_credit``
+     - ``fer_rx_credit``, 64 entries
+     - Held plus pending never exceeds owned in any class. Owned, summed over
+       the classes, never exceeds ``SLOT_DEPTH``. ``class_room_o`` equals
+       owned minus held minus pending, or the frozen grant minus held in sync
+       and drain.
+   * - ``rx_unpack``
+     - ``fer_rx_unpack`` with ``fer_rx_credit``, 8 entries
+     - Slots leave in arrival order with their contents, and none is lost or
+       duplicated. A slot at the head of the queue leaves within 5 cycles in
+       which ``media_req_ready_i`` is high. The buffer never holds more than
+       ``SLOT_DEPTH`` entries. The held count of each class equals the
+       entries of that class in the buffer, so every freed credit belongs to
+       a held entry. A fence token is shown only when no slot of a delivered
+       flit is left to write or send, and no slot is sent from the cycle a
+       fence is shown until ``fence_req_i`` falls. Both ports hold a refused
+       transfer.
+   * - ``tx_packer``
+     - ``fer_tx_packer``
+     - Every accepted slot appears once, in the next payload flit, at the
+       position given by the slots staged before it, unless containment
+       discards the staging. No slot is accepted without a credit of its
+       class. A flit carries at most three slots, valid slots first, and a
+       control flit none. The sequence number steps by one for each flit
+       taken and holds otherwise.
+   * - ``fec_dec``
+     - ``fer_fec_dec``
+     - A flit comes out exactly two cycles after its last beat, whatever the
+       data and whether or not a symbol is corrected.
+   * - ``lane_rx``
+     - ``fer_lane_rx``, 4 lanes
+     - A word is read only when every lane of the active map holds one, and
+       all words of a beat come from the same position in the marker period.
+       No deskew FIFO overflows or underflows, and its pointers and fill
+       count agree.
+
+Each proof assumes only what the neighbouring units guarantee:
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - assumptions
+   * - ``rx_credit``, ``rx_unpack``
+     - The link state follows the containment state machine and enters
+       active only through ``credit_resync_i``, which comes in sync with an
+       empty buffer. The class limits sum to at most ``SLOT_DEPTH``.
+       Delivered flits come at least four cycles apart, only in active or in
+       the cycle after it, with no more slots of a class than
+       ``class_room_o`` and none of class 3, and their slots are held for two
+       cycles. Returns never exceed pending. ``fence_req_i`` is high, and a
+       fence is shown, only outside active.
+   * - ``rx_credit`` alone
+     - In addition, a freed slot belongs to a class with held entries, which
+       ``rx_unpack`` proves.
+   * - ``tx_packer``
+     - No slot of class 3 is offered.
+   * - ``fec_dec``, ``lane_rx``
+     - none
+
+``make formal`` runs the five jobs and fails on any proof that does not
+pass. The receive buffer is proved at 8 entries, a size below the shipped
+range, because at 64 entries the last induction step had not finished after
+ten minutes. The pointer and count logic is the same at every power of two.
+The lane proof covers the 4-lane build only, where the marker period of 512
+words matches the width of the word counters. The x8 mode, standby lanes and
+map changes are left to simulation. Not proved formally are the credit
+balance across the link (only the receiver's side of it is proved), the
+accept-to-transmit latency of the packer, which depends on the transmit
+framer, and the decoder's corrections, which the codec test checks against
+vectors from galois.
+
+The test ``formal_props`` drives ``fer_rx_unpack`` (64 entries),
+``fer_tx_packer``, ``fer_fec_dec`` and a 4-lane ``fer_lane_rx`` for 40,000
+cycles with random stimulus that keeps the same assumptions. It applies
+random back-pressure on every port, runs a containment episode with fence
+and resync about every 2,000 cycles, stalls the transmit framer now and then,
+and skews the lanes by up to two words. Each failed assertion prints an error. The test passes only
+when no assertion failed, at least 100 chosen slots were followed to the end
+on each path, at least one episode ran and the lanes delivered at least
+10,000 beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - result
+     - time
+   * - ``fec_dec``
+     - proved
+     - 1 s
+   * - ``lane_rx``
+     - proved
+     - 14 s
+   * - ``rx_credit``
+     - proved
+     - 9 s
+   * - ``rx_unpack``
+     - proved
+     - 127 s
+   * - ``tx_packer``
+     - proved
+     - 6 s
+
+The times are the wall-clock times of one run of ``make formal``, which ran
+the jobs one after another in 2 minutes 42 seconds.
 
 Results
 -------
