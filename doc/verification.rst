@@ -402,10 +402,12 @@ checks run in every test. The list below gives what each test adds.
      - random correctable bursts of 1 to 57 bits on every lane, then 20
        bursts each straddling the boundary of two flits; no episode, every
        slot intact, and the corrected-symbol counter of each lane grows by
-       the number of bytes its bursts touched
+       the number of bytes its bursts touched. Lane health is turned off
+       (threshold 0), because the bursts would otherwise degrade the link
    * - ``latency``
      - sparse traffic with a correctable burst in half of the flits; receive
-       latency with and without correction, accept-to-transmit latency
+       latency with and without correction, accept-to-transmit latency, with
+       lane health off
    * - ``throughput``
      - slot occupancy both ways with every class saturated
    * - ``contain_crc``, ``contain_sequence``, ``contain_protocol``
@@ -439,14 +441,78 @@ checks run in every test. The list below gives what each test adds.
    * - ``degrade``, ``remap``
      - the host asks for x4 on lanes 0 to 3, or on lanes 1, 3, 4 and 6, under
        full load; both directions switch without loss or episode, timed from
-       the block's grant
+       the block's grant. Every switch test also checks the maps and the
+       switch counter of the block and that both sides end the switch
+   * - ``health_degrade``
+     - bursts on lane 5 take it over the default threshold of 16, and the
+       block asks for lanes 0 to 3, timed from the host's grant; one degrade
+       counted, no episode
+   * - ``sw_switch``
+     - software asks for x8 to x4, x4 to another x4 and x4 to x8 under full
+       load, each timed from the host's grant
+   * - ``both_request``
+     - software and the host ask for different maps within a few cycles, in
+       three rounds; the block yields and the host's map is taken, no reject,
+       and at least one round has both requests on the link
+   * - ``switch_uncorrectable``
+     - an uncorrectable flit in the switchover: the host's last flit on the
+       old map, its first on the new map, and a block flit lost at the host as
+       it announces; one episode each and the switch completes
+   * - ``new_map_burst``
+     - after a switch to lanes 1, 3, 4 and 6, correctable bursts on those
+       lanes in both directions; the block's per-lane counters and the host's
+       corrections, no episode
+   * - ``recovery``, ``recovery_x4``
+     - a lane stuck in both directions at x8, or on a lane of a new x4 map,
+       is left through the recovery remap in the markers; at most three
+       episodes, a recovery counted, and x8 again by software once the lane
+       is released
+   * - ``standby_skew``
+     - finding R7: lane 7 skewed by 128 UI both ways and on standby at x4;
+       receive latency exactly 10, corrected or not, and the viral sweep
+   * - ``shrink_full``
+     - the request class fills its whole allotment while the media side
+       takes nothing, then is cut to a third while responses grow; the
+       repartition flag, no more request credits at the host than the new
+       limit, and each side holding its partner's limits once idle
+   * - ``shrink_grow``
+     - both sides move entries between requests and responses and back under
+       saturated traffic
+   * - ``repartition_contain``
+     - limits committed during containment; the resync grants the limits
+       frozen on entry and the new ones follow as a repartition
+   * - ``resync_order``
+     - finding R1: eight episodes with the fence of one side held 300
+       cycles, with and without traffic waiting; the side that fenced first
+       leaves sync first, and each order is seen with and without traffic
+   * - ``ack_lost``
+     - every host control flit with the acknowledge set is lost; the block
+       restarts containment, two episodes and two fences, and the host
+       poisons exactly the slots the block dropped
+   * - ``fence_wrap``
+     - no commit token is accepted for 4,160 flits, then a fence; every write
+       delivered before it becomes persistent and none is dropped
+   * - ``quick_fence``
+     - the host triggers with its buffer empty and sends only control flits;
+       the block logs a newer episode as the cause
+   * - ``reject_contain``
+     - a switch asked for during containment is rejected, and repeats of
+       that request after the block is active again are rejected, never
+       granted; a new request is then granted
+   * - ``grant_lost``, ``announce_lost``
+     - every flit carrying the block's grant is lost at the host, or every
+       host flit carrying the announcement fails the CRC; the switch still
+       completes through containment
 
 The builds and seeds are listed in the test fragment of the make flow. Each
 test runs on the default build (8 lanes, 128 slots). ``traffic`` also runs at
 64, 192 and 256 slots, and ``bringup``, ``traffic``, ``burst``, ``latency``,
-``contain_crc`` and ``viral_sweep`` on the 4-lane build. ``throughput`` also
-runs at 64 slots, where the specification expects occupancy near 76% and the
-test reports the figure without a limit on the receive direction.
+``contain_crc``, ``viral_sweep``, ``shrink_full``, ``resync_order`` and
+``ack_lost`` on the 4-lane build. ``throughput`` also runs at 64 slots, where
+the specification expects occupancy near 76% and the test reports the figure
+without a limit on the receive direction. The credit loop of this testbench
+is far shorter than the 120 cycles the specification assumes, because the
+channel adds only 3 cycles each way, so 64 entries fill every slot here.
 
 Cover points
 ------------
@@ -471,11 +537,16 @@ Cover points
    * - corrected and uncorrected flits at the receive latency
      - ``latency``, which needs 30 and 100 samples
    * - uncorrectable flit during the degrade switchover
-     - not yet covered
+     - ``switch_uncorrectable``, which waits for the host's switch sequence
    * - failure on a lane that the new map selected
-     - not yet covered
+     - ``new_map_burst`` and ``recovery_x4``
    * - shrinking a class that holds its full allotment
-     - not yet covered at the top level
+     - ``shrink_full``, which fails unless the host held no request credit
+       before the cut
+   * - both orders of leaving sync, with and without traffic
+     - ``resync_order``, which fails unless all four were seen
+   * - requests of both sides on the link at once
+     - ``both_request``, which fails unless one round had both
 
 Formal proofs
 -------------
@@ -615,11 +686,48 @@ the jobs one after another in 2 minutes 42 seconds.
 Results
 -------
 
-The testbench has been compiled against the port list of ``fer_link`` in the
-simulator and in Verilator. No top-level test has run against the RTL,
-because the containment unit is not yet in the tree and the top level does
-not build. Every top-level test is listed as failing for that reason. The
-recovery remap, the repartition and the uncorrectable flit during a switch
-have no top-level test yet, and the tests do not yet start from a random
-initial state in the simulator (Verilator runs start from random register
-values).
+``make -j8 test TESTS_ONLY="<every top_ test>"`` ran 57 runs of the top-level
+tests in the simulator, and every one passed, in 45 seconds of wall time on 8
+cores. The figures below come from those runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - tests
+     - measured
+     - specification
+   * - receive latency, corrected or not
+     - ``latency``, ``latency_x4``, ``standby_skew``
+     - 10 cycles, every sample
+     - exactly 10
+   * - accept to first transmit word
+     - ``latency``, ``latency_x4``, ``standby_skew``
+     - at most 6 cycles
+     - at most 6
+   * - viral latency
+     - ``viral_sweep``, ``viral_sweep_x4``, ``standby_skew``
+     - 11, 11 and 10 cycles
+     - at most 16
+   * - slots carrying payload, both directions
+     - ``throughput``
+     - 100%
+     - at least 96%
+   * - degrade x8 to x4 under full load, from the grant
+     - ``degrade``, ``health_degrade``
+     - 273 to 299, and 175 to 231 cycles
+     - within 1,000
+   * - software switches from the grant
+     - ``sw_switch``
+     - 154 (x8 to x4), 499 (x4 to x4), 495 (x4 to x8) cycles
+     - within 1,000 for x8 to x4
+   * - stuck lane to the link active on the recovery map
+     - ``recovery``, ``recovery_x4``
+     - 1,865 and 3,038 cycles
+     - no figure
+
+The tests have not been run from a random initial state in the simulator,
+because the test fragment has no key for it yet. ``make test SIM=verilator``
+starts every run from random register values. An earlier Verilator run of
+the top-level tests was spoiled by edits made while it built and is not
+counted here.

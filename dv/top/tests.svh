@@ -834,10 +834,14 @@ task automatic check_error_log(int verdict);
         "episode counter %0d, %0d episodes seen", data, u_model.episodes));
 endtask
 
-// Switches both directions to target, asked for by the host or by software
-// through the registers, and returns the cycles from the grant until both
+// Switches both directions to target, asked for by the host, by software
+// through the registers or by the block's lane health, and returns the cycles from the grant until both
 // directions carry flits on the new map, or -1.
-task automatic switch_link(logic [7:0] target, bit by_software, output longint took);
+localparam int SwitchByHost = 0;
+localparam int SwitchBySoftware = 1;
+localparam int SwitchByHealth = 2;
+
+task automatic switch_link(logic [7:0] target, int source, output longint took);
   int waited;
   longint host_side;
   logic [31:0] switches_before;
@@ -849,12 +853,14 @@ task automatic switch_link(logic [7:0] target, bit by_software, output longint t
   module_switch_cycle = -1;
   host_switch_seen = 1'b0;
   switch_watch = 1'b1;
-  if (by_software) begin
-    u_apb.write(RegRcfgMap, 32'(target));
-    u_apb.write(RegCommand, CommandRcfg);
-  end else begin
-    u_host.request_switch(target);
-  end
+  case (source)
+    SwitchBySoftware: begin
+      u_apb.write(RegRcfgMap, 32'(target));
+      u_apb.write(RegCommand, CommandRcfg);
+    end
+    SwitchByHost: u_host.request_switch(target);
+    default: ;
+  endcase
   waited = 0;
   while (waited < 5000 && !(host_switch_seen && module_switch_cycle >= 0)) begin
     @(posedge clk);
@@ -964,9 +970,12 @@ endtask
 
 // test selection and watchdog
 
+// The block's reset is asserted with an edge just after time zero, so that
+// its asynchronous reset is taken in every simulator before the first clock.
 initial begin
-  rst_n = 1'b0;
+  rst_n = 1'b1;
   host_rst_n = 1'b0;
+  #1 rst_n = 1'b0;
   errors = 0;
   sent_seen = 0;
   recv_seen = 0;
@@ -1059,6 +1068,7 @@ initial begin
     "reject_contain": test_reject_contain();
     "grant_lost": test_grant_lost();
     "announce_lost": test_announce_lost();
+    "health_degrade": test_health_degrade();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

@@ -250,3 +250,26 @@ task automatic test_standby_skew();
   latency_rounds(200);
   viral_sweep_rounds(6);
 endtask
+
+// Lane health: correctable bursts on one lane take its window count over the
+// default threshold, and the block asks for the four best lanes, which the
+// host grants under full load.
+task automatic test_health_degrade();
+  localparam int BadLane = 5;
+  logic [31:0] degrades_before;
+  longint took;
+  wait_link_up("lane health degrade");
+  u_apb.read_check(RegActiveHealthThreshold, 16);
+  u_apb.read(RegCountDegrade, degrades_before);
+  full_load();
+  cycles(1000);
+  u_to_module.set_random_bursts(40, NUM_LANES'(1 << BadLane));
+  switch_link(8'h0F, SwitchByHealth, took);
+  u_to_module.set_random_bursts(0, '0);
+  measure("degrade_health_cycles", took);
+  check(took >= 0 && took <= 1000, $sformatf(
+        "degrade took %0d cycles from the grant, the limit is 1000", took));
+  check_counter(RegCountDegrade, degrades_before + 1, "degrade");
+  check(u_model.episodes == 0, $sformatf("%0d episodes during the degrade", u_model.episodes));
+  cycles(2000);
+endtask

@@ -333,3 +333,10 @@ top_ack_lost_x4.top := tb_fer_link
 top_ack_lost_x4.seeds := 1
 top_ack_lost_x4.args := +test=ack_lost
 top_ack_lost_x4.params := NUM_LANES=4 SLOT_DEPTH=128
+
+TESTS += top_health_degrade
+top_health_degrade.files := dv/top/tb.f
+top_health_degrade.top := tb_fer_link
+top_health_degrade.seeds := 1 2
+top_health_degrade.args := +test=health_degrade
+top_health_degrade.params := NUM_LANES=8 SLOT_DEPTH=128
