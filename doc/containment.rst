@@ -177,7 +177,7 @@ so a newer episode taken in sync does not restart the resync count.
 Rules settled here
 ------------------
 
-*Link protocol* leaves these points open or states them otherwise:
+*Link protocol* leaves these points open:
 
 .. list-table::
    :header-rows: 1
@@ -185,8 +185,8 @@ Rules settled here
    * - point
      - rule taken
    * - order of bring-up
-     - drain before locking, as in *Interface specification*; *Link protocol*
-       (Bring-up) locks first, and its models leave out locking
+     - drain before locking, as *Interface specification* and *Link protocol*
+       (Bring-up) state
    * - a cold side and an episode number that is not newer
      - taken while no message is held
    * - cause of a restart in sync

@@ -189,7 +189,7 @@ Completing on the first held message, and not on leaving sync, matters when the 
 Bring-up
 --------
 
-After reset a side locks its lanes and then enters drain with the cold-start flag set. In drain the commit port presents a cold fence (``commit_fence_o`` and ``commit_cold_o`` both high). When the media side accepts it the side enters sync with episode number zero and sends the cold-start flag in every control flit until it leaves sync. The resync rules are those above.
+After reset a side first enters drain with the cold-start flag set. In drain the commit port presents a cold fence (``commit_fence_o`` and ``commit_cold_o`` both high), so the media side drops its uncommitted work while the lanes lock. When the media side has accepted it, the side waits in locking until its receive map is adopted, then enters sync with episode number zero and sends the cold-start flag in every control flit until it leaves sync. The resync rules are those above. The models start from drain with the lanes locked, so the order of drain and locking is not part of what they check.
 
 Timeouts
 --------
