@@ -112,7 +112,7 @@ The following trigger containment:
 Commit and fence tokens
 -----------------------
 
-A commit or fence token covers every write slot that was delivered on the media request stream before the token is accepted (the cycle with ``commit_valid_o`` and ``commit_ready_i`` both high). The media controller never compares sequences to decide what a token covers. ``commit_seq_o`` reports the sequence of the latest clean flit for logging only, because a write can wait in the media controller while the 12-bit sequence wraps. The rule is safe because only slots of clean flits at or below the last clean sequence ever enter the slot buffer.
+A commit or fence token covers every write slot that was delivered on the media request stream before the token is accepted (the cycle with ``commit_valid_o`` and ``commit_ready_i`` both high). The media controller never compares sequences to decide what a token covers. ``commit_seq_o`` reports the flit sequence of the latest slot delivered when the token was raised, for logging only, because a write can wait in the media controller while the 12-bit sequence wraps. The rule is safe because only slots of clean flits at or below the last clean sequence ever enter the slot buffer.
 
 .. list-table::
    :header-rows: 1
@@ -134,7 +134,7 @@ A commit or fence token covers every write slot that was delivered on the media 
      - cold fence
      - drops every write not yet persistent and offers every response it owes
 
-``commit_cold_o`` and ``commit_fence_o`` are stable while ``commit_valid_o`` is high, and ``commit_seq_o`` is ignored when ``commit_cold_o`` is set. A commit token is presented after each clean verdict and tokens not yet accepted coalesce into the latest one. A clean flit arrives at every flit time in the active state, so a write delivered after a token was accepted is covered by a later token, and the media side never needs a token before it accepts a slot.
+``commit_cold_o`` and ``commit_fence_o`` are stable while ``commit_valid_o`` is high, and ``commit_seq_o`` is ignored when ``commit_cold_o`` is set. A commit token is raised whenever a slot has been delivered since the last accepted token, and a token that waits covers the slots delivered meanwhile. A write delivered after a token was accepted is therefore covered by a later token, and the media side never needs a token before it accepts a slot.
 
 Containment
 -----------
