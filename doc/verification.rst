@@ -728,6 +728,10 @@ cores. The figures below come from those runs.
 
 The tests have not been run from a random initial state in the simulator,
 because the test fragment has no key for it yet. ``make test SIM=verilator``
-starts every run from random register values. An earlier Verilator run of
-the top-level tests was spoiled by edits made while it built and is not
-counted here.
+starts every run from random register values. Built by hand in Verilator with
+the options of that target and run on seed 1, ``bringup``, ``traffic``,
+``burst`` and ``shrink_full`` fail on register reads, with zero and with
+random initial values alike: ``ACTIVE_LIMIT_FLUSH`` reads 0x30 where the
+reset value is 0x20, ``CNT_RX_SLOTS_RSP`` counts fewer slots than were
+delivered, and a shadow commit stays pending in the active state. The same
+tests pass in the simulator. The whole suite has not been run in Verilator.

@@ -39,7 +39,8 @@ module fer_apb_bfm #(
                           input logic [DataBits-1:0] data, input logic [DataBits/8-1:0] strb,
                           input logic [2:0] prot, output logic [DataBits-1:0] read_data,
                           output logic error);
-    int waited;
+    int   waited;
+    logic ready;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -50,7 +51,14 @@ module fer_apb_bfm #(
     @(posedge clk);
     penable <= 1'b1;
     waited = 0;
+
+    // The response is sampled at the falling edge before the clock edge that
+    // ends the access, so no simulator can show a value from after that edge.
     do begin
+      @(negedge clk);
+      ready = pready;
+      read_data = prdata;
+      error = pslverr;
       @(posedge clk);
       waited++;
       if (waited > TimeoutCycles) begin
@@ -58,9 +66,7 @@ module fer_apb_bfm #(
         errors++;
         break;
       end
-    end while (!pready);
-    read_data = prdata;
-    error = pslverr;
+    end while (ready !== 1'b1);
     last_wait = waited - 1;
     transfers++;
     psel <= 1'b0;
