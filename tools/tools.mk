@@ -10,6 +10,9 @@ PNR_EXE := laypnr
 # simulate: $(call sim_run,sources and options,top,seed,plusargs)
 sim_run = poppy sim --threads 1 --timescale 1ns/1ps $(1) --top $(2) --seed $(3) $(4)
 
+# a random two-state start of every instance of one module: $(call sim_random_start,module,seed)
+sim_random_start = --two-state=random:$(2) --two-state-module $(1)
+
 # lines by which the simulator reports a failed check, assertion or $fatal
 SIM_CHECK_PATTERN := ^(ERROR|FATAL):
 
