@@ -133,20 +133,25 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps -O2 --x-assign unique --x-initial unique \
   $(if $(COVERAGE),--coverage-line --coverage-user)
 
-$(RUN_DIR)/%/obj/build.status: FORCE
+# Tests that differ only in their plusargs share one build.
+build_key = $(firstword $(shell printf '%s' '$($(1).top)|$($(1).files)|$($(1).params)|$($(1).defines)' | md5sum))
+$(foreach t,$(TESTS),$(eval $(t).key := $(call build_key,$(t))))
+$(foreach t,$(TESTS),$(if $(key_test.$($(t).key)),,$(eval key_test.$($(t).key) := $(t))))
+
+$(RUN_DIR)/obj/%/build.status: FORCE
 	@$(call need_tool,verilator)
 	@mkdir -p $(@D)
-	@if verilator $(VERILATOR_FLAGS) -Mdir $(@D) -o sim --top-module $($*.top) \
-	  $(call test_sources,$*) --build-jobs 1 > $(@D)/build.log 2>&1; \
+	@if verilator $(VERILATOR_FLAGS) -Mdir $(@D) -o sim --top-module $($(key_test.$*).top) \
+	  $(call test_sources,$(key_test.$*)) --build-jobs 1 > $(@D)/build.log 2>&1; \
 	then echo pass > $@; else echo error > $@; fi
 
 $(RUN_DIR)/%/status: $(BUILD)/$$(call test_name,$$*)/pre.status \
-    $(RUN_DIR)/$$(call test_name,$$*)/obj/build.status FORCE
+    $(RUN_DIR)/obj/$$($$(call test_name,$$*).key)/build.status FORCE
 	@rm -rf $(@D)/*.log $(@D)/coverage.dat; mkdir -p $(@D)
-	@name=$(call test_name,$*); \
+	@name=$(call test_name,$*); obj=$(RUN_DIR)/obj/$($(call test_name,$*).key); \
 	if ! grep -qx pass $(BUILD)/$$name/pre.status; then echo pre > $@; exit 0; fi; \
-	if ! grep -qx pass $(RUN_DIR)/$$name/obj/build.status; then echo error > $@; exit 0; fi; \
-	rc=0; timeout $(TEST_TIMEOUT) $(RUN_DIR)/$$name/obj/sim +verilator+seed+$(notdir $*) \
+	if ! grep -qx pass $$obj/build.status; then echo error > $@; exit 0; fi; \
+	rc=0; timeout $(TEST_TIMEOUT) $$obj/sim +verilator+seed+$(notdir $*) \
 	  +verilator+rand+reset+2 +verilator+coverage+file+$(@D)/coverage.dat \
 	  $(call run_args,$(@D),$(call test_name,$*)) > $(@D)/sim.log 2>&1 || rc=$$?; \
 	$(call judge,$(@D)/sim.log) > $@
@@ -156,7 +161,7 @@ $(RUN_DIR)/%/status: $(BUILD)/$$(call test_name,$$*)/pre.status FORCE
 	@rm -rf $(@D); mkdir -p $(@D)
 	@name=$(call test_name,$*); \
 	if ! grep -qx pass $(BUILD)/$$name/pre.status; then echo pre > $@; exit 0; fi; \
-	rc=0; timeout $(TEST_TIMEOUT) $(call sim_run,$(call test_sources,$(call test_name,$*)),$($(call test_name,$*).top),$(notdir $*),$(call run_args,$(@D),$(call test_name,$*))) \
+	rc=0; timeout $(TEST_TIMEOUT) $(call sim_run,$(call test_sources,$(call test_name,$*)) $(if $($(call test_name,$*).random_start),$(call sim_random_start,$($(call test_name,$*).random_start),$(notdir $*))),$($(call test_name,$*).top),$(notdir $*),$(call run_args,$(@D),$(call test_name,$*))) \
 	  > $(@D)/sim.log 2>&1 || rc=$$?; \
 	$(call judge,$(@D)/sim.log) > $@
 endif
