@@ -340,3 +340,11 @@ top_health_degrade.top := tb_fer_link
 top_health_degrade.seeds := 1 2
 top_health_degrade.args := +test=health_degrade
 top_health_degrade.params := NUM_LANES=8 SLOT_DEPTH=128
+
+TESTS += top_random_start
+top_random_start.files := dv/top/tb.f
+top_random_start.top := tb_fer_link
+top_random_start.seeds := 1 2
+top_random_start.args := +test=traffic
+top_random_start.params := NUM_LANES=8 SLOT_DEPTH=128
+top_random_start.random_start := fer_link
