@@ -261,24 +261,30 @@ pnr: synth
 
 MUTANT_TABLE := dv/mutants/table.tsv
 MUTANT_UNITS := dv/mutants/enabled_units.txt
+# rows proved equivalent, each by its job dv/mutants/equivalent/<id>.eqy
+MUTANT_EQUIVALENT := dv/mutants/equivalent.txt
+EQUIV_TIMEOUT ?= 1800
 MUTANT_IDS := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" {print $$1}' $(MUTANT_TABLE) 2>/dev/null)
 mutant_field = $$(awk -F'\t' -v id=$(1) '$$1 == id {print $$$(2)}' $(MUTANT_TABLE))
 
 mutants: $(foreach id,$(MUTANT_IDS),build/mutants/$(id)/result)
-	@$(call need_file,$(MUTANT_TABLE) $(MUTANT_UNITS))
-	@killed=0; survived=0; broken=0; notrun=0; \
+	@$(call need_file,$(MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_EQUIVALENT))
+	@if grep -Ev '^[[:space:]]*$$' $(MUTANT_EQUIVALENT) | grep -Ev '^[0-9]+[[:space:]]+#[[:space:]]*[^[:space:]]'; then \
+	  echo "error: every line of $(MUTANT_EQUIVALENT) needs a row id and a reason after #" >&2; exit 1; fi
+	@[ $$(grep -Ec '^[0-9]' $(MUTANT_EQUIVALENT)) -le 2 ] || { echo "error: more than two rows waived as equivalent" >&2; exit 1; }
+	@killed=0; equivalent=0; survived=0; broken=0; notrun=0; \
 	for id in $(MUTANT_IDS); do \
 	  result=$$(cat build/mutants/$$id/result 2>/dev/null || echo missing); echo "$$id $$result"; \
-	  case $$result in killed*) killed=$$((killed + 1));; survived*) survived=$$((survived + 1));; \
-	    not-run*) notrun=$$((notrun + 1));; *) broken=$$((broken + 1));; esac; \
+	  case $$result in killed*) killed=$$((killed + 1));; equivalent*) equivalent=$$((equivalent + 1));; \
+	    survived*) survived=$$((survived + 1));; not-run*) notrun=$$((notrun + 1));; *) broken=$$((broken + 1));; esac; \
 	done; \
-	echo "$$killed killed, $$survived survived, $$broken not judged, $$notrun not run, of $(words $(MUTANT_IDS)) rows"; \
+	echo "$$killed killed, $$equivalent proved equivalent, $$survived survived, $$broken not judged, $$notrun not run, of $(words $(MUTANT_IDS)) rows"; \
 	[ $$survived -eq 0 ] && [ $$broken -eq 0 ]
 
 # A build error, a wall-clock time-out or a line that no longer matches is no
 # kill, and neither is a failure of the pre step.
 build/mutants/%/result: FORCE
-	@$(call need_file,$(MUTANT_TABLE) $(MUTANT_UNITS))
+	@$(call need_file,$(MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_EQUIVALENT))
 	@rm -rf $(@D); mkdir -p $(@D)
 	@file=$(call mutant_field,$*,2); line=$(call mutant_field,$*,3); \
 	unit=$(call mutant_field,$*,6); test=$(call mutant_field,$*,7); \
@@ -289,6 +295,11 @@ build/mutants/%/result: FORCE
 	    if (text != ENVIRON["OLD"]) exit 3; $$0 = indent ENVIRON["NEW"] } { print }' \
 	  $$file > $(@D)/mutated; then echo "stale, line $$line of $$file does not match" > $@; exit 0; fi; \
 	cp $(@D)/mutated $(@D)/$$file; \
+	if grep -Eq '^$*[[:space:]]' $(MUTANT_EQUIVALENT); then \
+	  cp -r rtl $(@D)/gold; cp -r dv/mutants/equivalent $(@D)/equivalent; \
+	  if (cd $(@D) && timeout $(EQUIV_TIMEOUT) eqy -f equivalent/$*.eqy -d proof > eqy.log 2>&1) \
+	    && grep -q 'DONE (PASS' $(@D)/eqy.log; then echo "equivalent, ports proved equal by eqy" > $@; \
+	  else echo "not judged, the proof of equivalence did not pass (see $(@D)/eqy.log)" > $@; fi; exit 0; fi; \
 	$(MAKE) --no-print-directory test TESTS_ONLY=$$test RTL_LIST=$(@D)/$(RTL_LIST) \
 	  MACRO_LIST=$(@D)/$(MACRO_LIST) RUN_DIR=$(@D)/test > $(@D)/test.log 2>&1 || true; \
 	results="$$(cat $(@D)/test/$$test/*/status 2>/dev/null | sort -u | tr '\n' ' ')"; \
