@@ -241,11 +241,12 @@ The cases are bring-up with the link held disabled, every trigger, a software
 request in each cycle from three before to three after a delivered flit's
 verdict (the fence must lie at the right flit), fences accepted after 0 to 150
 cycles, each side entering sync first, each side leaving first (the module by
-acknowledge and by flit), every acknowledge of either side lost, a quick fence
+acknowledge and by flit), every acknowledge of either side lost, a newer
+episode from the host while the module waits for its fence, a quick fence
 from each side, limits changed in sync, both time-outs and a time-out of 0, a
 reset in contain, in sync and in active, a reset with the host 128 episodes
 away, and 40 random episodes with faults in both directions and bad flits in
-sync. A run makes about 276,000 checks over about 80 episodes.
+sync. A run makes about 283,000 checks over 81 episodes.
 
 The counterexamples of *Link protocol* that concern this block are directed
 cases here: last acknowledge lost, quick fence and limit change in sync (the
