@@ -5,8 +5,9 @@ The plan was reviewed against the requirements before any design work, by
 working concrete cases through it: operations meeting on the same state, full
 queues, and errors and resets in mid-operation. A second reading added the
 cases S1 to S6. Each row gives the failing case, its severity, the fix or the
-reason for none, and the test or run that covers it. A row whose test column
-says "awaits" has its rule in the specification but no test yet.
+reason for none, and the test or run that covers it. Tests are named as the
+make flow names them, and ``make model`` and ``make formal`` are the protocol
+models and the proofs.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +29,7 @@ says "awaits" has its rule in the specification but no test yet.
        control flit with its own acknowledge, or on a clean viral-clear NOP or
        payload flit at the announced sequence, which is then processed as the
        first flit after resync.
-     - awaits
+     - ``top_resync_order`` (8 and 4 lanes), ``contain``, ``make model``
    * - R2
      - Control flits still carrying viral reach a side that has already left
        sync. Viral in a clean flit is a trigger, so containment restarts on
@@ -37,7 +38,7 @@ says "awaits" has its rule in the specification but no test yet.
      - Viral and credit returns of control flits are ignored, control flits
        after leaving only advance the expected sequence, and a bad flit in
        sync is dropped without a new fence.
-     - awaits
+     - ``top_contain_crc``, ``top_contain_sequence``, ``top_contain_protocol`` and ``top_uncorrectable`` (one episode per trigger), ``make model``
    * - R3
      - A lane stuck in both directions makes every flit uncorrectable both
        ways, so a recovery request in the link-control field is never decoded
@@ -45,7 +46,7 @@ says "awaits" has its rule in the specification but no test yet.
      - high
      - The recovery request and its map travel in the alignment markers,
        which are checked and read lane by lane.
-     - awaits
+     - ``top_recovery``, ``top_recovery_x4``
    * - R4
      - After a reset in mid-traffic a stale response from before the reset is
        matched to a reused tag, and writes that were never committed are
@@ -54,7 +55,7 @@ says "awaits" has its rule in the specification but no test yet.
      - Bring-up drains the media side first. Responses are discarded and a
        cold fence drops every uncommitted write before the cold-start
        handshake.
-     - awaits
+     - ``top_reset``
    * - R5
      - A commit covering a flit only once all its slots were taken deadlocks
        a media controller that holds later slots behind a flush until the
@@ -62,21 +63,21 @@ says "awaits" has its rule in the specification but no test yet.
      - medium
      - Commit tokens follow deliveries and never gate them. The media side
        never needs a token to take a slot.
-     - awaits
+     - ``top_flush_stall``
    * - R6
      - A trigger that is not a verdict, in the cycles after a clean verdict,
        lets the fence out before that flit's slots reach the buffer.
      - medium
      - The fence waits until the buffer is empty and no slot up to ``L`` is
        on its way into it.
-     - awaits
+     - ``top_soft_contain``, ``rx_unpack_64`` to ``rx_unpack_256``, ``make formal`` (``rx_unpack``)
    * - R7
      - At x4 a standby lane lagging by 128 UI gated the shared deskew read,
        giving a receive latency of 12 to 13 cycles and viral at 18 to 19.
      - high
      - Only lanes of the active map gate the read. Standby lanes keep their
        own pointers and are only checked against the skew window.
-     - awaits
+     - ``top_standby_skew``, ``lanes_x4``
    * - R8
      - Markers placed by flit count carried the old map just before a switch,
        or landed at spacings that matched neither width, so lanes lost lock.
@@ -84,20 +85,20 @@ says "awaits" has its rule in the specification but no test yet.
      - A map changes only at a marker, the marker before the switch carries
        the new map, and each switch sequence is the first flit after such a
        marker.
-     - awaits
+     - ``top_degrade``, ``top_remap``, ``top_sw_switch``, ``reconfig``, ``make model`` (``switch.m``)
    * - R9
      - A 64-entry buffer cannot cover a 120-cycle credit loop, which needs
        about 84 credits, so saturated occupancy is bounded near 76%.
      - low
      - The throughput target applies to the default build, and the 64-entry
        run reports its figure against the specification's expectation.
-     - awaits
+     - ``top_throughput``, ``top_throughput_d64``
    * - R10
      - The viral budget at x4 has no spare cycle: a marker and a PHY gap in
        the window bring it to exactly 16.
      - low
      - Kept, with viral inserted at the last transmit register.
-     - awaits
+     - ``top_viral_sweep_x4``, ``top_standby_skew``
    * - S1
      - A write waits in the buffer while the 12-bit sequence wraps. A fence
        comparing sequences then takes it for a write after ``L`` and drops
@@ -105,14 +106,15 @@ says "awaits" has its rule in the specification but no test yet.
      - high
      - A token covers every slot delivered before its acceptance, with no
        sequence comparison.
-     - awaits
+     - ``top_fence_wrap``
    * - S2
      - The partner's control flit with its acknowledge is lost at the end of
        resync, and it then sends only NOP flits at a later sequence than
        announced. One side stays in sync while the other is active.
      - high
-     - See *Link protocol*.
-     - awaits
+     - In sync, once the partner's message is held, a clean viral-clear NOP or
+       payload flit at another sequence than announced restarts containment.
+     - ``top_ack_lost`` (8 and 4 lanes), ``contain``, ``make model``
    * - S3
      - A fence accepted quickly puts the module in sync before any header
        with viral has left. The host ignores viral in control flits and never
@@ -120,14 +122,14 @@ says "awaits" has its rule in the specification but no test yet.
      - high
      - Control flits carry an episode number, and a control flit of a new
        episode is a trigger.
-     - awaits
+     - ``top_quick_fence``, ``contain``, ``make model``
    * - S4
      - The commit port could not tell the cold fence from an ordinary fence
        with ``L`` equal to zero, and the two need opposite actions.
      - medium
      - ``commit_cold_o`` marks the cold fence, and ``commit_seq_o`` is then
        ignored.
-     - awaits
+     - ``top_reset``
    * - S5
      - Limits committed during resync change the grant in later control
        flits, which the partner may never read, so the two sides disagree on
@@ -135,11 +137,13 @@ says "awaits" has its rule in the specification but no test yet.
      - medium
      - The grant is frozen on entry to sync, and limits committed meanwhile
        apply after resync as a repartition.
-     - awaits
+     - ``top_repartition_contain``, ``contain``, ``make model``
    * - S6
      - All flits carrying a short run of grants are lost while the lane stays
        locked. The granter switches, the requester never announces, and later
        requests are rejected.
      - medium
-     - See *Link protocol*.
-     - awaits
+     - The grant repeats until the requester's announcement, or a marker of
+       the requester with the new map, is received, and the requester takes a
+       grant whose switch sequence has passed.
+     - ``top_grant_lost``, ``top_announce_lost``, ``make model`` (``switch.m``)
