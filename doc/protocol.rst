@@ -273,7 +273,7 @@ When an active lane stays lost past the recovery delay, the recovery request and
 Model checking
 --------------
 
-The protocol was model-checked with three Murphi models, run by ``make model`` outside CI. Each must report no error within five minutes. Each rule choice is a boolean constant in its model. ``make model-variants`` sets each one to false in a copy, which restores the rule of the plan or of an earlier draft, and requires a counterexample, so every rule below is shown to matter.
+The protocol was model-checked with three Murphi models, run by ``make model`` outside CI. Each run must report no error within five minutes. The containment model runs twice, because its liveness check does not finish in that time at full size: once at the sizes below for safety and deadlock, and once cut down for liveness. Each rule choice is a boolean constant in its model. ``make model-variants`` sets each one to false in a copy, which restores the rule of the plan or of an earlier draft, and requires a counterexample, so every rule below is shown to matter.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +285,7 @@ The protocol was model-checked with three Murphi models, run by ``make model`` o
    * - ``contain.m``
      - bring-up, containment, fence, resync, episodes, credit returns and repartition, host writes and their completion
      - 2 classes, 4 slots, 2 credits per class, sequence modulo 8, episode modulo 4, 1 host write in the first class, 1 flit in flight per direction, skew of 1 flit, either 1 uncorrectable flit from module to host or 1 lost flit from host to module, 1 software request at the module, 1 limit change while the module is in sync, at most 2 flits sent between a trigger and the fence
-     - in-order exactly-once delivery, poisoned writes never committed, persistent writes committed, credit conservation, owned credits within the buffer, episodes within one, return to active from every state
+     - in-order exactly-once delivery, poisoned writes never committed, persistent writes committed, credit conservation, owned credits within the buffer, episodes within one, no deadlock; return to active from every state in a second run with 1 class, no limit change and at most 1 flit sent between a trigger and the fence
    * - ``switch.m``
      - request, grant, reject, announcement, collision, uncorrectable flits and containment during the switchover
      - 3 lane maps, marker every 2 flits, margin 1, sequence modulo 4, 1 request per side, 2 uncorrectable flits

@@ -13,6 +13,9 @@ const
   MAX_REQUESTS: 1;
   MAX_REPARTITIONS: 1;
 
+  -- the liveness run uses a smaller configuration, set by the make fragment
+  CHECK_LIVENESS: false;
+
   -- rule choices, each false reproduces the counterexample of the plan
   FENCE_BY_DELIVERY: true;
   SYNC_RESTART: true;
@@ -695,4 +698,4 @@ invariant "episodes differ by at most one"
   (link[0].episode + EPISODE_MOD - link[1].episode) % EPISODE_MOD != 2;
 
 liveness "link returns to active"
-  link[MODULE].state = ACTIVE & link[HOST].state = ACTIVE;
+  !CHECK_LIVENESS | (link[MODULE].state = ACTIVE & link[HOST].state = ACTIVE);

@@ -2,7 +2,7 @@
 
 MODEL_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 MODEL_BUILD := build/model
-MODEL_NAMES := contain switch pipeline
+MODEL_NAMES := contain contain_live switch pipeline
 MODEL_TIMEOUT := 300
 MODEL_CFLAGS := -O2 -mcx16
 RUMUR ?= rumur
@@ -20,6 +20,17 @@ model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .log,$(MODEL_NAMES)))
 $(MODEL_BUILD)/%.c: $(MODEL_DIR)%.m
 	@mkdir -p $(MODEL_BUILD)
 	$(RUMUR) --deadlock-detection stuck --output $@ $<
+
+# The full containment model takes too long for its liveness check within the
+# time limit, so liveness runs on one class, no limit change and a one-flit
+# fence wait, and the full configuration checks safety and deadlock.
+LIVE_SETTINGS := CLASSES:1 MAX_REPARTITIONS:0 MAX_FENCE_WAIT:1 CHECK_LIVENESS:true
+
+$(MODEL_BUILD)/contain_live.c: $(MODEL_DIR)contain.m
+	@mkdir -p $(MODEL_BUILD)
+	sed $(foreach s,$(LIVE_SETTINGS),-e 's/^  $(word 1,$(subst :, ,$(s))): [a-z0-9]*;/  $(word 1,$(subst :, ,$(s))): $(word 2,$(subst :, ,$(s)));/') $< > $(MODEL_BUILD)/contain_live.m
+	for s in $(LIVE_SETTINGS); do grep -q "^  $${s%%:*}: $${s#*:};" $(MODEL_BUILD)/contain_live.m || { echo "$$s not set"; exit 1; }; done
+	$(RUMUR) --deadlock-detection stuck --output $@ $(MODEL_BUILD)/contain_live.m
 
 $(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
 	gcc $(MODEL_CFLAGS) -o $@ $< -lpthread
