@@ -34,13 +34,18 @@ module fer_apb_bfm #(
     last_wait = 0;
   end
 
-  // setup then access phase, held until pready
+  // Setup starts at a falling edge, access at the next rising edge, and the
+  // response is sampled at the falling edge inside the access phase. The bus
+  // is idled at the ending rising edge and the task returns at the falling
+  // edge after it, so no pin gets two nonblocking assignments in one time step
+  // (Verilator commits those in source order, not in execution order).
   task automatic transfer(input bit write, input logic [AddrBits-1:0] addr,
                           input logic [DataBits-1:0] data, input logic [DataBits/8-1:0] strb,
                           input logic [2:0] prot, output logic [DataBits-1:0] read_data,
                           output logic error);
     int   waited;
     logic ready;
+    if (clk !== 1'b0) @(negedge clk);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -52,8 +57,6 @@ module fer_apb_bfm #(
     penable <= 1'b1;
     waited = 0;
 
-    // The response is sampled at the falling edge before the clock edge that
-    // ends the access, so no simulator can show a value from after that edge.
     do begin
       @(negedge clk);
       ready = pready;
@@ -71,6 +74,7 @@ module fer_apb_bfm #(
     transfers++;
     psel <= 1'b0;
     penable <= 1'b0;
+    @(negedge clk);
   endtask
 
   task automatic write(input logic [AddrBits-1:0] addr, input logic [DataBits-1:0] data,

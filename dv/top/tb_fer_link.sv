@@ -7,6 +7,7 @@ module tb_fer_link #(
   localparam longint DefaultWatchdog = 400_000;
   localparam int LinkUpCycles = 20_000;
   localparam int DrainCycles = 20_000;
+  localparam int LoopChannelLatency = 48;
   localparam logic [7:0] FullMap = 8'((1 << NUM_LANES) - 1);
 
   logic clk;

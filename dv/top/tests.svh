@@ -57,6 +57,16 @@ int occupancy_host_slots;
 int occupancy_host_flits;
 int occupancy_module_slots;
 int occupancy_module_flits;
+longint loop_start[NumClasses][$];
+bit loop_on;
+int loop_samples;
+longint loop_total;
+longint loop_min;
+longint loop_max;
+int loop_unmatched;
+
+// falling edge of the last glue pass, so the test thread can follow it
+longint glue_cycle = -1;
 
 function automatic void fail(string text);
   errors++;
@@ -87,10 +97,15 @@ function automatic void host_credits(output int credits[NumClasses]);
   end
 endfunction
 
-// host queues into the model, after the host has stepped
+// Every process of the testbench that steps the design's ports or the BFMs
+// runs at the rising edge and drives with nonblocking assignments. The glue
+// below and the test thread run at the falling edge, the test thread after
+// the glue, so neither reads a value that another process changes in the
+// same time step.
 always @(negedge clk) begin
   becoming_active = host_active() && !u_model.host_is_active;
   u_model.set_host_state(host_active());
+  if (becoming_active) foreach (loop_start[c]) loop_start[c].delete();
 
   while (sent_seen < u_host.sent_flit_q.size()) begin
     flit_t flit;
@@ -110,6 +125,11 @@ always @(negedge clk) begin
       occupancy_host_flits++;
       occupancy_host_slots += $countones(fields.slot_valid);
     end
+    if (fields.kind == FlitPayload)
+      for (int k = 0; k < SlotsPerFlit; k++)
+      if (fields.slot_valid[k] && fields.slot_class[k] < NumClasses)
+        loop_start[fields.slot_class[k]].push_back(
+            longint'(u_host.sent_flit_q[sent_seen].first_cycle));
     if (watch_bad_returns && !crc_good(flit)) begin
       watch_bad_returns = 1'b0;
       for (int c = 0; c < NumClasses; c++) bad_flit_returns += fields.credit_return[c];
@@ -143,6 +163,8 @@ always @(negedge clk) begin
       occupancy_module_slots += $countones(fields.slot_valid);
     end
     if (viral_watch_armed && clean && fields.viral) viral_seen(flit);
+    if (u_host.recv_flit_q[recv_seen].accepted && fields.kind != FlitControl)
+      credit_loop_returns(fields, longint'(u_host.recv_flit_q[recv_seen].cycle));
     recv_seen++;
   end
 
@@ -167,10 +189,10 @@ always @(negedge clk) begin
     host_credits(credits);
     u_model.check_credits(credits, becoming_active);
   end
-end
 
-// receive latency, from the pins of the last lane to the first offer of the flit
-always @(posedge clk) begin
+  // Receive latency, from the pins of the last lane to the first offer of the
+  // flit. The request pins seen here are those the next rising edge samples,
+  // and the timing monitor's cycle already counts that edge.
   if (!rst_n) begin
     offer_open = 1'b0;
     offer_seq_known = 1'b0;
@@ -187,7 +209,38 @@ always @(posedge clk) begin
       last_delivery = u_timing.cycle;
     end
   end
+
+  // host traffic: a backlog kept at its target, or slots at a random rate
+  if (host_traffic_on && host_active()) begin
+    if (host_backlog_target > 0) begin
+      while (u_host.tx_backlog() < host_backlog_target) host_send_random();
+    end else if ($urandom_range(99) < host_rate_percent) begin
+      host_send_random();
+    end
+  end
+
+  glue_cycle = u_timing.cycle;
 end
+
+// Credit loop of the host's sender: each credit returned for a class closes
+// the oldest slot of that class still open, from the cycle its flit's first
+// word left the host to the cycle the returning flit arrived.
+function automatic void credit_loop_returns(flit_fields_t fields, longint arrival);
+  for (int c = 0; c < NumClasses; c++)
+  repeat (fields.credit_return[c]) begin
+    longint loop;
+    if (loop_start[c].size() == 0) begin
+      if (loop_on) loop_unmatched++;
+      continue;
+    end
+    loop = arrival - loop_start[c].pop_front();
+    if (!loop_on) continue;
+    loop_samples++;
+    loop_total += loop;
+    if (loop < loop_min) loop_min = loop;
+    if (loop > loop_max) loop_max = loop;
+  end
+endfunction
 
 function automatic void rx_latency_sample(seq_t seq);
   longint first;
@@ -230,17 +283,6 @@ function automatic void viral_seen(flit_t flit);
   viral_window_last = header_out;
 endfunction
 
-// host traffic: a backlog kept at its target, or slots at a random rate
-always @(posedge clk) begin
-  if (host_traffic_on && host_active()) begin
-    if (host_backlog_target > 0) begin
-      while (u_host.tx_backlog() < host_backlog_target) host_send_random();
-    end else if ($urandom_range(99) < host_rate_percent) begin
-      host_send_random();
-    end
-  end
-end
-
 task automatic host_send_random();
   logic [SlotDataBits-1:0] data;
   for (int w = 0; w < SlotDataBits / 32; w++) data[32*w+:32] = $urandom();
@@ -267,22 +309,45 @@ task automatic random_skew();
   end
 endtask
 
-task automatic cycles(int count);
-  repeat (count) @(posedge clk);
+// the test thread's step: the next falling edge, once the glue has run
+task automatic sync();
+  wait (glue_cycle == u_timing.cycle);
 endtask
 
-task automatic reset_block(int length);
-  @(posedge clk);
-  rst_n <= 1'b0;
-  cycles(length);
-  rst_n <= 1'b1;
+task automatic tick();
+  @(negedge clk);
+  sync();
+endtask
+
+task automatic cycles(int count);
+  repeat (count) tick();
+endtask
+
+// register accesses return at a falling edge, which the glue may not have
+// reached yet
+task automatic apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = '1,
+                         logic [2:0] prot = 3'b000, bit expect_error = 1'b0);
+  u_apb.write(addr, data, strb, prot, expect_error);
+  sync();
+endtask
+
+task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
+                        input logic [2:0] prot = 3'b000, input bit expect_error = 1'b0);
+  u_apb.read(addr, data, prot, expect_error);
+  sync();
+endtask
+
+task automatic apb_check(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask = '1,
+                         logic [2:0] prot = 3'b000);
+  u_apb.read_check(addr, expected, mask, prot);
+  sync();
 endtask
 
 task automatic wait_link_up(string what);
   int waited;
   waited = 0;
   while (!(host_active() && rst_n && !viral)) begin
-    @(posedge clk);
+    tick();
     waited++;
     if (waited > LinkUpCycles) begin
       fail($sformatf(
@@ -333,7 +398,7 @@ task automatic drain_both_ways();
       0
   ) > 0 || u_host.tx_backlog() > 0 || u_media.offer_q.size() > 0 || commit_valid ||
       u_media.delivered != u_media.covered)) begin
-    @(posedge clk);
+    tick();
     waited++;
   end
   cycles(200);
@@ -369,24 +434,24 @@ endtask
 
 task automatic test_bringup();
   logic [31:0] data;
-  u_apb.read_check(RegId, IdValue);
-  u_apb.read_check(RegBuild, (SLOT_DEPTH << 16) | NUM_LANES);
-  u_apb.read_check(RegLaneEnable, 32'(FullMap));
+  apb_check(RegId, IdValue);
+  apb_check(RegBuild, (SLOT_DEPTH << 16) | NUM_LANES);
+  apb_check(RegLaneEnable, 32'(FullMap));
   for (int c = 0; c < NumClasses; c++)
-    u_apb.read_check(RegActiveLimit + 12'(4 * c), default_limit(SLOT_DEPTH, c));
-  u_apb.read_check(RegSwitchMargin, 8);
-  u_apb.write(RegSwitchMargin, 32'h0000_3F10, 4'b0001, 3'b011);
-  u_apb.read_check(RegSwitchMargin, 16, '1, 3'b111);
-  u_apb.write(RegSwitchMargin, 32'h0000_0020, 4'b0000);
-  u_apb.read_check(RegSwitchMargin, 16);
-  u_apb.write(RegSwitchMargin, 8);
-  u_apb.read_check(RegId | 12'h003, IdValue);
-  u_apb.write(RegId, 32'h0, 4'hF, 3'b000, 1'b1);
-  u_apb.read_check(RegId, IdValue);
-  u_apb.read(12'hFFC, data, 3'b000, 1'b1);
+    apb_check(RegActiveLimit + 12'(4 * c), default_limit(SLOT_DEPTH, c));
+  apb_check(RegSwitchMargin, 8);
+  apb_write(RegSwitchMargin, 32'h0000_3F10, 4'b0001, 3'b011);
+  apb_check(RegSwitchMargin, 16, '1, 3'b111);
+  apb_write(RegSwitchMargin, 32'h0000_0020, 4'b0000);
+  apb_check(RegSwitchMargin, 16);
+  apb_write(RegSwitchMargin, 8);
+  apb_check(RegId | 12'h003, IdValue);
+  apb_write(RegId, 32'h0, 4'hF, 3'b000, 1'b1);
+  apb_check(RegId, IdValue);
+  apb_read(12'hFFC, data, 3'b000, 1'b1);
   check(data == 0, $sformatf("read of an unmapped address returned %h", data));
   wait_link_up("bring-up");
-  u_apb.read_check(RegLinkStatus, StateActive, 32'h0000_000F);
+  apb_check(RegLinkStatus, StateActive, 32'h0000_000F);
   check(u_media.cold_fences == 1, $sformatf("%0d cold fences at bring-up", u_media.cold_fences));
   check(u_model.episodes == 0, "containment during bring-up");
   u_media.set_request_pace(PaceRandom, 60);
@@ -416,8 +481,8 @@ task automatic test_traffic(int slots);
   check(u_model.episodes == 0, $sformatf("%0d episodes without a trigger", u_model.episodes));
   drain_both_ways();
   for (int c = 0; c < NumClasses; c++) begin
-    u_apb.read_check(RegCountRxSlots + 12'(4 * c), u_model.delivered_class[c]);
-    u_apb.read_check(RegCountTxSlots + 12'(4 * c), u_model.received_class[c]);
+    apb_check(RegCountRxSlots + 12'(4 * c), u_model.delivered_class[c]);
+    apb_check(RegCountTxSlots + 12'(4 * c), u_model.received_class[c]);
   end
 endtask
 
@@ -485,18 +550,26 @@ task automatic test_throughput();
   wait_link_up("throughput");
   u_media.set_request_pace(PaceAlways);
   media_saturate(1'b1);
+  u_host.class_bypass = 1'b1;
   host_traffic_on = 1'b1;
-  host_backlog_target = 16;
+  host_backlog_target = 48;
   u_host.rx_drain_rate = 100;
   cycles(2000);
   occupancy_on = 1'b1;
+  loop_on = 1'b1;
   cycles(20000);
   occupancy_on = 1'b0;
-  host_share   = 100.0 * occupancy_host_slots / (SlotsPerFlit * occupancy_host_flits);
+  loop_on = 1'b0;
+  host_share = 100.0 * occupancy_host_slots / (SlotsPerFlit * occupancy_host_flits);
   module_share = 100.0 * occupancy_module_slots / (SlotsPerFlit * occupancy_module_flits);
   measure("occupancy_to_module_percent", host_share);
   measure("occupancy_from_module_percent", module_share);
+  measure("credit_loop_mean_cycles", loop_samples > 0 ? real'(loop_total) / loop_samples : -1.0);
+  measure("credit_loop_min_cycles", loop_min);
+  measure("credit_loop_max_cycles", loop_max);
   check(occupancy_host_flits > 1000 && occupancy_module_flits > 1000, "too few flits measured");
+  check(loop_samples > 1000 && loop_unmatched == 0, $sformatf(
+        "%0d credit loop samples, %0d returns with no slot sent", loop_samples, loop_unmatched));
   check(module_share >= 96.0, $sformatf(
         "%0.1f%% of transmitted slots carry payload, the target is 96%%", module_share));
   if (SLOT_DEPTH >= 128)
@@ -561,7 +634,6 @@ task automatic test_reset();
   dropped_before = u_media.dropped;
   u_media.set_request_pace(PaceAlways);
   u_media.set_response_pace(PaceAlways);
-  @(posedge clk);
   rst_n <= 1'b0;
   u_media.commit_delay_min = 0;
   u_media.commit_delay_max = 4;
@@ -571,13 +643,16 @@ task automatic test_reset();
   fork
     u_apb.read_check(RegId, IdValue);
   join_none
+
+  // The ports are read at the first rising edge out of reset, before any
+  // nonblocking assignment of that edge, so they are what the block samples.
   @(posedge clk);
   check(
       psel === 1'b1 && penable === 1'b0 && media_rsp_valid === 1'b1 && media_req_ready === 1'b1
         && commit_ready === 1'b1,
       "not every port was offered a transfer in the first cycle");
+  tick();
   u_media.commit_eager = 1'b0;
-  @(posedge clk);
   check(pready === 1'b1, "the APB access of the first cycle after reset waited");
   wait_link_up("bring-up after reset");
   check(u_model.cold_fences == 2, $sformatf(
@@ -605,7 +680,7 @@ task automatic next_host_flit(output int index, output fer_tb_pkg::sent_flit_t s
   do begin
     int count;
     count = u_host.tx_flits_started;
-    while (u_host.tx_flits_started == count) @(posedge clk);
+    while (u_host.tx_flits_started == count) tick();
     started = u_host.tx_started;
     index   = u_host.tx_flits_started - 1;
   end while (started.position == 63);
@@ -644,7 +719,7 @@ task automatic test_burst();
   check(u_to_module.random_bursts > 50, $sformatf(
         "only %0d random bursts", u_to_module.random_bursts));
   for (int lane = 0; lane < NUM_LANES; lane++) begin
-    u_apb.read(RegCountCorrected + 12'(4 * lane), corrected_before[lane]);
+    apb_read(RegCountCorrected + 12'(4 * lane), corrected_before[lane]);
     corrected_expected[lane] = 0;
   end
 
@@ -667,7 +742,7 @@ task automatic test_burst();
   check(u_model.episodes == 0, $sformatf("%0d episodes for correctable bursts", u_model.episodes));
   for (int lane = 0; lane < NUM_LANES; lane++) begin
     logic [31:0] count;
-    u_apb.read(RegCountCorrected + 12'(4 * lane), count);
+    apb_read(RegCountCorrected + 12'(4 * lane), count);
     check(count - corrected_before[lane] == corrected_expected[lane], $sformatf(
           "lane %0d counted %0d corrected symbols for bursts touching %0d bytes",
           lane,
@@ -770,12 +845,12 @@ task automatic test_soft_contain();
     // the request leaves the APB port offset cycles after a full flit leaves the host
     full = sent_seen;
     do
-    @(negedge clk);
+    tick();
     while (sent_seen == full || $countones(
         decode_flit(u_host.sent_flit_q[sent_seen-1].flit).slot_valid
     ) != 3);
     cycles(offset);
-    u_apb.write(RegCommand, CommandContain);
+    apb_write(RegCommand, CommandContain);
     cycles(100);
     wait_link_up("resync");
     check(u_model.episodes == episodes_before + 1, $sformatf(
@@ -805,10 +880,10 @@ endtask
 task automatic commit_shadow();
   logic [31:0] status;
   int reads;
-  u_apb.write(RegCommand, CommandCommit);
+  apb_write(RegCommand, CommandCommit);
   reads = 0;
   do begin
-    u_apb.read(RegLinkStatus, status);
+    apb_read(RegLinkStatus, status);
     reads++;
   end while (status[StatusCommitPending] && reads < 100);
   check(!status[StatusCommitPending], "shadow commit still pending after 100 reads");
@@ -818,18 +893,18 @@ endtask
 // A test that injects correctable bursts for another purpose turns lane
 // health off, because the bursts would otherwise degrade the link under it.
 task automatic disable_lane_health();
-  u_apb.write(RegHealthThreshold, 0);
+  apb_write(RegHealthThreshold, 0);
   commit_shadow();
-  u_apb.read_check(RegActiveHealthThreshold, 0);
+  apb_check(RegActiveHealthThreshold, 0);
 endtask
 
 // the first error is logged with its verdict and sequence
 task automatic check_error_log(int verdict);
   logic [31:0] data;
-  u_apb.read(RegErrorLog, data);
+  apb_read(RegErrorLog, data);
   check(data[0] && data[3:1] == 3'(verdict), $sformatf(
         "error log %h, expected a valid entry with verdict %0d", data, verdict));
-  u_apb.read(RegCountEpisodes, data);
+  apb_read(RegCountEpisodes, data);
   check(data == u_model.episodes, $sformatf(
         "episode counter %0d, %0d episodes seen", data, u_model.episodes));
 endtask
@@ -847,7 +922,7 @@ task automatic switch_link(logic [7:0] target, int source, output longint took);
   logic [31:0] switches_before;
   logic [31:0] data;
   took = -1;
-  u_apb.read(RegCountSwitches, switches_before);
+  apb_read(RegCountSwitches, switches_before);
   switch_target = target;
   grant_cycle = -1;
   module_switch_cycle = -1;
@@ -855,15 +930,15 @@ task automatic switch_link(logic [7:0] target, int source, output longint took);
   switch_watch = 1'b1;
   case (source)
     SwitchBySoftware: begin
-      u_apb.write(RegRcfgMap, 32'(target));
-      u_apb.write(RegCommand, CommandRcfg);
+      apb_write(RegRcfgMap, 32'(target));
+      apb_write(RegCommand, CommandRcfg);
     end
     SwitchByHost: u_host.request_switch(target);
     default: ;
   endcase
   waited = 0;
   while (waited < 5000 && !(host_switch_seen && module_switch_cycle >= 0)) begin
-    @(posedge clk);
+    tick();
     waited++;
   end
   cycles(100);
@@ -885,14 +960,14 @@ task automatic switch_link(logic [7:0] target, int source, output longint took);
   waited = 0;
   do begin
     cycles(50);
-    u_apb.read(RegLinkStatus, data);
+    apb_read(RegLinkStatus, data);
     waited += 50;
   end while (data[StatusSwitch] && waited < 3000);
   check(!data[StatusSwitch], $sformatf("block still switching to %b", target));
-  check(u_host.switch_state == u_host.SWITCH_IDLE, $sformatf(
+  check(u_host.switch_state == fer_tb_pkg::SWITCH_IDLE, $sformatf(
         "host still in %s after the switch to %b", u_host.switch_state.name(), target));
-  u_apb.read_check(RegMapStatus, {16'h0, target, target}, 32'h0000_FFFF);
-  u_apb.read_check(RegCountSwitches, switches_before + 1);
+  apb_check(RegMapStatus, {16'h0, target, target}, 32'h0000_FFFF);
+  apb_check(RegCountSwitches, switches_before + 1);
 endtask
 
 // the host asks for a new map under full load, timed from the block's grant
@@ -933,10 +1008,10 @@ task automatic viral_sweep_rounds(int min_attempts);
     longint target;
     cycles(400);
     markers = u_timing.tx_markers_seen;
-    while (u_timing.tx_markers_seen < markers + 2) @(posedge clk);
+    while (u_timing.tx_markers_seen < markers + 2) tick();
     period = u_timing.tx_marker_cycles[$] - u_timing.tx_marker_cycles[$-1];
     target = u_timing.tx_marker_cycles[$] + period - 16 - attempt % 12;
-    while (u_timing.cycle < target) @(posedge clk);
+    while (u_timing.cycle < target) tick();
     viral_latency = -1;
     viral_watch   = 1'b1;
     u_host.inject_bad_crc_next();
@@ -1015,6 +1090,12 @@ initial begin
   occupancy_host_flits = 0;
   occupancy_module_slots = 0;
   occupancy_module_flits = 0;
+  loop_on = 1'b0;
+  loop_samples = 0;
+  loop_total = 0;
+  loop_min = 1 << 30;
+  loop_max = -1;
+  loop_unmatched = 0;
   foreach (tx_cycle_by_seq[i]) tx_cycle_by_seq[i] = -1;
   u_model.set_owned('{default_limit(SLOT_DEPTH, 0), default_limit(SLOT_DEPTH, 1),
                     default_limit(SLOT_DEPTH, 2)});
@@ -1023,6 +1104,13 @@ initial begin
   $display("test %s, %0d lanes, %0d slots", test_name, NUM_LANES, SLOT_DEPTH);
 
   if (test_name == "skew" || test_name == "burst") random_skew();
+  // The host's own buffer is split for the block's mix, which is mostly
+  // responses, so that its credits limit neither direction.
+  if (test_name == "throughput") begin
+    u_to_module.set_latency(LoopChannelLatency);
+    u_to_host.set_latency(LoopChannelLatency);
+    u_host.set_limits(128, 24, 80, 24);
+  end
   if (test_name == "standby_skew") begin
     u_to_module.set_skew(NUM_LANES - 1, 128);
     u_to_host.set_skew(NUM_LANES - 1, 128);

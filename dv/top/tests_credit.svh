@@ -1,9 +1,9 @@
 // credit repartition of the block's receive buffer and of the host's
 
 task automatic write_limits(int limits[NumClasses]);
-  for (int c = 0; c < NumClasses; c++) u_apb.write(RegLimit + 12'(4 * c), 32'(limits[c]));
+  for (int c = 0; c < NumClasses; c++) apb_write(RegLimit + 12'(4 * c), 32'(limits[c]));
   commit_shadow();
-  for (int c = 0; c < NumClasses; c++) u_apb.read_check(RegActiveLimit + 12'(4 * c), limits[c]);
+  for (int c = 0; c < NumClasses; c++) apb_check(RegActiveLimit + 12'(4 * c), limits[c]);
 endtask
 
 // waits until no class of the block is above or below its limit
@@ -13,7 +13,7 @@ task automatic wait_repartition_done(string what);
   reads = 0;
   do begin
     cycles(20);
-    u_apb.read(RegLinkStatus, status);
+    apb_read(RegLinkStatus, status);
     reads++;
   end while (status[StatusRepartition] && reads < 500);
   check(!status[StatusRepartition], $sformatf("%s: repartition not finished", what));
@@ -31,7 +31,7 @@ task automatic check_quiet_credits(int block_limits[NumClasses], string what);
           c,
           block_limits[c]
           ));
-  u_apb.read(RegTxCredit, data);
+  apb_read(RegTxCredit, data);
   for (int c = 0; c < NumClasses; c++)
     check(int'(data[10*c+:9]) == u_host.rx_limit[c], $sformatf(
           "%s: block holds %0d credits of class %0d, the host's limit is %0d",
@@ -69,14 +69,14 @@ task automatic test_shrink_full();
 
   write_limits(limits);
   u_model.repartition(limits);
-  u_apb.read(RegLinkStatus, status);
+  apb_read(RegLinkStatus, status);
   check(status[StatusRepartition], "no repartition shown while the class is over its limit");
 
   // the class drains, and its first freed credits are withheld
   u_media.set_request_pace(PaceRandom, 50);
   most = 0;
   for (int waited = 0; waited < 3000; waited++) begin
-    @(posedge clk);
+    tick();
     if (u_host.tx_credits[ClassRequest] > most) most = u_host.tx_credits[ClassRequest];
   end
   check(most <= limits[0], $sformatf(
@@ -125,9 +125,9 @@ task automatic test_repartition_contain();
   full_load();
   cycles(2000);
   u_host.inject_bad_crc_next();
-  while (!viral) @(posedge clk);
+  while (!viral) tick();
   write_limits(limits);
-  u_apb.read(RegLinkStatus, status);
+  apb_read(RegLinkStatus, status);
   check(status[2:0] != StateActive, "the commit was not made during containment");
   wait_link_up("resync");
   for (int c = 0; c < NumClasses; c++)

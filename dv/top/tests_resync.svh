@@ -79,7 +79,7 @@ task automatic test_ack_lost();
   wait_link_up("acknowledge lost");
   full_load();
   cycles(2000);
-  u_apb.read(RegCountEpisodes, episodes_before);
+  apb_read(RegCountEpisodes, episodes_before);
   host_episodes_before = u_host.episodes;
   poisoned_before = u_host.poisoned_q.size();
   dropped_before = u_model.dropped_meta.size();
@@ -87,7 +87,7 @@ task automatic test_ack_lost();
   u_host.inject_bad_crc_next();
   waited = 0;
   while (u_model.restarts == 0 && waited < 5000) begin
-    @(posedge clk);
+    tick();
     waited++;
   end
   u_host.corrupt_ack = 1'b0;
@@ -108,7 +108,7 @@ endtask
 
 task automatic check_counter(logic [11:0] address, logic [31:0] expected, string what);
   logic [31:0] data;
-  u_apb.read(address, data);
+  apb_read(address, data);
   check(data == expected, $sformatf("%s counter %0d, expected %0d", what, data, expected));
 endtask
 
@@ -148,7 +148,7 @@ task automatic test_quick_fence();
   int sent_before;
   wait_link_up("quick fence");
   cycles(500);
-  u_apb.write(RegCauseLog, 32'h1);
+  apb_write(RegCauseLog, 32'h1);
   sent_before = sent_seen;
   u_host.force_viral();
   cycles(100);
@@ -161,7 +161,7 @@ task automatic test_quick_fence();
       break;
     end
   end
-  u_apb.read(RegCauseLog, data);
+  apb_read(RegCauseLog, data);
   check(data[0] && data[7:4] == CauseEpisode, $sformatf(
         "cause log %h, expected the cause of a newer episode", data));
   check(u_model.episodes == 1, $sformatf("%0d episodes", u_model.episodes));
@@ -180,20 +180,20 @@ task automatic test_reject_contain();
   wait_link_up("reject in containment");
   full_load();
   cycles(2000);
-  u_apb.read(RegCountSwitches, switches_before);
+  apb_read(RegCountSwitches, switches_before);
   grants_before = module_grants_seen;
   u_host.ignore_reject = 1'b1;
   u_host.inject_bad_crc_next();
-  while (!viral) @(posedge clk);
+  while (!viral) tick();
   u_host.request_switch(8'h0F);
   cycles(100);
   wait_link_up("resync");
   cycles(1000);
-  check(u_host.switch_state == u_host.SWITCH_REQUESTED,
+  check(u_host.switch_state == fer_tb_pkg::SWITCH_REQUESTED,
         "the host stopped asking before the block was active again");
   u_host.ignore_reject = 1'b0;
   cycles(500);
-  check(u_host.switch_state == u_host.SWITCH_IDLE && u_host.switch_rejects == 1, $sformatf(
+  check(u_host.switch_state == fer_tb_pkg::SWITCH_IDLE && u_host.switch_rejects == 1, $sformatf(
         "host in %s with %0d rejects", u_host.switch_state.name(), u_host.switch_rejects));
   check(module_grants_seen == grants_before, "the block granted a request it had rejected");
   check(u_host.tx_map == FullMap && u_host.rx_map == FullMap, "a map changed");
@@ -215,7 +215,7 @@ task automatic test_grant_lost();
   fork
     switch_link(8'h0F, 1'b0, took);
     begin
-      while (u_host.episodes == 0) @(posedge clk);
+      while (u_host.episodes == 0) tick();
       cycles(200);
       u_host.lose_rx_opcode = '0;
     end

@@ -51,10 +51,10 @@ task automatic test_both_request();
     int requests_before;
     int rejects_before;
     longint took;
-    u_apb.write(RegRcfgMap, 32'(software_maps[round]));
+    apb_write(RegRcfgMap, 32'(software_maps[round]));
     requests_before = module_requests_seen;
     rejects_before  = u_host.switch_rejects;
-    u_apb.write(RegCommand, CommandRcfg);
+    apb_write(RegCommand, CommandRcfg);
     cycles(4 * round);
     switch_link(host_maps[round], 1'b0, took);
     if (module_requests_seen > requests_before) crossed++;
@@ -84,8 +84,8 @@ task automatic test_switch_uncorrectable();
     fork
       switch_link(maps[round], 1'b0, took);
       begin
-        while (!(u_host.switch_state == u_host.SWITCH_ANNOUNCING && u_host.switch_seq_valid))
-        @(posedge clk);
+        while (!(u_host.switch_state == fer_tb_pkg::SWITCH_ANNOUNCING && u_host.switch_seq_valid))
+        tick();
         if (round < 2) corrupt_host_flit(u_host.switch_seq - 1 + round);
         else u_host.lose_rx_flits = 1;
       end
@@ -113,7 +113,7 @@ task automatic corrupt_host_flit(seq_t seq);
   do begin
     int count;
     count = u_host.tx_flits_started;
-    while (u_host.tx_flits_started == count) @(posedge clk);
+    while (u_host.tx_flits_started == count) tick();
     started = u_host.tx_started;
     index   = u_host.tx_flits_started - 1;
   end while (started.seq != seq);
@@ -135,7 +135,7 @@ task automatic test_new_map_burst();
   cycles(1000);
   switch_link(Target, 1'b0, took);
   for (int lane = 0; lane < NUM_LANES; lane++) begin
-    u_apb.read(RegCountCorrected + 12'(4 * lane), corrected_before[lane]);
+    apb_read(RegCountCorrected + 12'(4 * lane), corrected_before[lane]);
     corrected_expected[lane] = 0;
   end
   foreach (host_corrected_before[lane])
@@ -161,7 +161,7 @@ task automatic test_new_map_burst();
   check(u_model.episodes == 0, $sformatf("%0d episodes for correctable bursts", u_model.episodes));
   for (int lane = 0; lane < NUM_LANES; lane++) begin
     logic [31:0] count;
-    u_apb.read(RegCountCorrected + 12'(4 * lane), count);
+    apb_read(RegCountCorrected + 12'(4 * lane), count);
     check(count - corrected_before[lane] == corrected_expected[lane], $sformatf(
           "lane %0d counted %0d corrected symbols for bursts touching %0d bytes",
           lane,
@@ -196,7 +196,7 @@ task automatic test_recovery(bit from_x4);
     lane = 1;
     cycles(1000);
   end
-  u_apb.read(RegCountRecovery, recoveries_before);
+  apb_read(RegCountRecovery, recoveries_before);
   episodes_before = u_model.episodes;
   u_to_module.stuck_lane(lane, 64'hDEAD_BEEF_0BAD_F00D);
   u_to_host.stuck_lane(lane, 64'hDEAD_BEEF_0BAD_F00D);
@@ -204,7 +204,7 @@ task automatic test_recovery(bit from_x4);
   waited = 0;
   while (waited < 30000 && !(host_active() && rst_n && !viral && !u_host.rx_map[lane]
          && !u_host.tx_map[lane])) begin
-    @(posedge clk);
+    tick();
     waited++;
   end
   check(!u_host.rx_map[lane] && !u_host.tx_map[lane], $sformatf(
@@ -217,12 +217,12 @@ task automatic test_recovery(bit from_x4);
   measure("recovery_cycles", waited);
   check($countones(u_host.rx_map) == 4 && $countones(u_host.tx_map) == 4, $sformatf(
         "maps %b and %b after recovery", u_host.rx_map, u_host.tx_map));
-  u_apb.read(RegMapStatus, data);
+  apb_read(RegMapStatus, data);
   check(
       data[7:0] == u_host.rx_map && data[15:8] == u_host.tx_map, $sformatf(
       "block maps %h, host receives on %b and sends on %b", data[15:0], u_host.rx_map, u_host.tx_map
       ));
-  u_apb.read(RegCountRecovery, data);
+  apb_read(RegCountRecovery, data);
   check(data > recoveries_before, "no recovery counted");
   check(u_model.episodes > episodes_before && u_model.episodes <= episodes_before + 3, $sformatf(
         "%0d episodes for one stuck lane", u_model.episodes - episodes_before));
@@ -259,8 +259,8 @@ task automatic test_health_degrade();
   logic [31:0] degrades_before;
   longint took;
   wait_link_up("lane health degrade");
-  u_apb.read_check(RegActiveHealthThreshold, 16);
-  u_apb.read(RegCountDegrade, degrades_before);
+  apb_check(RegActiveHealthThreshold, 16);
+  apb_read(RegCountDegrade, degrades_before);
   full_load();
   cycles(1000);
   u_to_module.set_random_bursts(40, NUM_LANES'(1 << BadLane));

@@ -73,7 +73,9 @@ module fer_host_bfm
   int rx_frozen[NumClasses];
   slot_t rx_buffer_q[$];
 
-  // transmit
+  // transmit, in queue order, or per class with class_bypass, where a slot
+  // may pass slots of classes that have no credit
+  bit class_bypass;
   slot_t tx_slot_q[$];
   tx_word_t tx_word_q[$];
   sent_flit_t tx_flight_q[$];
@@ -117,12 +119,6 @@ module fer_host_bfm
   int partner_grant[NumClasses];
 
   // reconfiguration
-  typedef enum int {
-    SWITCH_IDLE,
-    SWITCH_REQUESTED,
-    SWITCH_GRANTING,
-    SWITCH_ANNOUNCING
-  } switch_state_e;
   switch_state_e switch_state;
   bit [7:0] switch_map;
   bit switch_seq_valid;
@@ -387,8 +383,15 @@ module fer_host_bfm
         control.credit_flush = 8'(take_return(CLASS_FLUSH));
         for (int slot = 0; slot < SlotsPerFlit; slot++) begin
           slot_t next;
-          if (tx_slot_q.size() == 0 || tx_credits[tx_slot_q[0].cls] == 0) break;
-          next = tx_slot_q.pop_front();
+          int pick = -1;
+          foreach (tx_slot_q[index])
+          if (tx_credits[tx_slot_q[index].cls] != 0 && (index == 0 || class_bypass)) begin
+            pick = index;
+            break;
+          end
+          if (pick < 0) break;
+          next = tx_slot_q[pick];
+          tx_slot_q.delete(pick);
           next.seq = tx_seq;
           tx_credits[next.cls]--;
           header.kind = KIND_PAYLOAD;
@@ -1057,6 +1060,7 @@ module fer_host_bfm
     recovery_delay = 0;
     fence_delay = 0;
     ignore_reject = 1'b0;
+    class_bypass = 1'b0;
     left_sync_cycle = 0;
     left_by_flit = 1'b0;
     switches = 0;

@@ -34,6 +34,7 @@ module fer_lane_channel #(
   } burst_t;
 
   longint unsigned cycle;
+  int latency;
   int ready_phase;
   int gap_phase[NUM_LANES];
   int skew[NUM_LANES];
@@ -56,6 +57,12 @@ module fer_lane_channel #(
   task automatic set_skew(input int lane, input int ui);
     if (ui < 0 || ui > 64 * MaxSkewWords) $error("%m: skew of %0d UI is out of range", ui);
     skew[lane] = (ui + 32) / 64;
+  endtask
+
+  // cycles from a word's acceptance to its earliest delivery, before skew
+  task automatic set_latency(input int cycles);
+    if (cycles < 1) $error("%m: latency of %0d cycles", cycles);
+    latency = cycles;
   endtask
 
   task automatic set_gap_phase(input int lane, input int phase);
@@ -156,8 +163,16 @@ module fer_lane_channel #(
     end
   endtask
 
+  // The outputs start idle, because the monitors count valid words from the
+  // first edge, before the first edge in reset.
   initial begin
+    in_ready = 1'b0;
+    out_data = '0;
+    out_valid = '0;
+    out_block_lock = '0;
+    out_elec_idle = '1;
     cycle = 0;
+    latency = LATENCY;
     ready_phase = 0;
     random_gap = 0;
     random_lanes = '0;
@@ -188,7 +203,7 @@ module fer_lane_channel #(
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           entry_t entry;
           entry.word = in_data[lane];
-          entry.due  = cycle + LATENCY + skew[lane];
+          entry.due  = cycle + longint'(latency + skew[lane]);
           lane_q[lane].push_back(entry);
           words_in[lane]++;
         end

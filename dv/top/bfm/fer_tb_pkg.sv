@@ -96,6 +96,13 @@ package fer_tb_pkg;
   } link_state_e;
 
   typedef enum int {
+    SWITCH_IDLE,
+    SWITCH_REQUESTED,
+    SWITCH_GRANTING,
+    SWITCH_ANNOUNCING
+  } switch_state_e;
+
+  typedef enum int {
     VERDICT_CLEAN,
     VERDICT_UNCORRECTABLE,
     VERDICT_CRC,
