@@ -23,6 +23,17 @@ with those units.
                         reference model and timing monitor
                         watch the pins, the media ports and the host queues
 
+Every process that drives the block's ports or steps a model runs at the
+rising edge and drives with nonblocking assignments, so the block and the
+models sample values from before the edge. The glue that feeds the reference
+model from the host model's queues, the receive latency probe and the host
+traffic source run at the falling edge, when nothing else changes. The test
+thread also steps at the falling edge, and waits there until the glue has run
+(``tick()``), so no process reads a value that another changes in the same
+time step. No signal gets two nonblocking assignments in one time step,
+because Verilator commits those in source order rather than in execution
+order. Both simulators run the same sources to the same results.
+
 Every check that fails prints an error. ``TEST PASSED`` is printed only when
 no check failed, the reference model has nothing left that it expected, every
 slot delivered on the media request stream has been covered by an accepted
@@ -47,7 +58,9 @@ Transmit
    flits, carrying the transmit map, the logical lane (the physical lane on a
    standby lane) and the host's recovery request. In active state a flit takes
    up to three queued slots, in queue order, while the class of the next slot
-   holds a transmit credit, and carries the pending credit returns (at most
+   holds a transmit credit (with ``class_bypass`` set, a slot may pass queued
+   slots of classes that hold no credit, as a sender with a queue per class
+   would), and carries the pending credit returns (at most
    255 per class). It is a payload flit if it took a slot and a NOP flit
    otherwise. In sync every flit is a control flit carrying the resync
    message. The viral bit is set in every flit sent outside the active state.
@@ -268,7 +281,11 @@ APB4 model
 ----------
 
 The APB4 model runs one transfer at a time, with a setup phase and an access
-phase held until ``pready_o``. Reads drive ``pstrb_i`` to zero. Each task
+phase held until ``pready_o``. The setup phase is driven from a falling edge,
+the access phase from the next rising edge, and the response is sampled at the
+falling edge inside the access phase. The bus is idled at the rising edge that
+ends the transfer, and the task returns at the falling edge after it, so
+back-to-back transfers leave no idle cycle. Reads drive ``pstrb_i`` to zero. Each task
 states whether ``pslverr_o`` is expected, and a read that completes without an
 error must return known bits. A transfer that sees no ``pready_o`` within 64
 cycles is an error.
@@ -374,6 +391,12 @@ its first word on the lane of logical lane 0. Each figure is printed as a line
      - valid slots over slot positions in NOP and payload flits, every class
        saturated, over 20,000 cycles
      - at least 96 in the default build
+   * - ``credit_loop_mean_cycles``, ``credit_loop_min_cycles``,
+       ``credit_loop_max_cycles``
+     - for each credit returned to the host, the cycle the first word of the
+       flit carrying the slot it freed left the host to the cycle the
+       returning flit arrived at the host, matched per class in order
+     - about 120, the loop the specification assumes
 
 Tests
 -----
@@ -510,9 +533,14 @@ test runs on the default build (8 lanes, 128 slots). ``traffic`` also runs at
 ``contain_crc``, ``viral_sweep``, ``shrink_full``, ``resync_order`` and
 ``ack_lost`` on the 4-lane build. ``throughput`` also runs at 64 slots, where
 the specification expects occupancy near 76% and the test reports the figure
-without a limit on the receive direction. The credit loop of this testbench
-is far shorter than the 120 cycles the specification assumes, because the
-channel adds only 3 cycles each way, so 64 entries fill every slot here.
+without a limit on the receive direction.
+
+The channels add 3 cycles each way in every test but ``throughput``, which
+gives a credit loop of about 30 cycles. ``throughput`` sets 48 cycles each
+way, which closes the loop in 117 to 122 cycles, and splits the host's own
+128 entries as 24, 80 and 24 for the block's mix, which is mostly responses,
+so that the host's buffer does not limit the block's transmit direction. The
+host keeps 48 slots queued and sends with ``class_bypass``.
 
 Cover points
 ------------
@@ -686,9 +714,13 @@ the jobs one after another in 2 minutes 42 seconds.
 Results
 -------
 
-``make -j8 test TESTS_ONLY="<every top_ test>"`` ran 57 runs of the top-level
-tests in the simulator, and every one passed, in 45 seconds of wall time on 8
-cores. The figures below come from those runs.
+``make -j8 test TESTS_ONLY="<every top_ test>"`` and the same with
+``SIM=verilator`` ran the 59 runs of the top-level tests in each simulator.
+In the simulator 57 passed and in Verilator 56. ``top_reset`` failed on seed 1
+in the simulator and on seeds 1 and 2 in Verilator, and
+``top_repartition_contain`` failed in both. Both are listed as known failing
+with their reasons. Every other run, and every figure below, was the same in
+the two simulators. The figures below come from those runs.
 
 .. list-table::
    :header-rows: 1
@@ -709,10 +741,14 @@ cores. The figures below come from those runs.
      - ``viral_sweep``, ``viral_sweep_x4``, ``standby_skew``
      - 11, 11 and 10 cycles
      - at most 16
-   * - slots carrying payload, both directions
+   * - slots carrying payload, both directions, 120-cycle credit loop
      - ``throughput``
-     - 100%
+     - 100% (loop 117 to 122 cycles, mean 120.5)
      - at least 96%
+   * - slots carrying payload to the block, 64 entries, same loop
+     - ``throughput_d64``
+     - 55.7% (97.9% from the block)
+     - near 76%
    * - degrade x8 to x4 under full load, from the grant
      - ``degrade``, ``health_degrade``
      - 273 to 299, and 175 to 231 cycles
@@ -728,10 +764,11 @@ cores. The figures below come from those runs.
 
 The tests have not been run from a random initial state in the simulator,
 because the test fragment has no key for it yet. ``make test SIM=verilator``
-starts every run from random register values. Built by hand in Verilator with
-the options of that target and run on seed 1, ``bringup``, ``traffic``,
-``burst`` and ``shrink_full`` fail on register reads, with zero and with
-random initial values alike: ``ACTIVE_LIMIT_FLUSH`` reads 0x30 where the
-reset value is 0x20, ``CNT_RX_SLOTS_RSP`` counts fewer slots than were
-delivered, and a shadow commit stays pending in the active state. The same
-tests pass in the simulator. The whole suite has not been run in Verilator.
+starts every run from random register values.
+
+The 64-entry figure falls short of the expected 76% because the host's
+traffic source does not keep every class saturated. It keeps 48 slots queued
+in total, drawn evenly over the classes, so the queue fills with slots of the
+class that has the fewest credits (16 of 64) and the other classes run out of
+queued slots. A source that keeps a backlog per class is needed before the
+figure can be compared with the specification's.
