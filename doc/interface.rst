@@ -447,9 +447,12 @@ at the next received flit boundary. A class above its new limit withholds
 each credit freed in it, instead of returning it, until it owns no more than
 its new limit. A class below its new limit receives extra returns only from
 entries that no class owns, so the buffer cannot overflow. A repartition in
-progress is shown in a status register. During containment the grant sent in
-the resync message is frozen at the values of the limits on entry, and limits
-committed meanwhile take effect as an ordinary repartition after resync.
+progress is shown in a status register. The grant sent in the resync message
+is frozen at the limits in force when the link enters sync, which is the cycle
+after the media controller accepts the fence (or the cold fence). Limits that
+take effect while the link is in sync apply as an ordinary repartition after
+resync. Limits that take effect between a trigger and the acceptance of the
+fence are part of the frozen grant.
 
 Containment
 -----------
@@ -510,7 +513,9 @@ Where requests meet
        slots are delivered before the fence
    * - a fence request while a commit token waits
      - the waiting token becomes the fence when the buffer is empty
-   * - a limit commit during containment
+   * - a limit commit during containment, before the fence is accepted
+     - part of the grant frozen on entry to sync
+   * - a limit commit while the link is in sync
      - applied after resync as an ordinary repartition
    * - a limit commit whose limits sum above ``SLOT_DEPTH``
      - refused, reported in the status and interrupt registers
