@@ -185,7 +185,8 @@ coverage:
 	  build/coverage/all.info | tee build/coverage/summary.txt
 	@[ -n "$$(awk '/^line .* of [1-9]/' build/coverage/summary.txt)" ] \
 	  || { echo "error: no RTL lines in the coverage data" >&2; exit 1; }
-	@echo "the $(COVERAGE_GATE)% coverage gate is not enforced yet"
+	@awk -v gate=$(COVERAGE_GATE) '{ sub(/%/, "", $$2); if ($$2 + 0 < gate) { print "error: " $$1 " coverage " $$2 "% is below " gate "%"; bad = 1 } } \
+	  END { exit bad }' build/coverage/summary.txt
 
 # synthesis of the default build on the slow corner, the slot buffer on macros
 
