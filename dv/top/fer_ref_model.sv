@@ -84,6 +84,7 @@ module fer_ref_model
   int cut_activation;
   bit fence_done;
   bit cold_expected;
+  bit bring_up;
   int episodes;
   int fences;
   int cold_fences;
@@ -151,6 +152,7 @@ module fer_ref_model
     cut_activation = 0;
     fence_done = 1'b1;
     cold_expected = 1'b1;
+    bring_up = 1'b1;
     episodes = 0;
     fences = 0;
     cold_fences = 0;
@@ -198,7 +200,7 @@ module fer_ref_model
 
     // a bad flit sent on an active link is the trigger of the next episode
     bad = !crc_good(flit) || fields.kind == 2'd3 || (host_seq_known && fields.seq != host_next_seq);
-    if (bad && host_is_active && fence_done && !trigger_expected && !viral_q && !cold_expected)
+    if (bad && host_is_active && fence_done && !trigger_expected && !viral_q && !bring_up)
       expect_trigger(index, index);
     if (bad) credit_fault = 1'b1;
     host_seq_known = 1'b1;
@@ -440,6 +442,11 @@ module fer_ref_model
       for (int c = 0; c < NumClasses; c++) returned_since[c] += fields.credit_return[c];
   endfunction
 
+  // the host lost lock on a lane, so the next flit it frames may be any
+  function automatic void module_lanes_lost();
+    module_seq_known = 1'b0;
+  endfunction
+
   // credits: host credits, slots in flight or held, and credits freed but not
   // yet back at the host add up to what the class owns
   // slots the host has sent in its current activation and the block has not delivered
@@ -636,9 +643,11 @@ module fer_ref_model
       token_open = 1'b0;
     end
 
-    // episodes
+    // Bring-up lasts from reset until viral first falls. The block may take
+    // the cold fence before it raises viral, so that rise is no episode.
     viral_q <= viral;
-    if (rst_n && viral && !viral_q && !cold_expected) begin
+    if (rst_n && !viral && viral_q && !cold_expected) bring_up = 1'b0;
+    if (rst_n && viral && !viral_q && !bring_up) begin
       episodes++;
       cut_activation = host_activation;
       fence_done = 1'b0;
@@ -655,6 +664,7 @@ module fer_ref_model
       if (expect_host[i].accept_cycle >= cycle - ResetLossWindow) expect_host[i].may_lose = 1'b1;
     end
     cold_expected = 1'b1;
+    bring_up = 1'b1;
     cut_activation = host_activation;
     fence_done = 1'b1;
     token_open = 1'b0;

@@ -56,6 +56,7 @@ module tb_fer_link #(
   logic host_tx_ready;
   logic [NUM_LANES-1:0][WordBits-1:0] host_rx_data;
   logic [NUM_LANES-1:0] host_rx_valid;
+  logic [NUM_LANES-1:0] host_rx_block_lock;
 
   // clock and resets
   initial clk = 1'b0;
@@ -130,19 +131,20 @@ module tb_fer_link #(
       .in_ready      (phy_tx_ready),
       .out_data      (host_rx_data),
       .out_valid     (host_rx_valid),
-      .out_block_lock(),
+      .out_block_lock(host_rx_block_lock),
       .out_elec_idle ()
   );
 
   fer_host_bfm #(
       .NUM_LANES(NUM_LANES)
   ) u_host (
-      .clk     (clk),
-      .rst_n   (host_rst_n),
-      .tx_data (host_tx_data),
-      .tx_ready(host_tx_ready),
-      .rx_data (host_rx_data),
-      .rx_valid(host_rx_valid)
+      .clk          (clk),
+      .rst_n        (host_rst_n),
+      .tx_data      (host_tx_data),
+      .tx_ready     (host_tx_ready),
+      .rx_data      (host_rx_data),
+      .rx_valid     (host_rx_valid),
+      .rx_block_lock(host_rx_block_lock)
   );
 
   fer_media_bfm u_media (

@@ -7,6 +7,7 @@ longint watchdog_cycles;
 // glue state
 int sent_seen;
 int recv_seen;
+int unsigned lock_losses_seen;
 int slot_seen;
 fer_tb_pkg::sent_flit_t sent_by_seq[SeqSpace];
 longint tx_cycle_by_seq[SeqSpace];
@@ -28,6 +29,7 @@ int module_grants_seen;
 // host traffic
 bit host_traffic_on;
 int host_backlog_target;
+int host_class_backlog;
 int host_rate_percent;
 int host_sent_slots;
 
@@ -167,6 +169,10 @@ always @(negedge clk) begin
       credit_loop_returns(fields, longint'(u_host.recv_flit_q[recv_seen].cycle));
     recv_seen++;
   end
+  if (u_host.lock_losses != lock_losses_seen) begin
+    lock_losses_seen = u_host.lock_losses;
+    u_model.module_lanes_lost();
+  end
 
   while (slot_seen < u_host.rx_slot_q.size()) begin
     fer_tb_pkg::slot_t got;
@@ -210,9 +216,13 @@ always @(negedge clk) begin
     end
   end
 
-  // host traffic: a backlog kept at its target, or slots at a random rate
+  // host traffic: a backlog kept at its target, in total or per class, or
+  // slots at a random rate
   if (host_traffic_on && host_active()) begin
-    if (host_backlog_target > 0) begin
+    if (host_class_backlog > 0) begin
+      for (int c = 0; c < NumClasses; c++)
+      while (u_host.tx_class_backlog(c) < host_class_backlog) host_send_slot(class_t'(c));
+    end else if (host_backlog_target > 0) begin
       while (u_host.tx_backlog() < host_backlog_target) host_send_random();
     end else if ($urandom_range(99) < host_rate_percent) begin
       host_send_random();
@@ -285,11 +295,24 @@ endfunction
 
 task automatic host_send_random();
   logic [SlotDataBits-1:0] data;
-  for (int w = 0; w < SlotDataBits / 32; w++) data[32*w+:32] = $urandom();
-  u_host.send_slot(2'($urandom_range(NumClasses - 1)), data, {
-                   16'hB0B0, 16'(test_seed()), 32'(host_sent_slots)});
+  data = random_slot_data();
+  host_send(class_t'($urandom_range(NumClasses - 1)), data);
+endtask
+
+task automatic host_send_slot(class_t cls);
+  host_send(cls, random_slot_data());
+endtask
+
+task automatic host_send(class_t cls, logic [SlotDataBits-1:0] data);
+  u_host.send_slot(cls, data, {16'hB0B0, 16'(test_seed()), 32'(host_sent_slots)});
   host_sent_slots++;
 endtask
+
+function automatic logic [SlotDataBits-1:0] random_slot_data();
+  logic [SlotDataBits-1:0] data;
+  for (int w = 0; w < SlotDataBits / 32; w++) data[32*w+:32] = $urandom();
+  return data;
+endfunction
 
 function automatic int test_seed();
   int seed;
@@ -552,7 +575,7 @@ task automatic test_throughput();
   media_saturate(1'b1);
   u_host.class_bypass = 1'b1;
   host_traffic_on = 1'b1;
-  host_backlog_target = 48;
+  host_class_backlog = 16;
   u_host.rx_drain_rate = 100;
   cycles(2000);
   occupancy_on = 1'b1;
@@ -575,7 +598,12 @@ task automatic test_throughput();
   if (SLOT_DEPTH >= 128)
     check(host_share >= 96.0, $sformatf(
           "%0.1f%% of received slots carry payload, the target is 96%%", host_share));
-  else $display("note: %0d-entry build, the specification expects near 76%%", SLOT_DEPTH);
+  else
+    $display(
+        "note: %0d-entry build, %0.1f%% measured, the specification expects near 76%%",
+        SLOT_DEPTH,
+        host_share
+    );
 endtask
 
 task automatic test_contain(string kind);
@@ -620,6 +648,8 @@ endtask
 
 task automatic test_reset();
   int dropped_before;
+  int poisoned_before;
+  int lost_before;
   wait_link_up("bring-up");
   media_saturate(1'b1);
   host_traffic_on = 1'b1;
@@ -632,6 +662,8 @@ task automatic test_reset();
   // writes are left uncommitted, and every port is offered a transfer in the
   // first cycle after reset
   dropped_before = u_media.dropped;
+  poisoned_before = u_host.poisoned_q.size();
+  lost_before = u_model.dropped_meta.size();
   u_media.set_request_pace(PaceAlways);
   u_media.set_response_pace(PaceAlways);
   rst_n <= 1'b0;
@@ -658,6 +690,8 @@ task automatic test_reset();
   check(u_model.cold_fences == 2, $sformatf(
         "%0d cold fences over two bring-ups", u_model.cold_fences));
   check(u_media.dropped > dropped_before, "no uncommitted write was left at the reset");
+  cycles(50);
+  check_cold_poisoned(poisoned_before, lost_before);
   random_back_pressure();
   cycles(4000);
 endtask
@@ -876,6 +910,25 @@ task automatic check_poisoned(int poisoned_from, int dropped_from);
   measure("poisoned_slots", poisoned.size());
 endtask
 
+// A cold start poisons every transaction the host has outstanding, so each
+// slot lost with the block's reset must be among them.
+task automatic check_cold_poisoned(int poisoned_from, int lost_from);
+  bit poisoned[logic [SlotMetaBits-1:0]];
+  int missing;
+  for (int i = poisoned_from; i < u_host.poisoned_q.size(); i++)
+    poisoned[u_host.poisoned_q[i].slot.meta] = 1'b1;
+  missing = 0;
+  for (int i = lost_from; i < u_model.dropped_meta.size(); i++)
+    if (!poisoned.exists(u_model.dropped_meta[i])) missing++;
+  check(u_model.dropped_meta.size() > lost_from, "no slot was lost with the reset");
+  check(missing == 0, $sformatf(
+        "%0d of %0d slots lost with the reset were not poisoned at the host",
+        missing,
+        u_model.dropped_meta.size() - lost_from
+        ));
+  measure("poisoned_slots", u_host.poisoned_q.size() - poisoned_from);
+endtask
+
 // shadowed registers take effect at a flit boundary once committed
 task automatic commit_shadow();
   logic [31:0] status;
@@ -1054,6 +1107,7 @@ initial begin
   errors = 0;
   sent_seen = 0;
   recv_seen = 0;
+  lock_losses_seen = 0;
   slot_seen = 0;
   rx_map = FullMap;
   tx_map = FullMap;
@@ -1068,6 +1122,7 @@ initial begin
   module_grants_seen = 0;
   host_traffic_on = 1'b0;
   host_backlog_target = 0;
+  host_class_backlog = 0;
   host_rate_percent = 0;
   host_sent_slots = 0;
   rx_latency_samples = 0;

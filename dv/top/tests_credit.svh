@@ -112,35 +112,82 @@ task automatic test_shrink_grow();
   check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
 endtask
 
-// Limits committed during containment take effect at once in the registers,
-// but the resync grants the limits frozen on entry and the new ones follow
-// as an ordinary repartition.
+longint fence_accepted_cycle;
+
+always @(posedge clk)
+  if (rst_n && commit_valid && commit_ready && commit_fence && !commit_cold)
+    fence_accepted_cycle = u_timing.cycle;
+
+task automatic check_grant(int expected[NumClasses], string what);
+  for (int c = 0; c < NumClasses; c++)
+    check(u_host.partner_grant[c] == expected[c], $sformatf(
+          "%s: resync granted %0d credits of class %0d, the limit in force on entry to sync was %0d",
+          what,
+          u_host.partner_grant[c],
+          c,
+          expected[c]
+          ));
+endtask
+
+// Limits committed during containment take effect in the registers at once.
+// The resync grant is frozen when the block enters sync, the cycle after its
+// fence is accepted. The first episode commits before that acceptance, which
+// the media side holds back, so the new limits are granted. The second
+// commits in sync, while the host's own fence is slow, so the grant keeps the
+// earlier limits and the new ones follow as an ordinary repartition.
 task automatic test_repartition_contain();
-  int limits[NumClasses];
-  int frozen[NumClasses];
+  int before_fence[NumClasses];
+  int in_sync[NumClasses];
+  longint committed;
   logic [31:0] status;
-  for (int c = 0; c < NumClasses; c++) frozen[c] = default_limit(SLOT_DEPTH, c);
-  limits = '{SLOT_DEPTH / 4, SLOT_DEPTH / 2, SLOT_DEPTH / 4};
+  before_fence = '{SLOT_DEPTH / 4, SLOT_DEPTH / 2, SLOT_DEPTH / 4};
+  for (int c = 0; c < NumClasses; c++) in_sync[c] = default_limit(SLOT_DEPTH, c);
   wait_link_up("repartition in containment");
   full_load();
   cycles(2000);
+
+  // commit before the fence is accepted
+  u_media.commit_delay_min = 300;
+  u_media.commit_delay_max = 300;
+  fence_accepted_cycle = -1;
   u_host.inject_bad_crc_next();
   while (!viral) tick();
-  write_limits(limits);
+  write_limits(before_fence);
+  committed = u_timing.cycle;
   apb_read(RegLinkStatus, status);
-  check(status[2:0] != StateActive, "the commit was not made during containment");
-  wait_link_up("resync");
-  for (int c = 0; c < NumClasses; c++)
-    check(u_host.partner_grant[c] == frozen[c], $sformatf(
-          "resync granted %0d credits of class %0d, the limit frozen on entry was %0d",
-          u_host.partner_grant[c],
-          c,
-          frozen[c]
-          ));
-  u_model.repartition(limits);
+  check(status[2:0] == StateContain, $sformatf(
+        "link state %0d after the commit, expected contain", status[2:0]));
+  u_model.set_owned(before_fence);
+  while (viral && fence_accepted_cycle < 0) tick();
+  u_media.commit_delay_min = 0;
+  u_media.commit_delay_max = 4;
+  check(fence_accepted_cycle > committed,
+        "the fence was accepted before the limits were committed");
+  $display("note: limits committed by cycle %0d, fence accepted in cycle %0d", committed,
+           fence_accepted_cycle);
+  wait_link_up("resync after a commit in contain");
+  check_grant(before_fence, "commit in contain");
+  cycles(2000);
+
+  // commit in sync, after the fence is accepted
+  u_host.fence_delay   = 400;
+  fence_accepted_cycle = -1;
+  u_host.inject_bad_crc_next();
+  while (!viral) tick();
+  while (viral && fence_accepted_cycle < 0) tick();
+  write_limits(in_sync);
+  $display("note: fence accepted in cycle %0d, limits committed by cycle %0d",
+           fence_accepted_cycle, u_timing.cycle);
+  apb_read(RegLinkStatus, status);
+  check(viral && status[2:0] == StateSync, $sformatf(
+        "link state %0d after the commit, expected sync", status[2:0]));
+  wait_link_up("resync after a commit in sync");
+  u_host.fence_delay = 0;
+  check_grant(before_fence, "commit in sync");
+  u_model.repartition(in_sync);
   cycles(3000);
   wait_repartition_done("after resync");
   drain_both_ways();
-  check_quiet_credits(limits, "after the repartition");
-  check(u_model.episodes == 1, $sformatf("%0d episodes for one bad flit", u_model.episodes));
+  check_quiet_credits(in_sync, "after the repartition");
+  check(u_model.episodes == 2, $sformatf("%0d episodes for two bad flits", u_model.episodes));
 endtask

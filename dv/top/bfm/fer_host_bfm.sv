@@ -12,7 +12,8 @@ module fer_host_bfm
 
     // receive lanes
     input logic [NUM_LANES-1:0][63:0] rx_data,
-    input logic [NUM_LANES-1:0]       rx_valid
+    input logic [NUM_LANES-1:0]       rx_valid,
+    input logic [NUM_LANES-1:0]       rx_block_lock
 );
 
   localparam bit [7:0] FullMap = 8'((1 << NUM_LANES) - 1);
@@ -231,6 +232,12 @@ module fer_host_bfm
 
   function automatic int tx_backlog();
     return tx_slot_q.size();
+  endfunction
+
+  function automatic int tx_class_backlog(int cls);
+    int count = 0;
+    foreach (tx_slot_q[index]) if (tx_slot_q[index].cls == cls) count++;
+    return count;
   endfunction
 
   function automatic int rx_buffered();
@@ -960,8 +967,14 @@ module fer_host_bfm
     recv_flit_q.push_back(record);
   endtask
 
+  // A lane whose PHY drops block lock, as it does when the partner's
+  // transmitter idles in reset, restarts its marker search. Keeping the old
+  // marker phase would frame the partner's restarted stream at random.
   task automatic receive_step();
-    for (int lane = 0; lane < NUM_LANES; lane++) if (rx_valid[lane]) lane_word(lane, rx_data[lane]);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!rx_block_lock[lane]) unlock_lane(lane);
+      else if (rx_valid[lane]) lane_word(lane, rx_data[lane]);
+    end
     assemble_step();
     recovery_step();
     grant_step();

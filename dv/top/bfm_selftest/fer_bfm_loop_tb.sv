@@ -33,7 +33,8 @@ module fer_bfm_loop_tb
       .tx_data(a_tx_data),
       .tx_ready(a_tx_ready),
       .rx_data(a_rx_data),
-      .rx_valid(a_rx_valid)
+      .rx_valid(a_rx_valid),
+      .rx_block_lock(ba_block_lock)
   );
 
   fer_host_bfm #(
@@ -44,7 +45,8 @@ module fer_bfm_loop_tb
       .tx_data(b_tx_data),
       .tx_ready(b_tx_ready),
       .rx_data(b_rx_data),
-      .rx_valid(b_rx_valid)
+      .rx_valid(b_rx_valid),
+      .rx_block_lock(ab_block_lock)
   );
 
   fer_lane_channel #(
