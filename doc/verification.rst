@@ -67,8 +67,10 @@ Transmit
 
 Receive
    Each lane locks after two good markers one period apart and loses lock
-   after the third bad or missing marker in a row. A marker is good when its
-   pattern and check byte are right, its map is legal for ``NUM_LANES`` and,
+   after the third bad or missing marker in a row, or at once when the
+   channel drops its block lock, as it does while the block's transmitter
+   idles in reset. A marker is good when its pattern and check byte are
+   right, its map is legal for ``NUM_LANES`` and,
    on a lane of that map, its logical lane matches. Markers that arrive within
    64 cycles of each other on different lanes start the same marker period,
    which removes the skew. The receive map is taken from the markers once
@@ -146,8 +148,9 @@ lowest-numbered locked lanes.
    * - ``request_recovery(map)``
      - recovery request in the host's markers until the module's markers
        carry that map
-   * - ``tx_backlog()``, ``rx_buffered()``
-     - slots queued to send, slots in the receive buffer
+   * - ``tx_backlog()``, ``tx_class_backlog(cls)``, ``rx_buffered()``
+     - slots queued to send, in total or of one class, slots in the receive
+       buffer
    * - ``corrupt_ack``, ``corrupt_tx_opcode``
      - every control flit with the acknowledge set, or every flit carrying
        one of the opcodes of the mask, is sent with a wrong CRC
@@ -327,7 +330,10 @@ Commit tokens
    of a later flit may have been delivered, and no slot is delivered while
    the fence waits. Where the test named the bad flit, ``L`` must be the flit
    before it. The cold fence must come once after every reset of the block,
-   before the link becomes active.
+   before the link becomes active. Bring-up lasts from the reset until
+   ``viral_o`` first falls. The rise of ``viral_o`` in it is not an episode,
+   because the block may take the cold fence before it raises ``viral_o``,
+   and every slot of the host's activation before the reset is dropped.
 
 Credits
    While both sides are active, ``viral_o`` is low and no fault is
@@ -457,7 +463,8 @@ checks run in every test. The list below gives what each test adds.
      - a reset of the block in mid-traffic with commit tokens held back, then
        an APB read, a response slot, request ready and commit ready in the
        first cycle after reset; the read has no wait state, uncommitted writes
-       are dropped by the second cold fence
+       are dropped by the second cold fence, and the host poisons every slot
+       lost with the reset
    * - ``flush_stall``
      - the media model stalls behind each flush until it is committed
        (finding R5) with no deadlock
@@ -502,8 +509,12 @@ checks run in every test. The list below gives what each test adds.
      - both sides move entries between requests and responses and back under
        saturated traffic
    * - ``repartition_contain``
-     - limits committed during containment; the resync grants the limits
-       frozen on entry and the new ones follow as a repartition
+     - limits committed in two episodes, first in contain while the media
+       model holds the fence for 300 cycles, then in sync while the host's
+       fence waits 400 cycles; the placement is checked against the fence
+       acceptance seen on the commit port. The first grant carries the new
+       limits and the second the limits in force on entry to sync, which then
+       follow as a repartition
    * - ``resync_order``
      - finding R1: eight episodes with the fence of one side held 300
        cycles, with and without traffic waiting; the side that fenced first
@@ -540,7 +551,8 @@ gives a credit loop of about 30 cycles. ``throughput`` sets 48 cycles each
 way, which closes the loop in 117 to 122 cycles, and splits the host's own
 128 entries as 24, 80 and 24 for the block's mix, which is mostly responses,
 so that the host's buffer does not limit the block's transmit direction. The
-host keeps 48 slots queued and sends with ``class_bypass``.
+host keeps 16 slots of each class queued and sends with ``class_bypass``, so
+every class can use all of its credits.
 
 Cover points
 ------------
@@ -714,13 +726,12 @@ the jobs one after another in 2 minutes 42 seconds.
 Results
 -------
 
-``make -j8 test TESTS_ONLY="<every top_ test>"`` and the same with
-``SIM=verilator`` ran the 59 runs of the top-level tests in each simulator.
-In the simulator 57 passed and in Verilator 56. ``top_reset`` failed on seed 1
-in the simulator and on seeds 1 and 2 in Verilator, and
-``top_repartition_contain`` failed in both. Both are listed as known failing
-with their reasons. Every other run, and every figure below, was the same in
-the two simulators. The figures below come from those runs.
+``make -j8 test`` and ``make -j8 test SIM=verilator`` ran every test, the 59
+runs of the top-level tests among them. Every run passed in both simulators,
+and nothing is listed as known failing. The figures below come from those
+runs. They were the same in the two simulators except where two are given,
+the first from the simulator and the second from Verilator, because the two
+draw different random numbers from one seed.
 
 .. list-table::
    :header-rows: 1
@@ -747,11 +758,11 @@ the two simulators. The figures below come from those runs.
      - at least 96%
    * - slots carrying payload to the block, 64 entries, same loop
      - ``throughput_d64``
-     - 55.7% (97.9% from the block)
+     - 73.7% (99.8% and 99.9% from the block)
      - near 76%
    * - degrade x8 to x4 under full load, from the grant
      - ``degrade``, ``health_degrade``
-     - 273 to 299, and 175 to 231 cycles
+     - 273 to 299 and 150 to 286 cycles, and 175 to 231 and 98 to 292 cycles
      - within 1,000
    * - software switches from the grant
      - ``sw_switch``
@@ -762,13 +773,11 @@ the two simulators. The figures below come from those runs.
      - 1,865 and 3,038 cycles
      - no figure
 
-The tests have not been run from a random initial state in the simulator,
-because the test fragment has no key for it yet. ``make test SIM=verilator``
-starts every run from random register values.
+``random_start`` runs ``traffic`` in the simulator from a random initial
+state of ``fer_link``, and ``make test SIM=verilator`` starts every run from
+random register values.
 
-The 64-entry figure falls short of the expected 76% because the host's
-traffic source does not keep every class saturated. It keeps 48 slots queued
-in total, drawn evenly over the classes, so the queue fills with slots of the
-class that has the fewest credits (16 of 64) and the other classes run out of
-queued slots. A source that keeps a backlog per class is needed before the
-figure can be compared with the specification's.
+The 64-entry figure is set by the credits alone. The mean loop of 120.5
+cycles spans about 28 flits, or 84 slots, against 64 credits, which gives
+about 76%. The measured figure is about two points lower, and the difference
+has not been analysed.
