@@ -177,7 +177,7 @@ In sync a side sends a control flit at every flit boundary. Its message carries 
 
 The announced sequence is the next sequence of the latest held message. The restart in the second last row catches a lost control flit with acknowledge set, after which the partner sends only NOP and payload flits at a later sequence than announced. A restarted side sends viral NOP flits until its fence is accepted and then control flits with the new episode number, so the partner leaves the active state again.
 
-On leaving, a side sets its transmit credits to the partner's held grant and its expected sequence to the partner's announced sequence, clears the cold-start flag and viral, and enters active. Its owned credits stay at the frozen grant. Limits committed while the side was in contain or sync are applied after leaving as an ordinary repartition, so the two sides never use different grants. Control flits that arrive after a side has left only advance its expected sequence.
+On leaving, a side sets its transmit credits to the partner's held grant and its expected sequence to the partner's announced sequence, clears the cold-start flag and viral, and enters active. Its owned credits stay at the frozen grant. Limits that took effect while the side was in sync are applied after leaving as an ordinary repartition, so the two sides never use different grants. Limits that took effect in contain, before the fence was accepted, are already part of the frozen grant. Control flits that arrive after a side has left only advance its expected sequence.
 
 Completion of outstanding transactions
 --------------------------------------
