@@ -139,3 +139,9 @@ Each line is a weakness that is known and not yet fixed.
   protocol* lets the granter go idle once its transmitter has switched.
 - The sync restart rule is exercised only by a lost control flit just before
   the host's first NOP or payload flit (`top_ack_lost`).
+- Of the counterexamples in *Link protocol*, "restart before leaving", "`L`
+  past the payload stop", "unaligned switch" and "free at a flit boundary"
+  have no directed top-level test of their own. The first two are rules of the
+  host side, which the host model follows. The last two are checked only at
+  unit level, by an assertion of the reconfiguration unit on the landing of
+  each switch and by the credit model of the receive unit test.
