@@ -1,3 +1,5 @@
+`include "fer_assert.svh"
+
 module fer_contain
   import fer_pkg::*;
 (
@@ -52,8 +54,6 @@ module fer_contain
     output logic resync_held_o,
     output seq_t resync_next_o
 );
-
-  `include "fer_assert.svh"
 
   localparam int unsigned WaitW = 16;
 

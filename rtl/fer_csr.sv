@@ -700,19 +700,19 @@ module fer_csr
                            report_i.syndrome};
 
   // apb
-  `FER_ASSERT_IMPLY(ApbEnableAfterSelect, psel_i && !penable_i, ##1 psel_i && penable_i)
-  `FER_ASSERT_HOLD(ApbAccessHold, psel_i && penable_i, pready_o, {paddr_i, pwrite_i, pwdata_i,
+  `FER_ASSERT_IMPLY(apb_enable_after_select_a, psel_i && !penable_i, ##1 psel_i && penable_i)
+  `FER_ASSERT_HOLD(apb_access_hold_a, psel_i && penable_i, pready_o, {paddr_i, pwrite_i, pwdata_i,
                                                                   pstrb_i})
-  `FER_ASSERT_KNOWN(ApbOutputsKnown, {pready_o, pslverr_o, irq_o})
+  `FER_ASSERT_KNOWN(apb_outputs_known_a, {pready_o, pslverr_o, irq_o})
 
   // invariants
-  `FER_ASSERT(LimitsWithinDepth, active_sum <= LimitSumW'(SLOT_DEPTH))
-  `FER_ASSERT(MarginAtLeastMin, switch_margin_q >= SwitchMarginMin)
-  `FER_ASSERT(BucketNonzero, bucket_shadow_q != '0)
-  `FER_ASSERT_IMPLY(CommitWaitsForFlit, limit_apply_q && $past(link_state_i == LINK_ACTIVE),
+  `FER_ASSERT(limits_within_depth_a, active_sum <= LimitSumW'(SLOT_DEPTH))
+  `FER_ASSERT(margin_at_least_min_a, switch_margin_q >= SwitchMarginMin)
+  `FER_ASSERT(bucket_nonzero_a, bucket_shadow_q != '0)
+  `FER_ASSERT_IMPLY(commit_waits_for_flit_a, limit_apply_q && $past(link_state_i == LINK_ACTIVE),
                     $past(verdict_valid_i))
 
-  `FER_COVER(CommitRefused, commit_due && !commit_ok)
-  `FER_COVER(CounterWriteWithEvent, write_ok && (inc_q != '0))
+  `FER_COVER(commit_refused_c, commit_due && !commit_ok)
+  `FER_COVER(counter_write_with_event_c, write_ok && (inc_q != '0))
 
 endmodule

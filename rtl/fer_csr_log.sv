@@ -126,9 +126,9 @@ module fer_csr_log
                            verdict_i.hdr.slot_valid, verdict_i.hdr.slot_class, verdict_i.hdr.viral,
                            verdict_i.hdr.reserved, verdict_i.link_ctl, verdict_i.resync};
 
-  `FER_ASSERT_IMPLY(CountOnlyWhileLogged, err_count_q != '0, err_valid_q)
-  `FER_ASSERT_IMPLY(CauseCountOnlyWhileLogged, cause_count_q != '0, cause_valid_q)
-  `FER_ASSERT_IMPLY(LogHeldWhileValid, err_valid_q && !err_clear_i,
+  `FER_ASSERT_IMPLY(count_only_while_logged_a, err_count_q != '0, err_valid_q)
+  `FER_ASSERT_IMPLY(cause_count_only_while_logged_a, cause_count_q != '0, cause_valid_q)
+  `FER_ASSERT_IMPLY(log_held_while_valid_a, err_valid_q && !err_clear_i,
                     ##1 $stable({err_verdict_o, err_seq_o, err_cw_o, err_syndrome_o}))
 
 endmodule

@@ -178,25 +178,25 @@ module fer_fec_dec
   assign report_o = report_q;
 
   // assertions
-  `FER_ASSERT_KNOWN(a_valid_known, {beat_valid_i, flit_valid_o})
+  `FER_ASSERT_KNOWN(valid_known_a, {beat_valid_i, flit_valid_o})
   // the framer may abandon a flit after losing alignment and restart at beat 0
-  `FER_ASSERT_IMPLY(a_beat_order, beat_valid_i, beat_idx_i == next_idx_q || beat_idx_i == '0)
-  `FER_ASSERT_IMPLY(a_map_stable, beat_valid_i && beat_idx_i != '0, beat_map_i == map_q)
-  `FER_ASSERT_IMPLY(a_map_width, beat_valid_i,
+  `FER_ASSERT_IMPLY(beat_order_a, beat_valid_i, beat_idx_i == next_idx_q || beat_idx_i == '0)
+  `FER_ASSERT_IMPLY(map_stable_a, beat_valid_i && beat_idx_i != '0, beat_map_i == map_q)
+  `FER_ASSERT_IMPLY(map_width_a, beat_valid_i,
                     map_lanes == 4'(MaxLanes) || map_lanes == 4'(NarrowLanes))
-  `FER_ASSERT(a_latency, last_beat |-> ##2 flit_valid_o)
-  `FER_ASSERT(a_no_early_flit, flit_valid_o |-> $past(last_beat, 2))
+  `FER_ASSERT(latency_a, last_beat |-> ##2 flit_valid_o)
+  `FER_ASSERT(no_early_flit_a, flit_valid_o |-> $past(last_beat, 2))
   for (genvar cw = 0; cw < NumCodewords; cw++) begin : g_report_check
-    `FER_ASSERT_IMPLY(a_hit_onehot, decode_q, $onehot0(hit[cw]))
-    `FER_ASSERT_IMPLY(a_status_legal, flit_valid_o, report_o.status[cw] != 2'd3)
-    `FER_ASSERT_IMPLY(a_clean_zero, flit_valid_o && report_o.status[cw] == CW_CLEAN,
+    `FER_ASSERT_IMPLY(hit_onehot_a, decode_q, $onehot0(hit[cw]))
+    `FER_ASSERT_IMPLY(status_legal_a, flit_valid_o, report_o.status[cw] != 2'd3)
+    `FER_ASSERT_IMPLY(clean_zero_a, flit_valid_o && report_o.status[cw] == CW_CLEAN,
                       report_o.syndrome[cw] == '0)
-    `FER_ASSERT_IMPLY(a_flag_set, flit_valid_o && report_o.status[cw] == CW_UNCORRECTABLE,
+    `FER_ASSERT_IMPLY(flag_set_a, flit_valid_o && report_o.status[cw] == CW_UNCORRECTABLE,
                       flit_uncorrectable_o)
-    `FER_ASSERT_IMPLY(a_located, flit_valid_o && report_o.status[cw] != CW_CORRECTED,
+    `FER_ASSERT_IMPLY(located_a, flit_valid_o && report_o.status[cw] != CW_CORRECTED,
                       report_o.position[cw] == '0 && report_o.lane[cw] == '0)
   end
-  `FER_COVER(c_corrected, flit_valid_o && report_o.status[0] == CW_CORRECTED)
-  `FER_COVER(c_back_to_back, decode_q && beat_valid_i)
+  `FER_COVER(corrected_c, flit_valid_o && report_o.status[0] == CW_CORRECTED)
+  `FER_COVER(back_to_back_c, decode_q && beat_valid_i)
 
 endmodule

@@ -158,17 +158,17 @@ module fer_fec_enc
   end
 
   // assertions
-  `FER_ASSERT_KNOWN(a_ctl_known, {flit_ready_o, beat_valid_o})
+  `FER_ASSERT_KNOWN(ctl_known_a, {flit_ready_o, beat_valid_o})
   // the packer keeps binding slots and returns until the flit is taken, so
   // only the offer itself must hold
-  `FER_ASSERT(a_flit_offer_held, flit_valid_i && !flit_ready_o |=> flit_valid_i)
-  `FER_ASSERT_HOLD(a_beat_hold, beat_valid_o, beat_ready_i, {beat_idx_o, beat_data_o})
-  `FER_ASSERT(a_first_beat, flit_take |=> beat_valid_o && beat_idx_o == '0)
-  `FER_ASSERT(a_beat_order, beat_take && !last_take |=> beat_idx_o == $past(beat_idx_o) + 1'b1)
-  `FER_ASSERT(a_flit_end, last_take && !flit_take |=> !beat_valid_o)
-  `FER_ASSERT_IMPLY(a_check_settled, beat_valid_o && beat_idx_o == BeatIdxW'(LastBeat),
+  `FER_ASSERT(flit_offer_held_a, flit_valid_i && !flit_ready_o |=> flit_valid_i)
+  `FER_ASSERT_HOLD(beat_hold_a, beat_valid_o, beat_ready_i, {beat_idx_o, beat_data_o})
+  `FER_ASSERT(first_beat_a, flit_take |=> beat_valid_o && beat_idx_o == '0)
+  `FER_ASSERT(beat_order_a, beat_take && !last_take |=> beat_idx_o == $past(beat_idx_o) + 1'b1)
+  `FER_ASSERT(flit_end_a, last_take && !flit_take |=> !beat_valid_o)
+  `FER_ASSERT_IMPLY(check_settled_a, beat_valid_o && beat_idx_o == BeatIdxW'(LastBeat),
                     !calc_crc_q && !calc_check_q)
-  `FER_COVER(c_back_to_back, flit_take && last_take)
-  `FER_COVER(c_stall_last, beat_valid_o && !beat_ready_i && beat_idx_o == BeatIdxW'(LastBeat))
+  `FER_COVER(back_to_back_c, flit_take && last_take)
+  `FER_COVER(stall_last_c, beat_valid_o && !beat_ready_i && beat_idx_o == BeatIdxW'(LastBeat))
 
 endmodule

@@ -295,13 +295,13 @@ module fer_lane_rx
   end
 `endif
 
-  `FER_ASSERT_IMPLY(RxBeatOrder, beat_valid_o && order_seen_q, beat_idx_o == order_idx_q + 1'b1)
-  `FER_ASSERT_IMPLY(RxMarkerSpacing, pass && run && spacing_seen_q,
+  `FER_ASSERT_IMPLY(rx_beat_order_a, beat_valid_o && order_seen_q, beat_idx_o == order_idx_q + 1'b1)
+  `FER_ASSERT_IMPLY(rx_marker_spacing_a, pass && run && spacing_seen_q,
                     spacing_beats_q == WordIdxW'(MarkerPeriodFlits * BeatsPerFlit))
-  `FER_ASSERT_IMPLY(RxMapAtMarker, !pass, ##1 $stable(map_q))
-  `FER_ASSERT_IMPLY(RxNoExtraWait, run && !at_boundary && (&(~gate | (locked & enough & aligned))),
+  `FER_ASSERT_IMPLY(rx_map_at_marker_a, !pass, ##1 $stable(map_q))
+  `FER_ASSERT_IMPLY(rx_no_extra_wait_a, run && !at_boundary && (&(~gate | (locked & enough & aligned))),
                     read)
-  `FER_ASSERT_IMPLY(RxBeatLanesLocked, read, (gate & ~locked) == '0)
-  `FER_ASSERT_KNOWN(RxStatusKnown, {beat_valid_o, map_locked_o, lane_locked_o, skew_error_o})
+  `FER_ASSERT_IMPLY(rx_beat_lanes_locked_a, read, (gate & ~locked) == '0)
+  `FER_ASSERT_KNOWN(rx_status_known_a, {beat_valid_o, map_locked_o, lane_locked_o, skew_error_o})
 
 endmodule

@@ -282,14 +282,14 @@ module fer_lane_rx_lane
   end
 `endif
 
-  `FER_ASSERT(DeskewOverflow, !(write && (fill_q == DeskewCountW'(DeskewDepth)) && (pop == '0)))
-  `FER_ASSERT(DeskewUnderflow, DeskewCountW'(pop) <= fill_q)
-  `FER_ASSERT_IMPLY(DeskewWriteKept, write, !flush)
-  `FER_ASSERT_IMPLY(DeskewPairAligned, gate_i && read_i && read_two_i, !head1_start)
+  `FER_ASSERT(deskew_overflow_a, !(write && (fill_q == DeskewCountW'(DeskewDepth)) && (pop == '0)))
+  `FER_ASSERT(deskew_underflow_a, DeskewCountW'(pop) <= fill_q)
+  `FER_ASSERT_IMPLY(deskew_write_kept_a, write, !flush)
+  `FER_ASSERT_IMPLY(deskew_pair_aligned_a, gate_i && read_i && read_two_i, !head1_start)
   `FER_ASSERT_IMPLY(
       LaneMarkerSpacing, (state_q == LANE_LOCKED) && phy_valid_i && at_marker_q && counting_q,
       data_words_q == (WordIdxW + 1)'(narrow_q ? PeriodWordsNarrow : PeriodWordsWide))
-  `FER_ASSERT_IMPLY(LaneMapAtMarker, (state_q == LANE_LOCKED) && !(phy_valid_i && at_marker_q),
+  `FER_ASSERT_IMPLY(lane_map_at_marker_a, (state_q == LANE_LOCKED) && !(phy_valid_i && at_marker_q),
                     ##1 ((state_q != LANE_LOCKED) || $stable(map_q)))
 
 endmodule

@@ -196,13 +196,13 @@ module fer_lane_tx
   end
 `endif
 
-  `FER_ASSERT_IMPLY(TxBeatIndex, take, beat_idx_i == beat_pos)
-  `FER_ASSERT_IMPLY(TxBeatStarved, beat_ready_o && (beat_pos != '0), beat_valid_i)
+  `FER_ASSERT_IMPLY(tx_beat_index_a, take, beat_idx_i == beat_pos)
+  `FER_ASSERT_IMPLY(tx_beat_starved_a, beat_ready_o && (beat_pos != '0), beat_valid_i)
   `FER_ASSERT_IMPLY(
       TxMarkerSpacing, marker_o && !first_marker_q,
       period_words_q == (WordIdxW + 1)'(narrow_q ? PeriodWordsNarrow : PeriodWordsWide))
-  `FER_ASSERT_IMPLY(TxMapAtMarker, !marker_o, ##1 $stable(map_q))
-  `FER_ASSERT_IMPLY(TxMapLegal, marker_o && (NUM_LANES == 8), map_legal(next_map_i, NUM_LANES))
-  `FER_ASSERT_KNOWN(TxPinsKnown, {phy_tx_data_o, phy_tx_elec_idle_o, beat_ready_o, marker_o})
+  `FER_ASSERT_IMPLY(tx_map_at_marker_a, !marker_o, ##1 $stable(map_q))
+  `FER_ASSERT_IMPLY(tx_map_legal_a, marker_o && (NUM_LANES == 8), map_legal(next_map_i, NUM_LANES))
+  `FER_ASSERT_KNOWN(tx_pins_known_a, {phy_tx_data_o, phy_tx_elec_idle_o, beat_ready_o, marker_o})
 
 endmodule

@@ -405,19 +405,19 @@ module fer_reconfig
   assign degrade_request_o = health_degrade;
 
   // assertions
-  `FER_ASSERT_IMPLY(SwitchPlanned, state_q inside {SWITCH_GRANT, SWITCH_ANNOUNCE, SWITCH_SETTLE},
+  `FER_ASSERT_IMPLY(switch_planned_a, state_q inside {SWITCH_GRANT, SWITCH_ANNOUNCE, SWITCH_SETTLE},
                     sched_armed || (tx_map_i == target_q))
-  `FER_ASSERT_IMPLY(SwitchTargetUsable, switch_busy_o, map_width(target_q) inside {4'd4, 4'd8})
+  `FER_ASSERT_IMPLY(switch_target_usable_a, switch_busy_o, map_width(target_q) inside {4'd4, 4'd8})
   if (NUM_LANES == 4) begin : g_narrow_assert
-    `FER_ASSERT(NoSwitchInNarrowBuild, !switch_busy_o && !tx_recovery_req_o)
+    `FER_ASSERT(no_switch_in_narrow_build_a, !switch_busy_o && !tx_recovery_req_o)
   end
-  `FER_ASSERT_IMPLY(RecoveryMapFour, tx_recovery_req_o, map_width(tx_recovery_map_o) == 4'd4)
-  `FER_ASSERT(DonePulse, switch_done_o |=> !switch_done_o)
-  `FER_ASSERT_KNOWN(ControlKnown, {rcfg_op_o, switch_busy_o, tx_next_map_o, tx_recovery_req_o})
-  `FER_COVER(BothRequest, state_q == SWITCH_REQUEST && partner_request)
-  `FER_COVER(GrantInContainment, state_q == SWITCH_GRANT && link_state_i == LINK_CONTAIN)
-  `FER_COVER(GrantPastSwitch, state_q == SWITCH_GRANT && !sched_armed)
-  `FER_COVER(RejectAgain, partner_request && rejected_before)
-  `FER_COVER(RecoveryAnswered, answer_done)
+  `FER_ASSERT_IMPLY(recovery_map_four_a, tx_recovery_req_o, map_width(tx_recovery_map_o) == 4'd4)
+  `FER_ASSERT(done_pulse_a, switch_done_o |=> !switch_done_o)
+  `FER_ASSERT_KNOWN(control_known_a, {rcfg_op_o, switch_busy_o, tx_next_map_o, tx_recovery_req_o})
+  `FER_COVER(both_request_c, state_q == SWITCH_REQUEST && partner_request)
+  `FER_COVER(grant_in_containment_c, state_q == SWITCH_GRANT && link_state_i == LINK_CONTAIN)
+  `FER_COVER(grant_past_switch_c, state_q == SWITCH_GRANT && !sched_armed)
+  `FER_COVER(reject_again_c, partner_request && rejected_before)
+  `FER_COVER(recovery_answered_c, answer_done)
 
 endmodule

@@ -135,7 +135,7 @@ module fer_reconfig_health
       end
     end
 
-    `FER_ASSERT(WindowIsBucketSum, window_q == bucket_sum)
+    `FER_ASSERT(window_is_bucket_sum_a, window_q == bucket_sum)
 `endif
   end
 
@@ -215,10 +215,10 @@ module fer_reconfig_health
   assign degrade_o = degrade_q;
   assign degrade_map_o = degrade_map_q;
 
-  `FER_ASSERT_IMPLY(DegradeMapFour, degrade_map_o != '0, map_width(degrade_map_o) == TargetWidth)
-  `FER_ASSERT(DegradeMapInRange, (degrade_map_o & ~LaneMask) == '0)
-  `FER_ASSERT(VerdictSpacing, verdict_valid_i |=> !verdict_valid_i)
-  `FER_COVER(BucketTurns, bucket_end)
-  `FER_COVER(BucketSaturates, flit_valid_q && g_lane[0].open_bucket == BucketMax)
+  `FER_ASSERT_IMPLY(degrade_map_four_a, degrade_map_o != '0, map_width(degrade_map_o) == TargetWidth)
+  `FER_ASSERT(degrade_map_in_range_a, (degrade_map_o & ~LaneMask) == '0)
+  `FER_ASSERT(verdict_spacing_a, verdict_valid_i |=> !verdict_valid_i)
+  `FER_COVER(bucket_turns_c, bucket_end)
+  `FER_COVER(bucket_saturates_c, flit_valid_q && g_lane[0].open_bucket == BucketMax)
 
 endmodule

@@ -142,17 +142,17 @@ module fer_reconfig_sched
     end
   end
 
-  `FER_ASSERT_IMPLY(SwitchSeqLands, check_q && started, tx_seq_i - seq_t'(1) == expect_q)
+  `FER_ASSERT_IMPLY(switch_seq_lands_a, check_q && started, tx_seq_i - seq_t'(1) == expect_q)
 
   seq_t plan_lead;
   assign plan_lead = plan_seq_d - next_build;
 
-  `FER_ASSERT_IMPLY(PlanMargin, plan_i, plan_lead >= seq_t'(switch_margin_i))
-  `FER_ASSERT_IMPLY(PlanWithinTwoPeriods, plan_i, plan_lead < seq_t'(2 * MarkerPeriodFlits))
+  `FER_ASSERT_IMPLY(plan_margin_a, plan_i, plan_lead >= seq_t'(switch_margin_i))
+  `FER_ASSERT_IMPLY(plan_within_two_periods_a, plan_i, plan_lead < seq_t'(2 * MarkerPeriodFlits))
 `endif
 
-  `FER_ASSERT(FramerAhead, ahead <= AheadW'(3))
-  `FER_COVER(PlanSkipsMarker, plan_i && skip_one)
-  `FER_COVER(PlanAtMarker, plan_i && tx_marker_i)
+  `FER_ASSERT(framer_ahead_a, ahead <= AheadW'(3))
+  `FER_COVER(plan_skips_marker_c, plan_i && skip_one)
+  `FER_COVER(plan_at_marker_c, plan_i && tx_marker_i)
 
 endmodule

@@ -1,3 +1,5 @@
+`include "fer_assert.svh"
+
 module fer_rx_check
   import fer_pkg::*;
 (
@@ -26,8 +28,6 @@ module fer_rx_check
     output logic                                     credit_return_valid_o,
     output logic [NumClasses-1:0][CreditReturnW-1:0] credit_return_o
 );
-
-  `include "fer_assert.svh"
 
   localparam int unsigned CrcBits = fer_gf_pkg::CrcCoverBits;
   localparam int unsigned CrcChunks = 4;

@@ -1,3 +1,5 @@
+`include "fer_assert.svh"
+
 module fer_rx_credit
   import fer_pkg::*;
 #(
@@ -30,8 +32,6 @@ module fer_rx_credit
     output credit_t [NumClasses-1:0] held_o,
     output logic                     repartition_busy_o
 );
-
-  `include "fer_assert.svh"
 
   localparam int unsigned SumW = CreditW + 2;
 

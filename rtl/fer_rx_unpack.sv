@@ -1,3 +1,5 @@
+`include "fer_assert.svh"
+
 module fer_rx_unpack
   import fer_pkg::*;
 #(
@@ -46,8 +48,6 @@ module fer_rx_unpack
     output credit_t [NumClasses-1:0]                    resync_grant_o,
     output logic                                        repartition_busy_o
 );
-
-  `include "fer_assert.svh"
 
   localparam int unsigned AddrW = $clog2(SLOT_DEPTH);
   localparam int unsigned CountW = $clog2(SLOT_DEPTH + 1);

@@ -312,29 +312,29 @@ module fer_tx_packer
   assign discarded_o = discarded_q;
 
   // media stream
-  `FER_ASSERT_HOLD(MediaRspHold, media_rsp_valid_i, media_rsp_ready_o, {
+  `FER_ASSERT_HOLD(media_rsp_hold_a, media_rsp_valid_i, media_rsp_ready_o, {
                    media_rsp_class_i, media_rsp_data_i, media_rsp_meta_i})
-  `FER_ASSERT_IMPLY(MediaRspClassValid, media_rsp_valid_i, media_rsp_class_i != CLASS_RSVD)
-  `FER_ASSERT_KNOWN(MediaRspReadyKnown, media_rsp_ready_o)
-  `FER_ASSERT_IMPLY(AcceptHasCredit, slot_accept, head_credit != '0)
-  `FER_ASSERT_IMPLY(AcceptInWindow, slot_accept, window_open)
+  `FER_ASSERT_IMPLY(media_rsp_class_valid_a, media_rsp_valid_i, media_rsp_class_i != CLASS_RSVD)
+  `FER_ASSERT_KNOWN(media_rsp_ready_known_a, media_rsp_ready_o)
+  `FER_ASSERT_IMPLY(accept_has_credit_a, slot_accept, head_credit != '0)
+  `FER_ASSERT_IMPLY(accept_in_window_a, slot_accept, window_open)
 
   // credits
   for (genvar c = 0; c < NumClasses; c++) begin : g_credit_assert
-    `FER_ASSERT(CreditNoUnderflow, !(credit_take[c] && (credit_base[c] == '0)))
-    `FER_ASSERT(CreditAtMostMax, credit_base[c] <= CreditMax)
+    `FER_ASSERT(credit_no_underflow_a, !(credit_take[c] && (credit_base[c] == '0)))
+    `FER_ASSERT(credit_at_most_max_a, credit_base[c] <= CreditMax)
   end
 
   // slots and sequence
-  `FER_ASSERT_IMPLY(AtMostThreeSlots, slot_accept, staged_count_q < SlotCountW'(NumSlots))
-  `FER_ASSERT(SlotsValidFirst, hdr.slot_valid inside {3'b000, 3'b001, 3'b011, 3'b111})
-  `FER_ASSERT(SeqStepsPerFlit, flit_take |=> tx_seq_o == $past(tx_seq_o) + seq_t'(1))
-  `FER_ASSERT(SeqHoldsBetweenFlits, !flit_take |=> $stable(tx_seq_o))
-  `FER_ASSERT_IMPLY(NoPayloadInDiscard, discard_i, hdr.ftype != FLIT_PAYLOAD)
-  `FER_ASSERT_IMPLY(FlitNotTakenWhileHeld, flit_take, !flit_held_q)
+  `FER_ASSERT_IMPLY(at_most_three_slots_a, slot_accept, staged_count_q < SlotCountW'(NumSlots))
+  `FER_ASSERT(slots_valid_first_a, hdr.slot_valid inside {3'b000, 3'b001, 3'b011, 3'b111})
+  `FER_ASSERT(seq_steps_per_flit_a, flit_take |=> tx_seq_o == $past(tx_seq_o) + seq_t'(1))
+  `FER_ASSERT(seq_holds_between_flits_a, !flit_take |=> $stable(tx_seq_o))
+  `FER_ASSERT_IMPLY(no_payload_in_discard_a, discard_i, hdr.ftype != FLIT_PAYLOAD)
+  `FER_ASSERT_IMPLY(flit_not_taken_while_held_a, flit_take, !flit_held_q)
 
-  `FER_COVER(SlotIntoTakenFlit, slot_accept && flit_take)
-  `FER_COVER(StagingFull, staged_count_q == SlotCountW'(NumSlots))
-  `FER_COVER(LoadWithTake, credit_load_i && slot_accept)
+  `FER_COVER(slot_into_taken_flit_c, slot_accept && flit_take)
+  `FER_COVER(staging_full_c, staged_count_q == SlotCountW'(NumSlots))
+  `FER_COVER(load_with_take_c, credit_load_i && slot_accept)
 
 endmodule
