@@ -60,7 +60,7 @@ slots.
 The test command, which CI runs, is:
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage formal
 ```
 
 | target | what it does |
