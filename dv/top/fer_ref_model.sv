@@ -90,6 +90,7 @@ module fer_ref_model
   int cold_fences;
   int tokens;
   int last_fence_index;
+  int episode_flits;
   seq_t last_fence_seq;
   int trigger_first;
   int trigger_last;
@@ -158,6 +159,7 @@ module fer_ref_model
     cold_fences = 0;
     tokens = 0;
     last_fence_index = -1;
+    episode_flits = 0;
     last_fence_seq = '0;
     trigger_expected = 1'b0;
     viral_q = 1'b0;
@@ -212,6 +214,7 @@ module fer_ref_model
     if (fields.kind != FlitControl && !fields.viral && host_is_active && !activation_started
         && viral_q && fence_done && last_control_bad) begin
       restarts++;
+      episode_flits = index;
       cut_activation = host_activation;
       fence_done = 1'b0;
     end
@@ -305,9 +308,11 @@ module fer_ref_model
     if (entry.flit_index > max_delivered_index) max_delivered_index = entry.flit_index;
   endfunction
 
-  // the flit of the last clean sequence, searched among the flits sent before the cut
+  // The flit of the last clean sequence is searched among the flits sent
+  // before the episode began. The host goes on sending while a fence waits,
+  // for any time, and a later flit can carry the same sequence.
   function automatic int fence_index(seq_t seq);
-    for (int i = host_flits.size() - 1; i >= 0; i--) begin
+    for (int i = episode_flits - 1; i >= 0; i--) begin
       if (host_flits[i].activation <= cut_activation && host_flits[i].seq == seq) return i;
     end
     return -1;
@@ -649,6 +654,7 @@ module fer_ref_model
     if (rst_n && !viral && viral_q && !cold_expected) bring_up = 1'b0;
     if (rst_n && viral && !viral_q && !bring_up) begin
       episodes++;
+      episode_flits = host_flits.size();
       cut_activation = host_activation;
       fence_done = 1'b0;
       foreach (expect_host[i])

@@ -10,7 +10,7 @@ int recv_seen;
 int unsigned lock_losses_seen;
 int slot_seen;
 fer_tb_pkg::sent_flit_t sent_by_seq[SeqSpace];
-longint tx_cycle_by_seq[SeqSpace];
+longint tx_cycle_q[$];
 logic [7:0] rx_map;
 logic [7:0] tx_map;
 bit credit_checks_on;
@@ -45,8 +45,6 @@ int tx_latency_samples;
 int tx_latency_max;
 bit offer_open;
 longint offer_start;
-seq_t offer_seq;
-bit offer_seq_known;
 longint last_delivery;
 bit viral_watch;
 bit viral_watch_armed;
@@ -159,7 +157,12 @@ always @(negedge clk) begin
       grant_cycle = u_timing.tx_first_word(flit, tx_map);
     if (switch_watch && clean && module_switch_cycle < 0 && tx_map == switch_target)
       module_switch_cycle = u_timing.tx_first_word(flit, tx_map);
-    tx_cycle_by_seq[fields.seq] = u_timing.tx_first_word(flit, tx_map);
+    // Slots reach rx_slot_q in the order their flits were accepted, so their
+    // send cycles queue up here rather than in a table by sequence, which a
+    // slot held in the host's buffer across a wrap would read stale.
+    if (u_host.recv_flit_q[recv_seen].accepted && fields.kind == FlitPayload)
+      repeat ($countones(fields.slot_valid))
+      tx_cycle_q.push_back(u_timing.tx_first_word(flit, tx_map));
     if (occupancy_on && clean && fields.kind != FlitControl) begin
       occupancy_module_flits++;
       occupancy_module_slots += $countones(fields.slot_valid);
@@ -178,12 +181,14 @@ always @(negedge clk) begin
     fer_tb_pkg::slot_t got;
     slot_t slot;
     longint accepted;
+    longint sent;
     got = u_host.rx_slot_q[slot_seen];
     slot = '{got.cls, got.data, got.meta, got.seq};
     accepted = u_model.host_slot(slot);
-    if (accepted >= 0 && tx_cycle_by_seq[slot.seq] >= accepted) begin
+    sent = tx_cycle_q.size() > 0 ? tx_cycle_q.pop_front() : -1;
+    if (accepted >= 0 && sent >= accepted) begin
       int latency;
-      latency = int'(tx_cycle_by_seq[slot.seq] - accepted);
+      latency = int'(sent - accepted);
       tx_latency_samples++;
       if (latency > tx_latency_max) tx_latency_max = latency;
     end
@@ -201,14 +206,11 @@ always @(negedge clk) begin
   // and the timing monitor's cycle already counts that edge.
   if (!rst_n) begin
     offer_open = 1'b0;
-    offer_seq_known = 1'b0;
   end else begin
     if (media_req_valid && !offer_open) begin
       offer_open  = 1'b1;
       offer_start = u_timing.cycle;
-      if (!offer_seq_known || media_req_seq != offer_seq) rx_latency_sample(media_req_seq);
-      offer_seq = media_req_seq;
-      offer_seq_known = 1'b1;
+      if (first_slot_of_flit(media_req_seq, media_req_data)) rx_latency_sample(media_req_seq);
     end
     if (media_req_valid && media_req_ready) begin
       offer_open = 1'b0;
@@ -250,6 +252,13 @@ function automatic void credit_loop_returns(flit_fields_t fields, longint arriva
     if (loop < loop_min) loop_min = loop;
     if (loop > loop_max) loop_max = loop;
   end
+endfunction
+
+// The table by sequence holds the latest host flit of each sequence, so a
+// slot that waited in the block across a wrap matches no entry and is not
+// sampled.
+function automatic bit first_slot_of_flit(seq_t seq, logic [SlotDataBits-1:0] data);
+  return sent_by_seq[seq].seq == seq && flit_slot(sent_by_seq[seq].flit, 0).data == data;
 endfunction
 
 function automatic void rx_latency_sample(seq_t seq);
@@ -1095,6 +1104,7 @@ endtask
 `include "tests_switch.svh"
 `include "tests_credit.svh"
 `include "tests_resync.svh"
+`include "tests_lane.svh"
 
 // test selection and watchdog
 
@@ -1135,7 +1145,6 @@ initial begin
   tx_latency_samples = 0;
   tx_latency_max = -1;
   offer_open = 1'b0;
-  offer_seq_known = 1'b0;
   last_delivery = -1;
   viral_watch = 1'b0;
   viral_watch_armed = 1'b0;
@@ -1151,7 +1160,6 @@ initial begin
   loop_min = 1 << 30;
   loop_max = -1;
   loop_unmatched = 0;
-  foreach (tx_cycle_by_seq[i]) tx_cycle_by_seq[i] = -1;
   u_model.set_owned('{default_limit(SLOT_DEPTH, 0), default_limit(SLOT_DEPTH, 1),
                     default_limit(SLOT_DEPTH, 2)});
   if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no test named, give +test=<name>");
@@ -1212,6 +1220,8 @@ initial begin
     "grant_lost": test_grant_lost();
     "announce_lost": test_announce_lost();
     "health_degrade": test_health_degrade();
+    "order_long_stall": test_order_long_stall();
+    "fence_long_wait": test_fence_long_wait();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

@@ -274,11 +274,14 @@ module fer_host_bfm
 
   // Slots sent after the partner's last clean sequence and before the
   // contain point were never written by the partner, so they are poisoned.
+  // A window of half the sequence space or more means that the partner's
+  // last clean sequence is at or past the stop, and nothing was lost.
   task automatic resolve_outstanding();
     seq_t window = seq_distance(partner_clean, stop_seq);
+    bit window_valid = window < seq_t'(OldSlotDistance);
     foreach (outstanding_q[index]) begin
       seq_t offset = seq_distance(partner_clean, outstanding_q[index].seq);
-      bit lost = partner_cold || (offset != 0 && offset < window);
+      bit lost = partner_cold || (window_valid && offset != 0 && offset < window);
       poisoned_t entry;
       if (!stop_valid && !partner_cold) lost = 1'b0;
       if (lost) begin
