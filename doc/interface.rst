@@ -80,7 +80,7 @@ Ports
    * - ``phy_rx_valid_i``
      - in
      - ``NUM_LANES``
-     - receive word valid per lane, any pattern
+     - receive word valid per lane, with the gaps allowed in *Lanes*
    * - ``phy_rx_block_lock_i``
      - in
      - ``NUM_LANES``
@@ -356,9 +356,30 @@ A lane map changes only at a marker, and the marker already carries the new
 map. Enabled lanes outside the map (standby lanes) carry the markers and an
 all-zero idle word otherwise, so the partner keeps them locked. Lanes
 disabled in the registers drive ``phy_tx_elec_idle_o`` high and zero data.
-The receiver accepts any ``phy_rx_valid_i`` pattern and up to 128 UI (two
-words) of lane-to-lane skew. The details of lock, deskew and map adoption are
-in *Lane framing*.
+The receiver accepts up to 128 UI (two words) of lane-to-lane skew and a
+``phy_rx_valid_i`` pattern on each lane that keeps two limits:
+
+* no lane holds ``phy_rx_valid_i`` low for more than 4 cycles in a row;
+* the words sent in one transmit word time reach every enabled lane within 4
+  cycles of the first lane to deliver one of them, skew included.
+
+A PHY at 20 Gb/s delivers a 64-bit word in 15 cycles of 16, so it holds valid
+low in one cycle of 16 on each lane, at a phase of its own, and stays inside
+both limits with the full skew. Within them every word is delivered and the
+receive latency is as stated under *Performance*.
+
+A lane that delivers no valid word in 16 consecutive cycles (the silence
+limit) loses its lock. If ``phy_rx_valid_i`` of a lane that is locked, or
+confirming its lock, is low in cycles t to t+15, the lane is out of lock from
+cycle t+16 at the latest (``MAP_STATUS.LOCKED``), and it relocks on two
+markers once valid words return. Block lock low and electrical idle high drop
+the lock at once. On a lane of the active receive map the loss of lock
+triggers containment and, past the recovery delay, the recovery remap. On a
+standby lane it causes no containment episode, leaves the receive latency
+unchanged, and removes the lane from the maps that the block requests until it
+relocks. An active lane whose valid stops can also be dropped earlier, when
+the deskew FIFO of another active lane fills. The details of lock, deskew and
+map adoption are in *Lane framing*.
 
 Media streams
 -------------

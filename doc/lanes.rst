@@ -139,8 +139,9 @@ logical lane equals the lane's rank in the map.
    * - ``LANE_LOCKED``
      - the third bad or missing marker in a row
 
-Every state returns to ``LANE_SEARCH`` when block lock is low, electrical
-idle is high, the lane is disabled, or the deskew logic drops the lane. A
+Every state returns to ``LANE_SEARCH`` when block lock is low, electrical idle
+is high, the lane is disabled, the deskew logic drops the lane, or the lane
+has been silent for ``SilenceLimit`` cycles (see *Loss of lock by silence*). A
 locked lane writes every data word into its FIFO and skips the word in each
 marker slot. The first word after a marker slot is flagged as a start word,
 whether the marker was good or not, and a bad marker keeps the map and the
@@ -202,6 +203,50 @@ beat delivered has index 0.
    * - ``skew_error_o``
      - one-cycle pulse per skew or stall fault
 
+Loss of lock by silence
+-----------------------
+
+The lock states move only on valid words, so each lane also counts the cycles
+in a row with ``phy_valid_i`` low while it is in ``LANE_CONFIRM`` or
+``LANE_LOCKED``. A valid word or ``LANE_SEARCH`` clears the count. At the end
+of the ``SilenceLimit``-th such cycle (16, the silence limit of *Interface
+specification*) the lane returns to ``LANE_SEARCH`` as on any other loss of
+lock: its FIFO pointers and fill count are cleared, the marker count and miss
+count start again on the next marker, and the recovery fields of its last
+marker are dropped. ``lane_locked_o`` falls in the next cycle. The limit is
+four times the longest valid gap that *Interface specification* allows, so a
+lane inside those limits never reaches it.
+
+A lane out of lock takes no part in the candidate map, so no map that names
+it can be adopted until it relocks. If it is a lane of the active map,
+``active_lost_o`` rises with the fall of ``lane_locked_o`` and the reader
+leaves the adopted state. ``map_o`` keeps the active map until another one is
+adopted, so ``active_lost_o`` stays high, which is what starts containment and
+the recovery delay outside the lane framing. A standby lane that falls silent
+gates nothing, so the active lanes, their beats and the latency are not
+affected and no fault is raised. In both cases the lane relocks as from
+reset, on two good markers one period apart, once valid words return.
+
+While the read waits on a silent active lane, the other active lanes keep
+writing their FIFOs, and one of them can fill before the limit:
+
+* Inside a period, the first active FIFO to fill triggers the stall rule of
+  *Deskew and map adoption*. The silent lane, which lacks a word, is dropped
+  at once with a ``skew_error_o`` pulse, and the reader leaves the adopted
+  state. An active lane that stops inside a period can therefore lose its
+  lock before the silence limit.
+* At a boundary, or while no map is adopted, a full FIFO sends the reader
+  (or keeps it) waiting for the next boundary, and no lane is dropped. Each
+  full FIFO then discards its oldest word, so it never holds more than 8. The
+  silence limit drops the silent lane.
+
+No FIFO is written while it is full without a read or a discard in the same
+cycle. A discarded word never reaches a beat, because after either event the
+reader starts again only at a boundary where every lane of the candidate map
+holds a start word at its head. Flits lost meanwhile never reach the flit
+check. If the silent lane returns before the limit, the beat stream resumes at
+a later boundary and the flit check sees the missing flits as a sequence gap.
+
 Latency
 -------
 
@@ -211,14 +256,6 @@ to deliver it in cycle 0 is written into that lane's FIFO at the end of cycle
 widths, through a switch, for any skew within the window, and when the most
 skewed lane is on standby. Each lane FIFO covers 2 words (128 UI) of skew
 plus the difference of the valid gaps of two lanes.
-
-Limitations
------------
-
-A lane that stays locked while its valid is held low for good never misses a
-marker, so it keeps its lock. As an active lane it is dropped once another
-active lane's FIFO fills. Before a map is adopted, and as a standby lane in
-acquisition, it can hold back adoption of a map that includes it.
 
 Verification
 ------------
