@@ -523,6 +523,11 @@ Where requests meet
      - the write wins
    * - a degrade request from both sides at once
      - the module yields and grants the host's request
+   * - a switch request from the host or from software after the module's
+       transmitter has switched and before its receive map has followed
+     - the switch is still in progress, so the host's request is rejected and
+       the software request dropped, as given in *Reconfiguration and lane
+       health*, section *Requests during a switch*
 
 Performance
 -----------

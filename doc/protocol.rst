@@ -250,9 +250,9 @@ A side is idle, requesting, granting or switching.
    * - request
      - host requesting
      - none, the module yields
-   * - request for the granted map
-     - granting
-     - none, the grant repeats
+   * - request for the map being switched to
+     - granting or switching
+     - none
    * - request
      - otherwise
      - reject and remember the number
@@ -261,19 +261,23 @@ A side is idle, requesting, granting or switching.
      - switching, announce the own switch sequence
    * - switch announcement, or a marker with the granted map
      - granting
-     - the requester has switched, idle once the own transmitter has switched
+     - the requester is heard, the grant stops
    * - reject of the own request number
      - requesting
      - idle
 
 Any other message has no effect. A request is rejected when the side is not active, when a switch is in progress, or when a lane of the map is not locked. The requester accepts a grant even when the granter's switch sequence has passed, because each transmitter switches on its own sequence. A switch that was already granted goes ahead through containment, because both transmitters switch by position.
 
+A switch is in progress at a side from the grant or the request until both directions use the new map, that is, until its own transmitter has switched and its receive map is the new map. The granter also waits until the requester is heard. Both sides therefore stay busy after their own transmitter has switched, until the partner's switch marker arrives. A request that arrives in this window is rejected as during any switch in progress, in the granter and in the requester role, and its number is remembered. The requester goes idle on the reject and may ask again under a new number, which is granted once the window has closed. The window closes when the partner's switch marker arrives, which the switch sequences fix by position once the grant has been received, or when a recovery remap ends the switch (see below). The side stays busy until its receive map has followed so that a new request is checked against the map that the partner sends with, and so that at most one switch is in flight in each direction.
+
 When an active lane stays lost past the recovery delay, the recovery request and its map travel in the alignment markers. The partner switches its transmitter to that map at its next marker and the side adopts it from the markers and relocks. Containment runs as for any other trigger, and resync follows the relock.
+
+A recovery remap ends a switch in progress at both sides, with no switch completed. The partner ends it when it takes the recovery request, and the side that asked ends it when its receive map is the recovery map. The second matters because the partner has given up its own switch, so the receive map would never become the map of the switch and every later request would be rejected.
 
 Model checking
 --------------
 
-The protocol was model-checked with three Murphi models, run by ``make model`` outside CI. Each run must report no error within five minutes. The containment model runs twice, because its liveness check does not finish in that time at full size: once at the sizes below for safety and deadlock, and once cut down for liveness. Each rule choice is a boolean constant in its model. ``make model-variants`` sets each one to false in a copy, which restores the rule of the plan or of an earlier draft, and requires a counterexample, so every rule below is shown to matter.
+The protocol was model-checked with three Murphi models, run by ``make model`` outside CI. Each run must report no error within five minutes. The containment model runs twice, because its liveness check does not finish in that time at full size: once at the sizes below for safety and deadlock, and once cut down for liveness. Each rule choice is a boolean constant in its model. ``make model-variants`` sets each one to false in a copy, which restores the rule of the plan or of an earlier draft, and requires a counterexample, so every rule below is shown to matter. The switch model's ``BUSY_UNTIL_RECEIVED`` is the exception. Set to false, it lets a side go idle once its own transmitter has switched and the model still finds no error, because the rule is chosen for the checks of later requests and is not needed for the properties below, so it is not among the variants.
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +293,7 @@ The protocol was model-checked with three Murphi models, run by ``make model`` o
    * - ``switch.m``
      - request, grant, reject, announcement, collision, uncorrectable flits and containment during the switchover
      - 3 lane maps, marker every 2 flits, margin 1, sequence modulo 4, 1 request per side, 2 uncorrectable flits
-     - flits decoded with the map they were sent with, one map in both directions when neither side switches, every switch settles
+     - flits decoded with the map they were sent with, one map in both directions when neither side switches, an idle side with one map in both of its directions, every switch settles
    * - ``pipeline.m``
      - verdict, slot staging and buffer writes, fence condition, credit returns at flit formation, withholding, limit change at a flit boundary
      - 2 classes, 4 slots, 2 slots per flit, a flit every 3 cycles, 2 triggers
@@ -309,7 +313,7 @@ The latest results are below. The switch and pipeline figures were measured by `
      - about 74.6 million
      - no assertion or invariant failure over the whole state space (452 s of search on a shared machine), liveness check not finished, so ``make model`` fails on this model
    * - ``switch.m``
-     - 1,219,198
+     - 1,226,618
      - no error, liveness included
    * - ``pipeline.m``
      - 395,432

@@ -141,6 +141,9 @@ it builds.
      - the own switch marker passed and ``rx_map_i`` equal to the map (to
        ``SWITCH_IDLE``, with a pulse on ``switch_done_o`` in the next cycle)
 
+A recovery remap ends the switch from any state but ``SWITCH_IDLE``, without
+``switch_done_o`` (see *Recovery remap*).
+
 ``switch_busy_o`` is high in every state but ``SWITCH_IDLE``. The request
 number is the sequence of the first flit that carries the request. It is
 ``tx_seq_i`` until that flit is handed to the encoder and is held from then
@@ -153,7 +156,9 @@ A partner request is granted in ``SWITCH_IDLE`` and ``SWITCH_REQUEST`` when
 the link is active, its map is usable, its number has not been rejected, and
 no recovery request or answer is pending. In ``SWITCH_REQUEST`` this drops the
 own request, so the module yields to the host. Every other partner request
-is rejected, except repeats of the granted map while granting or settling.
+is rejected, except a request for the map being switched to in
+``SWITCH_GRANT``, ``SWITCH_ANNOUNCE`` and ``SWITCH_SETTLE``, which is
+ignored.
 The reject takes the next flit alone, with the request's number as its
 sequence argument, and the number of the last reject is kept. A request with
 that number is rejected again in any state, so that a late copy of a refused
@@ -164,6 +169,43 @@ transmitters switch by marker position and the receivers follow the markers.
 The receive framer adopts the map that the markers carry, so ``rx_map_i``
 changes when the partner's transmitter has switched, and the controller needs
 no receive command.
+
+Requests during a switch
+------------------------
+
+The unit stays busy after its own transmitter has switched until
+``rx_map_i`` is the new map, as the chapter *Link protocol* requires. In the
+granter role this window lasts from the own switch marker until the host's
+switch marker has been adopted, and in the requester role from the own
+switch marker until the host's, when the host switches later. Lane health
+asks for nothing in the window, because it compares against the receive map
+that is about to be replaced. The table gives what is seen when a request
+arrives in the window. It is the same in both roles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request in the window
+     - seen at the ports and registers
+   * - host request for another map
+     - the next flit that the module builds carries a reject with the
+       request's number, and only that flit. A later copy of that number is
+       rejected again. The switch in progress goes on unchanged.
+   * - host request for the map being switched to
+     - no answer. A copy that arrives after the window is granted as a new
+       switch.
+   * - software request (``CTRL.RCFG`` with ``RCFG_MAP``)
+     - dropped. No request is sent, and no second switch follows the one in
+       progress. Software must wait for ``LINK_STATUS.SWITCH`` to fall before
+       it asks again.
+
+In both roles ``MAP_STATUS`` shows the new transmit map and the old receive
+map during the window, and ``LINK_STATUS.SWITCH`` reads 1. One cycle after
+``rx_map_i`` becomes the new map, or two in the granter role when no
+announcement from the host was received, ``switch_busy_o`` falls and
+``switch_done_o`` pulses once, so ``LINK_STATUS.SWITCH`` clears,
+``CNT_SWITCHES`` counts one switch and ``IRQ_STATUS.SWITCH_DONE`` is set. A
+request whose verdict comes before ``switch_busy_o`` falls is rejected.
 
 Switch timing
 -------------
@@ -225,6 +267,13 @@ The transmit map switches to it at the next marker, and ``recovery_remap_o``
 pulses in the cycle after that marker. An answer ends a switch in progress,
 which returns to ``SWITCH_IDLE`` without ``switch_done_o``, and no new switch
 starts while an answer or a recovery request is pending.
+
+The side that asked for recovery also ends a switch in progress, in the cycle
+in which its request is met, without ``switch_done_o``. The partner gave up
+that switch when it took the recovery map, so ``rx_map_i`` would never become
+the map of the switch, and the unit would stay busy and reject every later
+request. A switch of the own transmitter that is already planned still lands
+at its marker, and no local request starts before it has.
 
 Limits
 ------

@@ -11,6 +11,7 @@ const
   GRANT_UNTIL_ANNOUNCED: true;
   REQUEST_NUMBERED: true;
   MARKER_ANNOUNCES: true;
+  BUSY_UNTIL_RECEIVED: true;
 
   MODULE: 0;
   HOST: 1;
@@ -100,6 +101,14 @@ begin
   end;
 end;
 
+-- both directions on the new map, or only the own transmitter in the rule of
+-- the earlier draft
+
+function settled(e: end_t): boolean;
+begin
+  return e.switched & (e.rx_map = e.target | !BUSY_UNTIL_RECEIVED);
+end;
+
 procedure receive(s: side_t; f: flit_t);
 begin
   alias e: link[s] do
@@ -108,9 +117,9 @@ begin
       e.rx_map := f.marker_map;
       if MARKER_ANNOUNCES & e.role = GRANTED & f.marker_map = e.target then
         e.announced := true;
-        if e.switched then
-          finish(s);
-        end;
+      end;
+      if (e.role = GRANTED & e.announced | e.role = SWITCHING) & settled(e) then
+        finish(s);
       end;
     end;
     assert f.map = e.rx_map "flit decoded with another lane map than it was sent with";
@@ -143,11 +152,12 @@ begin
       if e.role = REQUESTING & e.target = f.op_map then
         e.role := SWITCHING;
         e.switch_seq := switch_point(e.tx_seq);
+        e.switched := false;
       end;
     case OP_SWITCH:
       if e.role = GRANTED & e.target = f.op_map then
         e.announced := true;
-        if e.switched then
+        if settled(e) then
           finish(s);
         end;
       end;
@@ -164,15 +174,11 @@ var f: flit_t;
 begin
   alias e: link[s] do
     undefine f;
-    if (e.role = GRANTED | e.role = SWITCHING) & e.tx_seq = e.switch_seq then
+    if (e.role = GRANTED | e.role = SWITCHING) & !e.switched & e.tx_seq = e.switch_seq then
       e.tx_map := e.target;
-      if e.role = SWITCHING then
+      e.switched := true;
+      if (e.role = SWITCHING | e.announced) & settled(e) then
         finish(s);
-      else
-        e.switched := true;
-        if e.announced then
-          finish(s);
-        end;
       end;
     end;
 
@@ -190,15 +196,17 @@ begin
       f.op_map := e.target;
       f.op_seq := e.request;
     case GRANTED:
-      if GRANT_UNTIL_ANNOUNCED | !e.switched then
+      if (GRANT_UNTIL_ANNOUNCED & !e.announced) | (!GRANT_UNTIL_ANNOUNCED & !e.switched) then
         f.opcode := OP_GRANT;
         f.op_map := e.target;
         f.op_seq := e.switch_seq;
       end;
     case SWITCHING:
-      f.opcode := OP_SWITCH;
-      f.op_map := e.target;
-      f.op_seq := e.switch_seq;
+      if !e.switched then
+        f.opcode := OP_SWITCH;
+        f.op_map := e.target;
+        f.op_seq := e.switch_seq;
+      end;
     end;
     -- a reject takes one flit from any other message, which repeats anyway
     if e.reject then
@@ -291,6 +299,9 @@ end;
 invariant "both directions on one map when neither side is switching"
   (link[MODULE].role = IDLE & link[HOST].role = IDLE)
   -> link[MODULE].tx_map = link[HOST].tx_map;
+
+invariant "an idle side has both directions on one map"
+  BUSY_UNTIL_RECEIVED -> forall s: side_t do link[s].role = IDLE -> link[s].tx_map = link[s].rx_map end;
 
 liveness "switch settles"
   link[MODULE].role = IDLE & link[HOST].role = IDLE & !link[MODULE].reject & !link[HOST].reject
