@@ -141,7 +141,9 @@ it builds.
      - the own switch marker passed and ``rx_map_i`` equal to the map (to
        ``SWITCH_IDLE``, with a pulse on ``switch_done_o`` in the next cycle)
 
-A recovery remap ends the switch from any state but ``SWITCH_IDLE``, without
+An answer to the partner's recovery request ends the switch from any state
+but ``SWITCH_IDLE``, and a met recovery request of this side ends it from
+``SWITCH_GRANT``, ``SWITCH_ANNOUNCE`` and ``SWITCH_SETTLE``, both without
 ``switch_done_o`` (see *Recovery remap*).
 
 ``switch_busy_o`` is high in every state but ``SWITCH_IDLE``. The request
@@ -268,12 +270,13 @@ pulses in the cycle after that marker. An answer ends a switch in progress,
 which returns to ``SWITCH_IDLE`` without ``switch_done_o``, and no new switch
 starts while an answer or a recovery request is pending.
 
-The side that asked for recovery also ends a switch in progress, in the cycle
-in which its request is met, without ``switch_done_o``. The partner gave up
-that switch when it took the recovery map, so ``rx_map_i`` would never become
-the map of the switch, and the unit would stay busy and reject every later
-request. A switch of the own transmitter that is already planned still lands
-at its marker, and no local request starts before it has.
+The side that asked for recovery also ends a granted switch, in the cycle in
+which its request is met, without ``switch_done_o``. The partner gave up that
+switch when it took the recovery map, so ``rx_map_i`` would never become the
+map of the switch, and the unit would stay busy and reject every later
+request. A request that still waits for its answer goes on. A switch of the
+own transmitter that is already planned still lands at its marker, and no
+local request starts before it has.
 
 Limits
 ------
@@ -376,6 +379,12 @@ checks:
 * messages read from flits with sequence, viral and protocol verdicts, and
   ignored in uncorrectable and CRC-failed flits;
 * yielding when both sides request, against software and lane health;
+* in the granter and in the requester role, after the own switch and before
+  the receive map follows, a reject of a partner request for another map, no
+  answer to one for the new map, a dropped software request, and one
+  ``switch_done_o`` once the receive map follows;
+* a granted switch ended by a met recovery request, with the planned switch
+  of the own transmitter still landing before a new request;
 * recovery after the delay and not at it, its map, its end, the answer to a
   partner's request at the next marker, and the end of a switch by an answer.
 

@@ -199,7 +199,8 @@ module fer_reconfig
             reject_now = 1'b1;
           end
         end else if (state_q == SWITCH_IDLE) begin
-          if ((sw_start || health_start) && active && !recovery_switch && !recovery_req_q) begin
+          if ((sw_start || health_start) && active && !recovery_switch && !recovery_req_q
+              && !sched_armed) begin
             state_d  = SWITCH_REQUEST;
             target_d = local_map;
           end
@@ -219,7 +220,7 @@ module fer_reconfig
         if (heard) state_d = SWITCH_SETTLE;
       end
       SWITCH_ANNOUNCE: begin
-        if (partner_request) reject_now = 1'b1;
+        if (partner_request && (rejected_before || (partner_map != target_q))) reject_now = 1'b1;
         if (sched_switched) state_d = SWITCH_SETTLE;
       end
       SWITCH_SETTLE: begin
@@ -352,7 +353,12 @@ module fer_reconfig
   ) && (rx_recovery_map_i != tx_map_i) && !(answer_q && (answer_map_q == rx_recovery_map_i));
   assign answer_done = answer_q && sched_switched;
   assign recovery_switch = answer_start || answer_q;
-  assign abandon = answer_start && (state_q != SWITCH_IDLE);
+
+  // A met recovery request also ends a granted switch, because the partner
+  // gave it up when it took the recovery map and rx_map_i would never reach
+  // the target. A request still waiting for its answer goes on.
+  assign abandon = (answer_start && (state_q != SWITCH_IDLE))
+      || (own_recovered && (state_q inside {SWITCH_GRANT, SWITCH_ANNOUNCE, SWITCH_SETTLE}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

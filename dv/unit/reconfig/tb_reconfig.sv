@@ -1129,6 +1129,109 @@ module tb_reconfig;
     stream_on = 1'b0;
   endtask
 
+  // After its own transmitter has switched the unit stays busy until the
+  // receive map follows, in both roles, and a request in that window is
+  // refused.
+  task automatic check_window_refusals(input lane_map_t switching_to, input lane_map_t other,
+                                       input seq_t number, input string what);
+    int mark = sent_log.size();
+    bit found;
+    host_op  = RCFG_REQUEST;
+    host_map = other;
+    host_seq = number;
+    await_reject(number, 100, found);
+    check(found && switch_busy, $sformatf("%s: request in the window not rejected", what));
+    host_map = switching_to;
+    host_seq = number + seq_t'(1);
+    wait_flits(6);
+    host_op = RCFG_NONE;
+    software_request(8'h5a);
+    wait_flits(6);
+    for (int index = mark; index < sent_log.size(); index++) begin
+      sent_t entry = sent_log[index];
+      bit allowed = entry.op == RCFG_NONE || (entry.op == RCFG_REJECT && entry.switch_seq == number);
+      check(
+          allowed, $sformatf(
+          "%s: flit %0d carried %0d for %h in the window", what, entry.seq, entry.op, entry.lane_map
+          ));
+    end
+    check(switch_busy && done_pulses == 0, $sformatf("%s: the window closed early", what));
+    rx_map = switching_to;
+    repeat (4) @(negedge clk);
+    check(done_pulses == 1 && !switch_busy, $sformatf(
+          "%s: %0d done pulses once the receive map followed", what, done_pulses));
+    mark = sent_log.size();
+    wait_flits(6);
+    check(sent_none_since(mark, RCFG_REQUEST), $sformatf(
+          "%s: the software request of the window was kept", what));
+    done_pulses = 0;
+  endtask
+
+  task automatic test_window();
+    bit found;
+    sent_t entry;
+    $display("window: requests after the own switch, before the receive map");
+    if (NUM_LANES != 8) return;
+    reset_dut();
+    stream_on = 1'b1;
+    wait_flits(20);
+
+    // granter role, the requester heard by its announcement
+    host_op  = RCFG_REQUEST;
+    host_map = 8'h0f;
+    host_seq = 12'd300;
+    await_sent_op(RCFG_GRANT, 200, found, entry);
+    check(found, "window: no grant");
+    host_op  = RCFG_SWITCH;
+    host_seq = seq_t'(flits_received + 90);
+    while (tx_map != 8'h0f) @(negedge clk);
+    host_op = RCFG_NONE;
+    wait_flits(2);
+    check_window_refusals(8'h0f, 8'hf0, 12'd310, "window, granter");
+
+    // requester role, the own transmitter switching first
+    software_request(8'hff);
+    await_sent_op(RCFG_REQUEST, 200, found, entry);
+    check(found, "window: no request");
+    host_op  = RCFG_GRANT;
+    host_map = 8'hff;
+    host_seq = seq_t'(flits_received + 200);
+    await_sent_op(RCFG_SWITCH, 200, found, entry);
+    host_op = RCFG_NONE;
+    while (tx_map != 8'hff) @(negedge clk);
+    wait_flits(2);
+    check_window_refusals(8'hff, 8'h3c, 12'd320, "window, requester");
+
+    // A met recovery request ends a granted switch, which the partner gave
+    // up, and the own switch that was planned still lands first.
+    recovery_delay = 16'd50;
+    host_op = RCFG_REQUEST;
+    host_map = 8'h3c;
+    host_seq = 12'd330;
+    await_sent_op(RCFG_GRANT, 200, found, entry);
+    host_op = RCFG_NONE;
+    rx_lane_locked[6] = 1'b0;
+    rx_active_lost = 1'b1;
+    while (!tx_recovery_req) @(negedge clk);
+    rx_map = tx_recovery_map;
+    rx_active_lost = 1'b0;
+    repeat (4) @(negedge clk);
+    check(!switch_busy && done_pulses == 0 && remap_pulses == 1,
+          "window: recovery did not end the granted switch");
+    if (tx_map != 8'h3c) begin
+      int mark = sent_log.size();
+      software_request(8'hff);
+      while (tx_map != 8'h3c) @(negedge clk);
+      wait_flits(2);
+      check(sent_none_since(mark, RCFG_REQUEST), "window: request before the planned switch");
+    end
+    rx_lane_locked[6] = 1'b1;
+    software_request(8'hff);
+    await_sent_op(RCFG_REQUEST, 200, found, entry);
+    check(found && entry.lane_map == 8'hff, "window: no request after the recovery");
+    stream_on = 1'b0;
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -1143,6 +1246,7 @@ module tb_reconfig;
     test_partner_refused();
     test_verdicts();
     test_both();
+    test_window();
     test_recovery();
     $display("x8 to x4 from grant to done: at most %0d cycles", worst_degrade);
     $display("%0d checks, %0d errors", checks, errors);
