@@ -121,6 +121,25 @@ module fer_ref_model
   int delivered_since[NumClasses];
   int credit_checks;
 
+  // lane switch, seen from the host's end of the link
+  typedef struct {
+    logic [7:0] map;
+    int         last_index;
+    int         copies;
+    int         rejects;
+  } window_request_t;
+
+  bit switch_open;
+  logic [7:0] switch_module_from;
+  logic [7:0] switch_host_from;
+  logic [7:0] switch_to;
+  bit switch_module_moved;
+  bit switch_host_moved;
+  window_request_t window_request[seq_t];
+  int window_rejects_owed[seq_t];
+  bit window_ignored[seq_t];
+  int window_checked;
+
   // module transmit flits
   bit module_seq_known;
   seq_t module_next_seq;
@@ -172,6 +191,8 @@ module fer_ref_model
     credit_fault = 1'b0;
     owned_set = 1'b0;
     credit_checks = 0;
+    switch_open = 1'b0;
+    window_checked = 0;
     module_seq_known = 1'b0;
     module_flits = 0;
     module_payload_slots = 0;
@@ -447,6 +468,104 @@ module fer_ref_model
       for (int c = 0; c < NumClasses; c++) returned_since[c] += fields.credit_return[c];
   endfunction
 
+  // A switch is in progress at the module from the grant until its own
+  // transmitter has switched and its receive map is the new map. A host
+  // request that the host sends after a module flit on the new map reached
+  // it, and at least two flits before its own first flit on that map, reaches
+  // the module inside that window. A request for another map is then
+  // rejected in one flit per copy, and one for the new map gets no answer.
+  // Later requests are not predicted, because the window closes a few
+  // cycles after the host's switch marker arrives.
+
+  function automatic void switch_begin(logic [7:0] module_from, logic [7:0] host_from,
+                                      logic [7:0] to);
+    if (switch_open && switch_to == to) return;
+    switch_open = 1'b1;
+    switch_module_from = module_from;
+    switch_host_from = host_from;
+    switch_to = to;
+    switch_module_moved = 1'b0;
+    switch_host_moved = 1'b0;
+    window_request.delete();
+  endfunction
+
+  function automatic bit in_window();
+    return switch_open && switch_module_moved && !switch_host_moved;
+  endfunction
+
+  // the host's first flit on the new map settles which requests were inside
+  function automatic void window_close(int index);
+    foreach (window_request[number]) begin
+      int expected;
+      if (window_request[number].last_index > index - 2) continue;
+      expected = window_request[number].map == switch_to ? 0 : window_request[number].copies;
+      window_checked++;
+      if (window_request[number].rejects > expected)
+        fail($sformatf(
+             "host request %0d for %b in the switch window rejected %0d times, expected %0d",
+             number,
+             window_request[number].map,
+             window_request[number].rejects,
+             expected
+             ));
+      else if (window_request[number].rejects < expected)
+        window_rejects_owed[number] = expected - window_request[number].rejects;
+      if (expected == 0) window_ignored[number] = 1'b1;
+    end
+    window_request.delete();
+  endfunction
+
+  // host flits as sent, with the map they were sent on
+  function automatic void switch_host_flit(flit_t flit, logic [7:0] map, logic [7:0] module_map);
+    flit_fields_t fields;
+    int index;
+    if (!crc_good(flit)) return;
+    fields = decode_flit(flit);
+    index  = host_flits.size() - 1;
+    if (fields.opcode == 4'd2) switch_begin(module_map, map, fields.lane_map);
+    if (!switch_open) return;
+    if (!switch_host_moved && map == switch_to && map != switch_host_from) begin
+      switch_host_moved = 1'b1;
+      window_close(index);
+    end else if (map != switch_to && map != switch_host_from) begin
+      // a recovery remap ended the switch
+      switch_open = 1'b0;
+      window_request.delete();
+    end
+    if (fields.opcode == 4'd1 && in_window()) begin
+      seq_t number;
+      number = fields.switch_seq;
+      if (!window_request.exists(number)) window_request[number] = '{fields.lane_map, index, 0, 0};
+      window_request[number].last_index = index;
+      window_request[number].copies++;
+    end
+  endfunction
+
+  // clean module flits as the host received them, with the map it received on
+  function automatic void switch_module_flit(flit_t flit, logic [7:0] map, logic [7:0] host_map);
+    flit_fields_t fields;
+    seq_t number;
+    fields = decode_flit(flit);
+    number = fields.switch_seq;
+    if (fields.opcode == 4'd2) switch_begin(map, host_map, fields.lane_map);
+    if (switch_open && map == switch_to && map != switch_module_from) switch_module_moved = 1'b1;
+    if (in_window() && fields.opcode == 4'd1)
+      fail($sformatf("module asked for %b while its switch to %b was in progress", fields.lane_map,
+                     switch_to));
+    if (in_window() && fields.opcode == 4'd2 && fields.lane_map != switch_to)
+      fail($sformatf("module granted %b while its switch to %b was in progress", fields.lane_map,
+                     switch_to));
+    if (fields.opcode != 4'd3) return;
+    if (window_request.exists(number)) begin
+      window_request[number].rejects++;
+    end else if (window_rejects_owed.exists(number)) begin
+      window_rejects_owed[number]--;
+      if (window_rejects_owed[number] == 0) window_rejects_owed.delete(number);
+    end else if (window_ignored.exists(number)) begin
+      fail($sformatf("module rejected request %0d for the map it was switching to", number));
+    end
+  endfunction
+
   // the host lost lock on a lane, so the next flit it frames may be any
   function automatic void module_lanes_lost();
     module_seq_known = 1'b0;
@@ -563,6 +682,8 @@ module fer_ref_model
     if (pending_host(0) > 0) fail($sformatf("%0d slots never reached the host", pending_host(0)));
     if (token_open) fail("a commit token is still waiting");
     if (trigger_expected) fail("an expected containment never fenced");
+    foreach (window_rejects_owed[number])
+      fail($sformatf("host request %0d in the switch window was never rejected", number));
   endfunction
 
   // port monitors

@@ -168,6 +168,7 @@ package fer_ref_pkg;
   localparam int StatusSwitch = 5;
   localparam int StatusCommitPending = 6;
   localparam int StatusCommitRefused = 7;
+  localparam int CauseLockLoss = 6;
   localparam int CauseEpisode = 8;
   localparam int VerdictUncorrectable = 1;
   localparam int VerdictCrc = 2;

@@ -113,6 +113,7 @@ always @(negedge clk) begin
     flit   = u_host.sent_flit_q[sent_seen].flit;
     fields = decode_flit(flit);
     u_model.host_sent(flit);
+    u_model.switch_host_flit(flit, u_host.sent_flit_q[sent_seen].map, tx_map);
     rx_map = u_host.sent_flit_q[sent_seen].map;
     if (switch_watch && !host_switch_seen && rx_map == switch_target) begin
       host_switch_seen = 1'b1;
@@ -151,6 +152,7 @@ always @(negedge clk) begin
           && u_host.recv_flit_q[recv_seen].verdict != fer_tb_pkg::VERDICT_CRC;
     u_model.module_flit(flit, clean, u_host.recv_flit_q[recv_seen].accepted);
     if (u_host.rx_map != 0) tx_map = u_host.rx_map;
+    if (clean) u_model.switch_module_flit(flit, tx_map, rx_map);
     if (clean && fields.opcode == 4'd1) module_requests_seen++;
     if (clean && fields.opcode == 4'd2) module_grants_seen++;
     if (switch_watch && clean && grant_cycle < 0 && fields.opcode == 4'd2)
@@ -1222,6 +1224,10 @@ initial begin
     "health_degrade": test_health_degrade();
     "order_long_stall": test_order_long_stall();
     "fence_long_wait": test_fence_long_wait();
+    "valid_stuck_active": test_valid_stuck_active();
+    "valid_stuck_standby": test_valid_stuck_standby();
+    "switch_window": test_switch_window();
+    "valid_stuck_adopt": test_valid_stuck_adopt();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

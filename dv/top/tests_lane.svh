@@ -1,4 +1,11 @@
-// order across a long stall
+// receive lanes whose valid stops, the busy window after a switch, and order
+// across a long stall
+
+// The silence limit: a locked lane with valid low in cycles t to t+15 is out
+// of lock from t+16. The check reads the lock a few cycles later, because
+// the channel's output register and the register read come in between.
+localparam int ValidLossCycles = 16;
+localparam int ValidLossSlack = 4;
 
 // waits at a falling edge until the host is about to build the flit with
 // this sequence
@@ -133,4 +140,399 @@ task automatic test_fence_long_wait();
         "%0d fences for one bad flit", u_model.fences - fences_before));
   full_load();
   cycles(3000);
+endtask
+
+// Stops a lane's valid just before it would deliver a marker, so the reader
+// waits at the period boundary, where the stall rule drops no lane and only
+// the silence limit can.
+task automatic stop_valid_at_marker(int lane);
+  int waited;
+  waited = 0;
+  while (u_to_module.next_word(lane)[63:32] != fer_tb_pkg::MarkerPattern && waited < 2000) begin
+    tick();
+    waited++;
+  end
+  check(u_to_module.next_word(lane)[63:32] == fer_tb_pkg::MarkerPattern, $sformatf(
+        "no marker queued on lane %0d", lane));
+  u_to_module.stop_valid(lane);
+endtask
+
+// lock of one receive lane, read from the map status register
+task automatic read_lane_locked(int lane, output bit locked);
+  logic [31:0] data;
+  apb_read(RegMapStatus, data);
+  locked = data[16+lane];
+endtask
+
+// The lane must lose its lock once it has delivered no valid word for longer
+// than the bound of the specification. The register read adds a few cycles.
+task automatic check_valid_loss_unlocks(int lane, string what);
+  bit locked;
+  cycles(ValidLossCycles + ValidLossSlack);
+  read_lane_locked(lane, locked);
+  check(!locked, $sformatf(
+        "%s: lane %0d still locked %0d cycles after its valid stopped, the bound is %0d",
+        what,
+        lane,
+        ValidLossCycles + ValidLossSlack,
+        ValidLossCycles
+        ));
+endtask
+
+// waits for a lane to lock again once its valid is back
+task automatic wait_lane_relock(int lane, string what);
+  bit locked;
+  int reads;
+  reads = 0;
+  do begin
+    cycles(100);
+    read_lane_locked(lane, locked);
+    reads++;
+  end while (!locked && reads < 100);
+  check(locked, $sformatf("%s: lane %0d not locked again after its valid came back", what, lane));
+endtask
+
+// A software switch that is not timed. The timing monitor numbers the valid
+// words of each lane, so after a lane lost words its index no longer matches
+// the host's, and switch_link cannot find the host's flits on the pins.
+task automatic switch_untimed(logic [7:0] target);
+  logic [31:0] switches_before;
+  logic [31:0] data;
+  int waited;
+  apb_read(RegCountSwitches, switches_before);
+  apb_write(RegRcfgMap, 32'(target));
+  apb_write(RegCommand, CommandRcfg);
+  waited = 0;
+  do begin
+    cycles(50);
+    apb_read(RegLinkStatus, data);
+    waited += 50;
+  end while ((data[StatusSwitch] || u_host.tx_map != target || u_host.rx_map != target)
+             && waited < 5000);
+  check(u_host.tx_map == target && u_host.rx_map == target, $sformatf(
+        "switch to %b not done (host sends on %b, receives on %b)",
+        target,
+        u_host.tx_map,
+        u_host.rx_map
+        ));
+  check(!data[StatusSwitch], $sformatf("block still switching to %b", target));
+  check(u_host.switch_state == fer_tb_pkg::SWITCH_IDLE, $sformatf(
+        "host still in %s after the switch to %b", u_host.switch_state.name(), target));
+  apb_check(RegMapStatus, {16'h0, target, target}, 32'h0000_FFFF);
+  apb_check(RegCountSwitches, switches_before + 1);
+endtask
+
+// A receive lane of the active map stops its valid under full load, just
+// before a marker, with block lock high and electrical idle low. The lane
+// loses its lock within the silence limit, which is one containment episode.
+// The 8-lane build asks the host through its markers for four lanes without
+// it, and traffic resumes on them. The 4-lane build has no other map, so it
+// stays in containment until the lane returns.
+task automatic test_valid_stuck_active();
+  localparam int Lane = 3;
+  logic [31:0] recoveries_before;
+  logic [31:0] data;
+  int episodes_before;
+  int host_episodes_before;
+  int delivered_before;
+  int waited;
+  wait_link_up("valid stuck on an active lane");
+  full_load();
+  cycles(2000);
+  apb_read(RegCountRecovery, recoveries_before);
+  apb_write(RegCauseLog, 32'h1);
+  episodes_before = u_model.episodes;
+  host_episodes_before = u_host.episodes;
+  stop_valid_at_marker(Lane);
+  check_valid_loss_unlocks(Lane, "active lane");
+
+  if (NUM_LANES == 8) begin
+    waited = 0;
+    while (waited < 30000 && !(host_active() && rst_n && !viral && !u_host.tx_map[Lane])) begin
+      tick();
+      waited++;
+    end
+    measure("valid_stuck_recovery_cycles", waited);
+    check(!u_host.tx_map[Lane] && $countones(u_host.tx_map) == 4, $sformatf(
+          "host still sends on %b after lane %0d stopped", u_host.tx_map, Lane));
+    wait_link_up("resync after the recovery");
+    apb_read(RegMapStatus, data);
+    check(data[15:8] == u_host.tx_map && data[7:0] == u_host.rx_map, $sformatf(
+          "block maps %h, host sends on %b and receives on %b",
+          data[15:0],
+          u_host.tx_map,
+          u_host.rx_map
+          ));
+    check_counter(RegCountRecovery, recoveries_before + 1, "recovery");
+  end else begin
+    // the link holds in containment while the only map has a lost lane
+    cycles(5000);
+    check(viral, "the 4-lane build left containment with a lane of its only map lost");
+    u_to_module.release_lane(Lane);
+    wait_link_up("resync after the lane came back");
+  end
+
+  apb_read(RegCauseLog, data);
+  check(data[0] && data[7:4] == CauseLockLoss, $sformatf(
+        "cause log %h, expected the loss of lock as the first cause", data));
+  check(u_model.episodes == episodes_before + 1, $sformatf(
+        "%0d episodes for one lane whose valid stopped", u_model.episodes - episodes_before));
+  check(u_host.episodes == host_episodes_before + 1, $sformatf(
+        "the host saw %0d episodes for one lane whose valid stopped",
+        u_host.episodes - host_episodes_before
+        ));
+
+  // traffic resumes, and the lane comes back into use once it is released
+  delivered_before = u_model.delivered;
+  cycles(3000);
+  check(u_model.delivered > delivered_before + 100, $sformatf(
+        "only %0d slots delivered after the link came back", u_model.delivered - delivered_before));
+  if (NUM_LANES == 8) begin
+    u_to_module.release_lane(Lane);
+    wait_lane_relock(Lane, "standby lane");
+    switch_untimed(FullMap);
+  end
+  check(u_model.episodes == episodes_before + 1, "containment again after the lane came back");
+  cycles(2000);
+endtask
+
+// A standby lane at x4 stops its valid. It loses its lock without an
+// episode, and the active lanes keep the receive latency of exactly 10.
+task automatic test_valid_stuck_standby();
+  localparam int Lane = 5;
+  longint took;
+  wait_link_up("valid stuck on a standby lane");
+  disable_lane_health();
+  full_load();
+  cycles(1000);
+  switch_link(8'h0F, SwitchByHost, took);
+  drain_both_ways();
+  u_to_module.stop_valid(Lane);
+  check_valid_loss_unlocks(Lane, "standby lane");
+  clear_latency_figures();
+  latency_rounds(200);
+  u_to_module.release_lane(Lane);
+  wait_lane_relock(Lane, "standby lane");
+  full_load();
+  cycles(2000);
+  check(u_model.episodes == 0, $sformatf("%0d episodes for a standby lane", u_model.episodes));
+endtask
+
+localparam logic [11:0] RegIrqStatus = 12'h0C0;
+localparam logic [31:0] IrqSwitchDone = 32'h0000_0040;
+localparam int WindowHostMargin = 128;
+localparam int WindowHostRequest = 0;
+localparam int WindowHostSameMap = 1;
+localparam int WindowSoftware = 2;
+
+// Waits until the block's transmitter has switched to the target while the
+// host still sends on its old map, with its own switch far enough ahead for
+// a request to reach the block before it.
+task automatic wait_switch_window(logic [7:0] target, logic [7:0] host_from, string what);
+  int waited;
+  logic [31:0] data;
+  waited = 0;
+  while (u_host.rx_map != target && waited < 5000) begin
+    tick();
+    waited++;
+  end
+  check(u_host.rx_map == target && u_host.tx_map == host_from && u_host.switch_seq_valid
+          && fer_tb_pkg::seq_distance(u_host.tx_seq, u_host.switch_seq) >= 16
+          && fer_tb_pkg::seq_distance(u_host.tx_seq, u_host.switch_seq) < SeqSpace / 2, $sformatf(
+        "%s: no window (host receives on %b, sends on %b, at %0d, switches at %0d)",
+        what,
+        u_host.rx_map,
+        u_host.tx_map,
+        u_host.tx_seq,
+        u_host.switch_seq
+        ));
+  apb_read(RegMapStatus, data);
+  check(data[7:0] == target && data[15:8] == host_from, $sformatf(
+        "%s: map status %h in the window, expected transmit %b and receive %b",
+        what,
+        data[15:0],
+        target,
+        host_from
+        ));
+  apb_read(RegLinkStatus, data);
+  check(data[StatusSwitch], $sformatf("%s: switch status clear in the window", what));
+endtask
+
+// A request arrives after the block's own transmitter has switched and before
+// its receive map has followed, with the block as granter (the host asked)
+// and as requester (software asked). A host request for another map is
+// rejected once, one for the map being switched to gets no answer, and a
+// software request is dropped. The switch in progress finishes once, and
+// no second switch follows.
+task automatic switch_window_round(bit block_requests, int kind, logic [7:0] target,
+                                   logic [7:0] other);
+  string what;
+  logic [7:0] host_from;
+  logic [31:0] switches_before;
+  logic [31:0] data;
+  int requests_before;
+  int checked_before;
+  longint took;
+  what = $sformatf("%s, %s", block_requests ? "block requests" : "host requests",
+                   kind == WindowHostRequest ? "host asks for another map" :
+                   kind == WindowHostSameMap ? "host asks for the same map" : "software asks");
+  host_from = u_host.tx_map;
+  apb_read(RegCountSwitches, switches_before);
+  apb_write(RegIrqStatus, IrqSwitchDone);
+  checked_before = u_model.window_checked;
+  fork
+    switch_link(target, block_requests ? SwitchBySoftware : SwitchByHost, took);
+    begin
+      wait_switch_window(target, host_from, what);
+      requests_before = module_requests_seen;
+      case (kind)
+        WindowHostRequest: u_host.send_stray_request(other);
+        WindowHostSameMap: u_host.send_stray_request(target);
+        default: begin
+          apb_write(RegRcfgMap, 32'(other));
+          apb_write(RegCommand, CommandRcfg);
+        end
+      endcase
+      cycles(8);
+      apb_read(RegMapStatus, data);
+      check(data[15:8] == host_from, $sformatf(
+            "%s: the receive map followed before the request arrived", what));
+    end
+  join
+  check(took >= 0, $sformatf("%s: the switch to %b did not finish", what, target));
+
+  // one switch done, and nothing follows it
+  cycles(1500);
+  check_counter(RegCountSwitches, switches_before + 1, what);
+  apb_read(RegIrqStatus, data);
+  check((data & IrqSwitchDone) != 0, $sformatf("%s: switch done not raised", what));
+  apb_check(RegMapStatus, {16'h0, target, target}, 32'h0000_FFFF);
+  check(u_host.tx_map == target && u_host.rx_map == target, $sformatf(
+        "%s: host sends on %b and receives on %b", what, u_host.tx_map, u_host.rx_map));
+  if (kind == WindowSoftware)
+    check(module_requests_seen == requests_before, $sformatf(
+          "%s: the block sent a request after the dropped software request", what));
+  else
+    check(u_model.window_checked == checked_before + 1, $sformatf(
+          "%s: the model judged %0d requests in the window",
+          what,
+          u_model.window_checked - checked_before
+          ));
+endtask
+
+task automatic test_switch_window();
+  wait_link_up("switch window");
+  full_load();
+  u_host.switch_margin = WindowHostMargin;
+  cycles(2000);
+  switch_window_round(1'b0, WindowHostRequest, 8'h0F, 8'hF0);
+  switch_window_round(1'b0, WindowHostSameMap, 8'hFF, 8'h0F);
+  switch_window_round(1'b0, WindowSoftware, 8'h0F, 8'h3C);
+  switch_window_round(1'b1, WindowHostRequest, 8'hFF, 8'hF0);
+  switch_window_round(1'b1, WindowHostSameMap, 8'h0F, 8'hFF);
+  switch_window_round(1'b1, WindowSoftware, 8'hFF, 8'h3C);
+  check(u_model.episodes == 0, $sformatf("%0d episodes during the switches", u_model.episodes));
+  u_host.switch_margin = 8;
+  cycles(2000);
+endtask
+
+// waits until the block's grant for the host's request has reached the host
+task automatic wait_host_granted(string what);
+  int waited;
+  waited = 0;
+  while (!(u_host.switch_state == fer_tb_pkg::SWITCH_ANNOUNCING && u_host.switch_seq_valid)
+         && waited < 5000) begin
+    tick();
+    waited++;
+  end
+  check(u_host.switch_state == fer_tb_pkg::SWITCH_ANNOUNCING, $sformatf(
+        "%s: the host's request was not granted", what));
+endtask
+
+// waits for the link to be active on maps without the lane in both places
+task automatic wait_active_without(int lane, string what);
+  int waited;
+  waited = 0;
+  while (waited < 30000 && !(host_active() && rst_n && !viral && !u_host.tx_map[lane])) begin
+    tick();
+    waited++;
+  end
+  measure("valid_stuck_recovery_cycles", waited);
+  wait_link_up(what);
+endtask
+
+// A lane of a map that is being adopted stops its valid after the block has
+// granted the host's switch and before the host's switch marker. At x8 to
+// x4 the lane is also in the active map, so its loss of lock is a
+// containment episode, and the recovery remap leaves it and ends the switch
+// at both sides. At x4 to x4 the lane is on standby until the switch, and no
+// map that names it is adopted until it relocks once its valid returns.
+task automatic test_valid_stuck_adopt();
+  localparam int ActiveLane = 2;
+  localparam int StandbyLane = 5;
+  logic [31:0] recoveries_before;
+  logic [31:0] switches_before;
+  logic [31:0] data;
+  int episodes_before;
+  int delivered_before;
+  longint took;
+  wait_link_up("valid stuck on a map being adopted");
+  full_load();
+  cycles(2000);
+
+  // x8 to x4 with the lane in both maps
+  apb_read(RegCountRecovery, recoveries_before);
+  episodes_before = u_model.episodes;
+  u_host.request_switch(8'h0F);
+  wait_host_granted("x8 to x4");
+  u_to_module.stop_valid(ActiveLane);
+  check_valid_loss_unlocks(ActiveLane, "x8 to x4");
+  wait_active_without(ActiveLane, "recovery during a switch");
+  apb_read(RegMapStatus, data);
+  check(data[15:8] == u_host.tx_map && !data[8+ActiveLane] && $countones(data[15:8]) == 4,
+        $sformatf("x8 to x4: block receives on %b, host sends on %b", data[15:8], u_host.tx_map));
+  apb_read(RegLinkStatus, data);
+  check(!data[StatusSwitch], "x8 to x4: the recovery did not end the block's switch");
+  check(u_host.switch_state == fer_tb_pkg::SWITCH_IDLE, $sformatf(
+        "x8 to x4: host still in %s after the recovery", u_host.switch_state.name()));
+  check_counter(RegCountRecovery, recoveries_before + 1, "recovery");
+  check(u_model.episodes == episodes_before + 1, $sformatf(
+        "x8 to x4: %0d episodes for one lane whose valid stopped",
+        u_model.episodes - episodes_before
+        ));
+  delivered_before = u_model.delivered;
+  cycles(2000);
+  check(u_model.delivered > delivered_before + 100, "x8 to x4: traffic did not resume");
+  u_to_module.release_lane(ActiveLane);
+  wait_lane_relock(ActiveLane, "x8 to x4");
+  switch_untimed(FullMap);
+
+  // x4 to x4 with the lane on standby until the switch
+  switch_untimed(8'h0F);
+  apb_read(RegCountSwitches, switches_before);
+  u_host.request_switch(8'hF0);
+  wait_host_granted("x4 to x4");
+  u_to_module.stop_valid(StandbyLane);
+  check_valid_loss_unlocks(StandbyLane, "x4 to x4");
+  cycles(3000);
+  apb_read(RegMapStatus, data);
+  check(data[15:8] != 8'hF0, "x4 to x4: a map with a lane out of lock was adopted");
+  u_to_module.release_lane(StandbyLane);
+  wait_lane_relock(StandbyLane, "x4 to x4");
+  cycles(2000);
+  wait_link_up("x4 to x4 after the lane came back");
+  apb_check(RegMapStatus, 32'h0000_F0F0, 32'h0000_FFFF);
+  apb_read(RegLinkStatus, data);
+  check(!data[StatusSwitch], "x4 to x4: block still switching after the adoption");
+  check(u_host.switch_state == fer_tb_pkg::SWITCH_IDLE && u_host.tx_map == 8'hF0
+          && u_host.rx_map == 8'hF0, $sformatf(
+        "x4 to x4: host in %s, sends on %b, receives on %b",
+        u_host.switch_state.name(),
+        u_host.tx_map,
+        u_host.rx_map
+        ));
+  check_counter(RegCountSwitches, switches_before + 1, "x4 to x4 switch");
+  delivered_before = u_model.delivered;
+  cycles(3000);
+  check(u_model.delivered > delivered_before + 100, "x4 to x4: traffic did not resume");
 endtask

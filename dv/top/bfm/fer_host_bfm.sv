@@ -134,6 +134,9 @@ module fer_host_bfm
   bit own_switched;
   bit partner_heard;
   bit [7:0] rx_map_at_grant;
+  bit stray_request_next;
+  bit [7:0] stray_request_map;
+  seq_t stray_request_number;
   int unsigned switches;
   int unsigned switch_rejects;
   bit recovery_req;
@@ -212,6 +215,14 @@ module fer_host_bfm
     switch_map = map;
     switch_seq_valid = 1'b0;
     request_numbered = 1'b0;
+  endtask
+
+  // The next flit carries a request for this map, numbered with its own
+  // sequence, whatever the switch state. It stands for a late or stray copy
+  // of a request, which the partner answers by its own rules.
+  task automatic send_stray_request(input bit [7:0] map);
+    stray_request_next = 1'b1;
+    stray_request_map  = map;
   endtask
 
   // ask the partner, through the markers, to send on this map
@@ -438,7 +449,7 @@ module fer_host_bfm
   // first flit after a marker at least switch_margin flits after this one
   function automatic seq_t next_switch_seq();
     int ahead = FlitsPerMarker - tx_period_flits;
-    if (ahead < switch_margin) ahead += FlitsPerMarker;
+    while (ahead < switch_margin) ahead += FlitsPerMarker;
     return tx_seq + seq_t'(ahead);
   endfunction
 
@@ -447,6 +458,14 @@ module fer_host_bfm
       control.opcode = OP_REJECT;
       control.switch_seq = reject_number;
       reject_next = 1'b0;
+      return;
+    end
+    if (stray_request_next) begin
+      control.opcode = OP_REQUEST;
+      control.lane_map = stray_request_map;
+      control.switch_seq = tx_seq;
+      stray_request_number = tx_seq;
+      stray_request_next = 1'b0;
       return;
     end
     case (switch_state)
@@ -464,6 +483,10 @@ module fer_host_bfm
           switch_seq = next_switch_seq();
           switch_seq_valid = 1'b1;
         end
+
+        // the grant stops once the requester is heard, the announcement at
+        // the own switch
+        if (switch_state == SWITCH_GRANTING ? partner_heard : own_switched) return;
         control.opcode = switch_state == SWITCH_GRANTING ? OP_GRANT : OP_SWITCH;
         control.lane_map = switch_map;
         control.switch_seq = switch_seq;
@@ -488,7 +511,9 @@ module fer_host_bfm
           reject_request(control.switch_seq);
           return;
         end
-        if (switch_state == SWITCH_GRANTING && control.lane_map == switch_map) return;
+        if ((switch_state == SWITCH_GRANTING || switch_state == SWITCH_ANNOUNCING)
+            && control.lane_map == switch_map)
+          return;
 
         // the module yields when both sides ask at once
         if (switch_state == SWITCH_REQUESTED) return;
@@ -529,11 +554,15 @@ module fer_host_bfm
 
   // The grant repeats past the own switch until the requester is heard, by
   // its announcement or by its markers carrying the map, because every flit
-  // that carried the grant may have been lost.
-  task automatic grant_step();
-    if (switch_state != SWITCH_GRANTING) return;
-    if (rx_map == switch_map && rx_map_at_grant != switch_map) partner_heard = 1'b1;
-    if (partner_heard && own_switched) begin
+  // that carried the grant may have been lost. Either side stays in the
+  // switch until its own transmitter has switched and its receive map is the
+  // new map, and rejects requests for other maps until then.
+  task automatic settle_step();
+    if (switch_state == SWITCH_GRANTING && rx_map == switch_map && rx_map_at_grant != switch_map)
+      partner_heard = 1'b1;
+    if (!own_switched || rx_map != switch_map) return;
+    if (switch_state == SWITCH_ANNOUNCING || (switch_state == SWITCH_GRANTING && partner_heard))
+    begin
       switch_state = SWITCH_IDLE;
       switches++;
     end
@@ -544,18 +573,22 @@ module fer_host_bfm
     if ((switch_state == SWITCH_GRANTING || switch_state == SWITCH_ANNOUNCING) &&
         switch_seq_valid && !own_switched && tx_seq == switch_seq) begin
       tx_map = switch_map;
-      if (switch_state == SWITCH_ANNOUNCING) begin
-        switch_state = SWITCH_IDLE;
-        switches++;
-      end else begin
-        own_switched = 1'b1;
-      end
+      own_switched = 1'b1;
     end
     if (partner_recovery && partner_recovery_map != tx_map) begin
       tx_map = partner_recovery_map;
       switch_state = SWITCH_IDLE;
       recoveries++;
     end
+  endtask
+
+  // The partner has given up a granted switch when it took the recovery map,
+  // so the receive map would never follow it. A request still waiting for
+  // its answer goes on.
+  task automatic recovery_met();
+    recovery_req = 1'b0;
+    if (switch_state == SWITCH_GRANTING || switch_state == SWITCH_ANNOUNCING)
+      switch_state = SWITCH_IDLE;
   endtask
 
   // a lane of the receive map lost past recovery_delay asks for the first
@@ -705,7 +738,7 @@ module fer_host_bfm
         lane_map[lane] = map;
         partner_recovery = fields.recovery_req && map_allowed(fields.recovery_map);
         partner_recovery_map = fields.recovery_map;
-        if (recovery_req && map == recovery_map) recovery_req = 1'b0;
+        if (recovery_req && map == recovery_map) recovery_met();
       end else begin
         lane_bad[lane]++;
         if (lane_bad[lane] >= LostLockMarkers) begin
@@ -980,7 +1013,7 @@ module fer_host_bfm
     end
     assemble_step();
     recovery_step();
-    grant_step();
+    settle_step();
     if (state == LINK_LOCKING && aligned) state = LINK_DRAIN;
   endtask
 
@@ -1044,6 +1077,9 @@ module fer_host_bfm
     own_switched = 1'b0;
     partner_heard = 1'b0;
     rx_map_at_grant = '0;
+    stray_request_next = 1'b0;
+    stray_request_map = '0;
+    stray_request_number = '0;
     recovery_req = 1'b0;
     recovery_map = '0;
     partner_recovery = 1'b0;

@@ -42,6 +42,7 @@ module fer_lane_channel #(
   longint unsigned words_in[NUM_LANES];
   int unsigned bursts_applied[NUM_LANES];
   bit stuck[NUM_LANES];
+  bit valid_stopped[NUM_LANES];
   bit [63:0] stuck_value[NUM_LANES];
   longint unsigned dropout_until[NUM_LANES];
   entry_t lane_q[NUM_LANES][$];
@@ -87,8 +88,14 @@ module fer_lane_channel #(
     stuck_value[lane] = value;
   endtask
 
+  // valid low for good, with block lock high and electrical idle low
+  task automatic stop_valid(input int lane);
+    valid_stopped[lane] = 1'b1;
+  endtask
+
   task automatic release_lane(input int lane);
     stuck[lane] = 1'b0;
+    valid_stopped[lane] = 1'b0;
     dropout_until[lane] = 0;
   endtask
 
@@ -102,6 +109,11 @@ module fer_lane_channel #(
     random_lanes = lanes;
     random_next  = cycle + RandomBurstSpacing + $urandom_range(2 * mean_gap);
   endtask
+
+  // the next word the lane will deliver, zero if none is queued
+  function automatic bit [63:0] next_word(input int lane);
+    return lane_q[lane].size() != 0 ? lane_q[lane][0].word : '0;
+  endfunction
 
   // first bit of the lane's stream not yet delivered
   function automatic longint unsigned next_bit(input int lane);
@@ -144,7 +156,7 @@ module fer_lane_channel #(
     bit down = cycle < dropout_until[lane] || in_elec_idle[lane];
     out_block_lock[lane] <= !down;
     out_elec_idle[lane]  <= down;
-    if (down) begin
+    if (down || valid_stopped[lane]) begin
       while (lane_q[lane].size() != 0 && lane_q[lane][0].due <= cycle)
       void'(lane_q[lane].pop_front());
       out_valid[lane] <= 1'b0;
@@ -185,6 +197,7 @@ module fer_lane_channel #(
       words_in[lane] = 0;
       bursts_applied[lane] = 0;
       stuck[lane] = 1'b0;
+      valid_stopped[lane] = 1'b0;
       stuck_value[lane] = '0;
       dropout_until[lane] = 0;
     end
