@@ -112,19 +112,24 @@ grant for that map or a reject of that number arrives, then announces the
 host's own switch sequence. A request from the module is granted unless a
 switch is in progress, the host's own recovery request is up, the host is not
 active, or a lane of the map is not locked at the host's receiver, in which
-case one reject with the request's number is sent. A request with a number
-rejected before is rejected again, and every request is ignored while the
-host's own request is up, because the module yields. Both the grant and the
-announcement name the first flit after a marker at least ``switch_margin``
-(default 8) flits ahead, and the transmitter switches at that marker. The
-announcement repeats up to the switch. The grant repeats until the module's
-announcement arrives or its markers carry the granted map, also past the
-host's own switch. A recovery request in the module's
-markers moves the host's transmitter to its map at the next marker and ends
-any switch in progress. With
-``recovery_delay`` set, the host asks for recovery itself when a lane of its
-receive map has been unlocked for that many cycles, naming the four
-lowest-numbered locked lanes.
+case one reject with the request's number is sent. A request for the map
+being switched to is ignored while the host grants or switches. A request
+with a number rejected before is rejected again, and every request is
+ignored while the host's own request is up, because the module yields. Both
+the grant and the announcement name the first flit after a marker at least
+``switch_margin`` (default 8) flits ahead, and the transmitter switches at
+that marker. The announcement repeats up to the switch. The grant repeats
+until the module's announcement arrives or its markers carry the granted map,
+also past the host's own switch. The host stays in the switch until its own
+transmitter has switched and its receive map is the new map. A recovery
+request in the module's markers moves the host's transmitter to its map at
+the next marker and ends any switch in progress, and a met recovery request
+of the host ends a granted switch. With ``recovery_delay`` set, the host asks
+for recovery itself when a lane of its receive map has been unlocked for that
+many cycles, naming the four lowest-numbered locked lanes.
+``send_stray_request(map)`` puts a request for a map, numbered with its own
+sequence, into the next flit whatever the switch state, as a late copy of a
+request would arrive.
 
 .. list-table::
    :header-rows: 1
@@ -232,6 +237,11 @@ previous one, so no flit gets two and every burst stays correctable.
      - block lock low, electrical idle high and words lost
    * - ``set_random_bursts(mean_gap, lanes)``
      - random bursts on the lanes of a mask, a mean gap of zero stops them
+   * - ``stop_valid(lane)``
+     - valid low for good with block lock high and electrical idle low, words
+       lost, undone by ``release_lane``
+   * - ``next_word(lane)``
+     - the next word the lane will deliver
 
 ``word_count``, ``words_in``, ``bursts_applied`` and ``random_bursts`` count
 words delivered and taken per lane and bursts applied.
@@ -348,6 +358,17 @@ Credits
    The sum holds through a repartition, because a withheld credit leaves the
    owned count and the freed count alike, so a test checks the end of a
    repartition by the credits each side holds once the link is idle.
+
+Lane switch
+   A switch begins with a grant seen in either direction. A host request
+   sent after a module flit on the new map has reached the host, and at
+   least two flits before the host's first flit on that map, reaches the
+   block while its transmitter has switched and its receive map has not. The
+   model expects one reject per copy of such a request for another map, no
+   answer to one for the new map, and no request or other grant from the
+   block while the window is open. Requests closer to the host's switch are
+   not predicted, because the window closes a few cycles after the host's
+   switch marker arrives.
 
 Restart
    When the first NOP or payload flit that the host sends after leaving sync
@@ -537,14 +558,48 @@ checks run in every test. The list below gives what each test adds.
      - every flit carrying the block's grant is lost at the host, or every
        host flit carrying the announcement fails the CRC; the switch still
        completes through containment
+   * - ``order_long_stall``
+     - a write of host flit 100 waits at the head of the request stream
+       while the media side holds ready low and the host sends only NOP
+       flits, then a write of flit 2200 follows and ready rises; both are
+       delivered in order, 2,100 sequences apart, with no episode
+   * - ``fence_long_wait``
+     - after a bad CRC the media side holds the fence while the host sends
+       more than 4,096 flits, so the last clean sequence recurs before the
+       fence is accepted; one episode and one fence
+   * - ``valid_stuck_active``
+     - under full load an active receive lane holds its valid low from just
+       before a marker, with block lock high; the lane is out of lock within
+       the silence limit, one episode with the loss of lock as its cause,
+       the recovery remap to four lanes without it and traffic resuming, then
+       x8 again once the lane returns. The 4-lane build stays in containment
+       until the lane returns
+   * - ``valid_stuck_standby``
+     - a standby lane at x4 holds its valid low; it is out of lock within the
+       silence limit, with no episode and a receive latency of exactly 10,
+       and relocks once its valid returns
+   * - ``valid_stuck_adopt``
+     - a lane of the map the host is switching to stops after the block's
+       grant: at x8 to x4 (the lane also active) one episode and a recovery
+       remap that ends the switch at both sides, at x4 to x4 (the lane on
+       standby before) no adoption of the new map until the lane relocks,
+       then the switch completes
+   * - ``switch_window``
+     - with the host's switch margin at 128 flits, a request arrives after
+       the block's transmitter has switched and before its receive map
+       follows, with the block as granter and as requester: a host request
+       for another map is rejected once, one for the new map gets no answer,
+       and a software request is dropped; map status and the switch bit in
+       the window, then one switch done and no second switch
 
 The builds and seeds are listed in the test fragment of the make flow. Each
 test runs on the default build (8 lanes, 128 slots). ``traffic`` also runs at
 64, 192 and 256 slots, and ``bringup``, ``traffic``, ``burst``, ``latency``,
-``contain_crc``, ``viral_sweep``, ``shrink_full``, ``resync_order`` and
-``ack_lost`` on the 4-lane build. ``throughput`` also runs at 64 slots, where
-the specification expects occupancy near 76% and the test reports the figure
-without a limit on the receive direction.
+``contain_crc``, ``viral_sweep``, ``shrink_full``, ``resync_order``,
+``ack_lost`` and ``valid_stuck_active`` on the 4-lane build.
+``switch_window`` runs on seeds 1 and 2. ``throughput`` also runs at 64
+slots, where the specification expects occupancy near 76% and the test
+reports the figure without a limit on the receive direction.
 
 The channels add 3 cycles each way in every test but ``throughput``, which
 gives a credit loop of about 30 cycles. ``throughput`` sets 48 cycles each
@@ -727,8 +782,11 @@ Results
 -------
 
 ``make -j8 test`` and ``make -j8 test SIM=verilator`` ran every test, the 59
-runs of the top-level tests among them. Every run passed in both simulators,
-and nothing is listed as known failing. The figures below come from those
+runs of the top-level tests among them. Every run passed in both simulators.
+The tests ``order_long_stall``, ``fence_long_wait``, ``valid_stuck_active``,
+``valid_stuck_standby``, ``valid_stuck_adopt`` and ``switch_window`` came
+later and were not part of that run. Those that still fail are in the
+known-issues list with their reasons. The figures below come from those
 runs. They were the same in the two simulators except where two are given,
 the first from the simulator and the second from Verilator, because the two
 draw different random numbers from one seed.
