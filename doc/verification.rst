@@ -786,7 +786,7 @@ runs of the top-level tests among them. Every run passed in both simulators.
 The tests ``order_long_stall``, ``fence_long_wait``, ``valid_stuck_active``,
 ``valid_stuck_standby``, ``valid_stuck_adopt`` and ``switch_window`` came
 later and were not part of that run. Those that still fail are in the
-known-issues list with their reasons. The figures below come from those
+known-issues list with their reasons. The figures below come from the earlier
 runs. They were the same in the two simulators except where two are given,
 the first from the simulator and the second from Verilator, because the two
 draw different random numbers from one seed.

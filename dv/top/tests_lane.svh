@@ -19,11 +19,10 @@ task automatic wait_host_seq(seq_t seq, string what);
   check(u_host.tx_seq == seq, $sformatf("%s: the host never reached sequence %0d", what, seq));
 endtask
 
-// the host flit with this sequence sent last, which must carry one valid
-// slot; it is read well after it left, because an older flit of the same
-// sequence stays in the queue
-task automatic check_single_slot_flit(seq_t seq, logic [SlotDataBits-1:0] data);
-  for (int i = u_host.sent_flit_q.size() - 1; i >= 0; i--) begin
+// the first host flit with this sequence sent from the given index on,
+// which must carry the write alone
+task automatic check_single_slot_flit(int from, seq_t seq, logic [SlotDataBits-1:0] data);
+  for (int i = from; i < u_host.sent_flit_q.size(); i++) begin
     flit_fields_t fields;
     fields = decode_flit(u_host.sent_flit_q[i].flit);
     if (fields.seq != seq) continue;
@@ -50,6 +49,8 @@ task automatic test_order_long_stall();
   logic [SlotDataBits-1:0] second_data;
   int delivered_before;
   int writes_before;
+  int first_index;
+  int second_index;
   int waited;
   wait_link_up("long stall");
   u_media.set_request_pace(PaceNever);
@@ -61,6 +62,7 @@ task automatic test_order_long_stall();
   first_data = random_slot_data();
   second_data = random_slot_data();
   wait_host_seq(FirstSeq, "first write");
+  first_index = u_host.sent_flit_q.size();
   host_send(ClassRequest, first_data);
   wait_host_seq(FirstSeq + 1, "first write sent");
   wait_host_seq(SecondSeq, "second write");
@@ -70,13 +72,14 @@ task automatic test_order_long_stall();
         media_req_seq,
         FirstSeq
         ));
+  second_index = u_host.sent_flit_q.size();
   host_send(ClassRequest, second_data);
   wait_host_seq(SecondSeq + 1, "second write sent");
 
   // the second write reaches the buffer behind the first
   cycles(200);
-  check_single_slot_flit(FirstSeq, first_data);
-  check_single_slot_flit(SecondSeq, second_data);
+  check_single_slot_flit(first_index, FirstSeq, first_data);
+  check_single_slot_flit(second_index, SecondSeq, second_data);
   check(u_model.delivered == delivered_before, "a slot was delivered while ready was low");
   check(u_model.pending_requests() == 2, $sformatf(
         "%0d slots expected at the request stream, the model expects the two writes",
