@@ -249,13 +249,18 @@ Assertions
    * - ``fer_rx_unpack``
      - no overflow, readable entries within held, held equal to the sum of the
        class counts, writes done before the next verdict, verdicts at least
-       four cycles apart, sequences of sent slots never stepping back, both
-       handshakes stable, no slot sent after a fence is shown until
+       four cycles apart, every sent slot carrying the arrival number after
+       that of the slot sent before it, both handshakes stable, no slot sent after a fence is shown until
        ``fence_req_i`` falls
    * - ``fer_rx_credit``
      - held plus pending within owned per class, owned summed within
        ``SLOT_DEPTH``, a delivered flit within its room, a return within
        pending, a free only of a held entry, resync only with the buffer empty
+
+The arrival number of ``fer_rx_unpack`` is a counter of written slots, kept
+beside each entry in logic that exists only with the assertions. Order is not
+checked on flit sequences, because a slot can wait at the head of the buffer
+while the 12-bit sequence wraps.
 
 Verification
 ------------
@@ -272,7 +277,8 @@ Every verdict kind must appear at least 40 times.
 run the unpacker at each depth against a cycle model of the rules above. They
 cover the latency for every slot pattern, one slot a cycle after a full
 buffer, 3,000 random flits under random back-pressure and token acceptance,
-shrinking a class that holds its full allotment, growing a class from unowned
+a write held at the head while 2,100 empty flits pass and a later write
+arrives, shrinking a class that holds its full allotment, growing a class from unowned
 entries, limits changed under traffic, a fence requested in the cycle of a
 full flit's verdict and in each of the nine cycles after it, a fence requested
 one cycle before the link leaves active, a fence with an ordinary token held,

@@ -305,8 +305,6 @@ module fer_rx_unpack
   // buffer invariants
   logic [HeldSumW-1:0] class_held_sum;
   logic                fence_shown_q;
-  seq_t                last_delivered_seq_q;
-  logic                delivered_before_q;
 
   always_comb begin
     class_held_sum = '0;
@@ -318,16 +316,47 @@ module fer_rx_unpack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fence_shown_q <= 1'b0;
-      delivered_before_q <= 1'b0;
-      last_delivered_seq_q <= '0;
     end else begin
       fence_shown_q <= fence_req_i && (fence_shown_q || (commit_valid_o && commit_fence_o));
+    end
+  end
+
+  // arrival order
+  // Each written slot gets the next arrival number, kept beside its entry,
+  // and every delivered slot must carry the number after the one delivered
+  // before it. Flit sequences cannot show order, because a slot can wait at
+  // the head while the 12-bit sequence wraps.
+`ifndef FER_NO_ASSERT
+  logic [AddrW:0] arrival_mem        [SLOT_DEPTH];
+  logic [AddrW:0] arrival_next_q;
+  logic [AddrW:0] arrival_read_q;
+  logic [AddrW:0] arrival_out_q;
+  logic [AddrW:0] last_delivered_q;
+  logic           delivered_before_q;
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid) arrival_mem[write_addr_q] <= arrival_next_q;
+    if (read_enable) arrival_read_q <= arrival_mem[read_addr_q];
+    if (stage_advance) arrival_out_q <= arrival_read_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_next_q <= '0;
+      last_delivered_q <= '0;
+      delivered_before_q <= 1'b0;
+    end else begin
+      if (write_valid) arrival_next_q <= arrival_next_q + 1'b1;
       if (delivered) begin
-        delivered_before_q   <= 1'b1;
-        last_delivered_seq_q <= media_req_seq_o;
+        delivered_before_q <= 1'b1;
+        last_delivered_q   <= arrival_out_q;
       end
     end
   end
+
+  `FER_ASSERT_IMPLY(order_kept_a, delivered,
+                    arrival_out_q == (delivered_before_q ? last_delivered_q + 1'b1 : '0))
+`endif
 
   `FER_ASSERT(no_overflow_a, held_q <= CountW'(SLOT_DEPTH))
   `FER_ASSERT(readable_within_held_a, readable_q <= held_q)
@@ -335,9 +364,6 @@ module fer_rx_unpack
   `FER_ASSERT_IMPLY(write_done_before_verdict_a, verdict_valid_i, remaining_q == '0)
   `FER_ASSERT_IMPLY(verdict_spacing_a, verdict_valid_i, ##1 !verdict_valid_i [* 3])
   `FER_ASSERT_IMPLY(no_read_when_empty_a, read_enable, held_q != '0)
-  // flit order, so sequences never step backwards
-  `FER_ASSERT_IMPLY(order_kept_a, delivered && delivered_before_q,
-                    media_req_seq_o - last_delivered_seq_q < seq_t'(1 << (SeqW - 1)))
   `FER_ASSERT_HOLD(media_req_hold_a, media_req_valid_o, media_req_ready_i, {
                    media_req_class_o, media_req_data_o, media_req_meta_o, media_req_seq_o})
   `FER_ASSERT_HOLD(commit_hold_a, commit_valid_o, commit_ready_i, {commit_seq_o, commit_fence_o,

@@ -552,6 +552,24 @@ module tb_rx_unpack #(
       if (delivered_slots - start != filled) fail("slots lost at full throughput");
     end
 
+    // A write waits at the head while more than half the sequence space of
+    // empty flits passes, then a later write arrives and both leave in order.
+    begin
+      int unsigned start;
+      wait_drained();
+      start = delivered_slots;
+      ready_percent = 0;
+      send_verdict(1'b1, 3'b001, '0);
+      for (int flit = 0; flit < 2100; flit++) send_verdict(1'b1, '0, '0);
+      send_verdict(1'b1, 3'b001, '0);
+      wait_cycles(20);
+      if (delivered_slots != start || !media_req_valid)
+        fail("long stall: slot not held at the head");
+      ready_percent = 100;
+      wait_drained();
+      if (delivered_slots - start != 2) fail("long stall: the two writes did not both leave");
+    end
+
     // random traffic and back-pressure
     for (int flit = 0; flit < RandomFlits; flit++) begin
       if (flit % 500 == 0) begin
