@@ -66,8 +66,6 @@ module fer_csr
 );
 
   localparam int unsigned WordAddrW = ApbAddrW - 2;
-  localparam int unsigned CountW = 32;
-  localparam int unsigned IncW = 4;
   localparam int unsigned LogCountW = 16;
   localparam int unsigned LimitSumW = CreditW + 2;
 
@@ -95,10 +93,6 @@ module fer_csr
   localparam logic [WordAddrW-1:0] RegErrSyndrome = WordAddrW'('h0a4 >> 2);
   localparam logic [WordAddrW-1:0] RegErrCount = WordAddrW'('h0a8 >> 2);
   localparam logic [WordAddrW-1:0] RegCauseLog = WordAddrW'('h0ac >> 2);
-  localparam logic [WordAddrW-1:0] RegIrqStatus = WordAddrW'('h0c0 >> 2);
-  localparam logic [WordAddrW-1:0] RegIrqEnable = WordAddrW'('h0c4 >> 2);
-  localparam logic [WordAddrW-1:0] RegEventCountBase = WordAddrW'('h100 >> 2);
-  localparam logic [WordAddrW-1:0] RegLaneCountBase = WordAddrW'('h180 >> 2);
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h4645_524c;
 
@@ -111,54 +105,6 @@ module fer_csr
   localparam logic [15:0] BucketReset = 16'd1024;
   localparam credit_t LimitWideReset = credit_t'(SLOT_DEPTH * 3 / 8);
   localparam credit_t LimitFlushReset = credit_t'(SLOT_DEPTH / 4);
-
-  // event counters
-  typedef enum int unsigned {
-    CNT_TX_FLITS,
-    CNT_TX_NOP,
-    CNT_TX_CONTROL,
-    CNT_TX_SLOTS_REQ,
-    CNT_TX_SLOTS_RSP,
-    CNT_TX_SLOTS_FLUSH,
-    CNT_RX_FLITS,
-    CNT_RX_NOP,
-    CNT_RX_CONTROL,
-    CNT_RX_SLOTS_REQ,
-    CNT_RX_SLOTS_RSP,
-    CNT_RX_SLOTS_FLUSH,
-    CNT_UNCORRECTABLE,
-    CNT_CRC,
-    CNT_SEQ,
-    CNT_VIRAL,
-    CNT_PROTOCOL,
-    CNT_EPISODES,
-    CNT_DISCARDED,
-    CNT_SWITCHES,
-    CNT_RECOVERY,
-    CNT_DEGRADE,
-    NUM_EVENT_COUNTERS
-  } counter_e;
-
-  localparam int unsigned NumEventCounters = NUM_EVENT_COUNTERS;
-  localparam int unsigned NumCounters = NumEventCounters + NUM_LANES;
-
-  // interrupt causes
-  typedef enum int unsigned {
-    IRQ_ERROR,
-    IRQ_CONTAIN,
-    IRQ_FENCE_TIMEOUT,
-    IRQ_RESYNC_TIMEOUT,
-    IRQ_COMMIT_DONE,
-    IRQ_COMMIT_REFUSED,
-    IRQ_SWITCH_DONE,
-    IRQ_DEGRADE,
-    IRQ_RECOVERY,
-    IRQ_SKEW_ERROR,
-    IRQ_LINK_UP,
-    NUM_IRQ_CAUSES
-  } irq_cause_e;
-
-  localparam int unsigned NumIrqCauses = NUM_IRQ_CAUSES;
 
   // running flag, keeps pready low in reset
   logic running_q;
@@ -218,8 +164,8 @@ module fer_csr
     return ok && (addr == reg_addr);
   endfunction
 
-  logic [ApbDataW-1:0] wdata_set;
-  assign wdata_set = pwdata_i & byte_mask;
+  logic [2:0] wdata_set;
+  assign wdata_set = pwdata_i[2:0] & byte_mask[2:0];
 
   // control registers
   logic link_enable_q;
@@ -367,7 +313,6 @@ module fer_csr
   assign limit_apply_o = limit_apply_q;
 
   // error and cause log
-  logic verdict_error;
   logic err_clear;
   logic cause_clear;
   logic err_valid;
@@ -384,7 +329,6 @@ module fer_csr
   cause_e cause_log;
   logic [LogCountW-1:0] cause_count;
 
-  assign verdict_error = verdict_valid_i && (verdict_i.verdict != VERDICT_CLEAN);
   assign err_clear = write_to(word_addr, write_ok, RegErrLog) && wdata_set[0];
   assign cause_clear = write_to(word_addr, write_ok, RegCauseLog) && wdata_set[0];
 
@@ -415,153 +359,38 @@ module fer_csr
       .cause_count_o   (cause_count)
   );
 
-  // event increments, registered before the counters
-  logic switch_done_q;
-  logic recovery_remap_q;
-  logic degrade_request_q;
-  logic skew_error_q;
-  logic link_active_q;
-  logic episode;
-  logic [NumCounters-1:0][IncW-1:0] inc_d;
-  logic [NumCounters-1:0][IncW-1:0] inc_q;
-  logic [NumIrqCauses-1:0] irq_event_d;
-  logic [NumIrqCauses-1:0] irq_event_q;
+  // counters and interrupt causes
+  logic [ApbDataW-1:0] event_read_data;
+  logic                event_hit;
 
-  assign episode = cause_valid_i && !(cause_i inside {CAUSE_NONE, CAUSE_FENCE_TIMEOUT,
-                                                      CAUSE_RESYNC_TIMEOUT});
-
-  always_comb begin
-    inc_d = '0;
-    inc_d[CNT_TX_FLITS] = IncW'(tx_flit_sent_i);
-    inc_d[CNT_TX_NOP] = IncW'(tx_flit_sent_i && (tx_flit_hdr_i.ftype == FLIT_NOP));
-    inc_d[CNT_TX_CONTROL] = IncW'(tx_flit_sent_i && (tx_flit_hdr_i.ftype == FLIT_CONTROL));
-    inc_d[CNT_RX_FLITS] = IncW'(verdict_valid_i);
-    inc_d[CNT_RX_NOP] = IncW'(verdict_valid_i && (verdict_i.verdict == VERDICT_CLEAN) &&
-                              (verdict_i.hdr.ftype == FLIT_NOP));
-    inc_d[CNT_RX_CONTROL] = IncW'(verdict_valid_i && (verdict_i.verdict == VERDICT_CLEAN) &&
-                                  (verdict_i.hdr.ftype == FLIT_CONTROL));
-    for (int c = 0; c < NumClasses; c++) begin
-      for (int k = 0; k < NumSlots; k++) begin
-        inc_d[CNT_TX_SLOTS_REQ+c] += IncW'(tx_flit_sent_i && tx_flit_hdr_i.slot_valid[k] &&
-                                           (tx_flit_hdr_i.slot_class[k] == ClassW'(c)));
-        inc_d[CNT_RX_SLOTS_REQ+c] += IncW'(verdict_valid_i && verdict_i.deliver &&
-                                           verdict_i.hdr.slot_valid[k] &&
-                                           (verdict_i.hdr.slot_class[k] == ClassW'(c)));
-      end
-    end
-    inc_d[CNT_UNCORRECTABLE] = IncW'(verdict_valid_i &&
-                                     (verdict_i.verdict == VERDICT_UNCORRECTABLE));
-    inc_d[CNT_CRC] = IncW'(verdict_valid_i && (verdict_i.verdict == VERDICT_CRC));
-    inc_d[CNT_SEQ] = IncW'(verdict_valid_i && (verdict_i.verdict == VERDICT_SEQ));
-    inc_d[CNT_VIRAL] = IncW'(verdict_valid_i && (verdict_i.verdict == VERDICT_VIRAL));
-    inc_d[CNT_PROTOCOL] = IncW'(verdict_valid_i && (verdict_i.verdict == VERDICT_PROTOCOL));
-    inc_d[CNT_EPISODES] = IncW'(episode);
-    inc_d[CNT_DISCARDED] = IncW'(tx_discard_i);
-    inc_d[CNT_SWITCHES] = IncW'(switch_done_i && !switch_done_q);
-    inc_d[CNT_RECOVERY] = IncW'(recovery_remap_i && !recovery_remap_q);
-    inc_d[CNT_DEGRADE] = IncW'(degrade_request_i && !degrade_request_q);
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int cw = 0; cw < NumCodewords; cw++) begin
-        inc_d[NumEventCounters+lane] += IncW'(verdict_valid_i &&
-                                              (report_i.status[cw] == CW_CORRECTED) &&
-                                              (report_i.lane[cw] == LaneIdW'(lane)));
-      end
-    end
-  end
-
-  always_comb begin
-    irq_event_d = '0;
-    irq_event_d[IRQ_ERROR] = verdict_error;
-    irq_event_d[IRQ_CONTAIN] = episode;
-    irq_event_d[IRQ_FENCE_TIMEOUT] = cause_valid_i && (cause_i == CAUSE_FENCE_TIMEOUT);
-    irq_event_d[IRQ_RESYNC_TIMEOUT] = cause_valid_i && (cause_i == CAUSE_RESYNC_TIMEOUT);
-    irq_event_d[IRQ_COMMIT_DONE] = commit_due && commit_ok;
-    irq_event_d[IRQ_COMMIT_REFUSED] = commit_due && !commit_ok;
-    irq_event_d[IRQ_SWITCH_DONE] = switch_done_i && !switch_done_q;
-    irq_event_d[IRQ_DEGRADE] = degrade_request_i && !degrade_request_q;
-    irq_event_d[IRQ_RECOVERY] = recovery_remap_i && !recovery_remap_q;
-    irq_event_d[IRQ_SKEW_ERROR] = rx_skew_error_i && !skew_error_q;
-    irq_event_d[IRQ_LINK_UP] = (link_state_i == LINK_ACTIVE) && !link_active_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      switch_done_q <= 1'b0;
-      recovery_remap_q <= 1'b0;
-      degrade_request_q <= 1'b0;
-      skew_error_q <= 1'b0;
-      link_active_q <= 1'b0;
-      inc_q <= '0;
-      irq_event_q <= '0;
-    end else begin
-      switch_done_q <= switch_done_i;
-      recovery_remap_q <= recovery_remap_i;
-      degrade_request_q <= degrade_request_i;
-      skew_error_q <= rx_skew_error_i;
-      link_active_q <= link_state_i == LINK_ACTIVE;
-      inc_q <= inc_d;
-      irq_event_q <= irq_event_d;
-    end
-  end
-
-  // saturating counters
-  // A write clears the bits it sets and drops the increment of that cycle.
-  logic [NumCounters-1:0][CountW-1:0] count_q;
-  logic [NumCounters-1:0][WordAddrW-1:0] count_addr;
-
-  always_comb begin
-    for (int i = 0; i < NumCounters; i++) begin
-      count_addr[i] = (i < NumEventCounters) ? RegEventCountBase + WordAddrW'(i) :
-          RegLaneCountBase + WordAddrW'(i - NumEventCounters);
-    end
-  end
-
-  for (genvar i = 0; i < NumCounters; i++) begin : g_counter
-    logic [CountW-1:0] value_q;
-    logic [  CountW:0] sum;
-
-    assign sum = {1'b0, value_q} + (CountW + 1)'(inc_q[i]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        value_q <= '0;
-      end else if (write_to(word_addr, write_ok, count_addr[i])) begin
-        value_q <= value_q & ~wdata_set;
-      end else if (sum[CountW]) begin
-        value_q <= '1;
-      end else begin
-        value_q <= sum[CountW-1:0];
-      end
-    end
-
-    assign count_q[i] = value_q;
-  end
-
-  // interrupt
-  // An event in the cycle of its write-1-to-clear keeps the cause set.
-  logic [NumIrqCauses-1:0] irq_status_q;
-  logic [NumIrqCauses-1:0] irq_enable_q;
-  logic irq_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-      irq_q <= 1'b0;
-    end else begin
-      if (write_to(word_addr, write_ok, RegIrqStatus)) begin
-        irq_status_q <= (irq_status_q & ~NumIrqCauses'(wdata_set)) | irq_event_q;
-      end else begin
-        irq_status_q <= irq_status_q | irq_event_q;
-      end
-      if (write_to(word_addr, write_ok, RegIrqEnable)) begin
-        irq_enable_q <= NumIrqCauses'(merge(ApbDataW'(irq_enable_q), pwdata_i, byte_mask));
-      end
-      irq_q <= |(irq_status_q & irq_enable_q);
-    end
-  end
-
-  assign irq_o = irq_q;
+  fer_csr_events #(
+      .NUM_LANES(NUM_LANES)
+  ) u_events (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .word_addr_i      (word_addr),
+      .write_i          (write_ok),
+      .write_data_i     (pwdata_i),
+      .byte_mask_i      (byte_mask),
+      .read_data_o      (event_read_data),
+      .read_hit_o       (event_hit),
+      .irq_o            (irq_o),
+      .tx_flit_sent_i   (tx_flit_sent_i),
+      .tx_flit_hdr_i    (tx_flit_hdr_i),
+      .tx_discard_i     (tx_discard_i),
+      .verdict_valid_i  (verdict_valid_i),
+      .verdict_i        (verdict_i),
+      .report_i         (report_i),
+      .cause_valid_i    (cause_valid_i),
+      .cause_i          (cause_i),
+      .commit_done_i    (commit_due && commit_ok),
+      .commit_refused_i (commit_due && !commit_ok),
+      .switch_done_i    (switch_done_i),
+      .recovery_remap_i (recovery_remap_i),
+      .degrade_request_i(degrade_request_i),
+      .rx_skew_error_i  (rx_skew_error_i),
+      .link_state_i     (link_state_i)
+  );
 
   // read mux and decode
   always_comb begin
@@ -671,33 +500,17 @@ module fer_csr
         if (cause_log_valid) read_data[7:4] = cause_log;
         read_data[31:16] = cause_count;
       end
-      RegIrqStatus: begin
-        read_data[NumIrqCauses-1:0] = irq_status_q;
-        writable = 1'b1;
-      end
-      RegIrqEnable: begin
-        read_data[NumIrqCauses-1:0] = irq_enable_q;
-        writable = 1'b1;
-      end
       default: begin
-        mapped = 1'b0;
-        for (int i = 0; i < NumCounters; i++) begin
-          if (word_addr == count_addr[i]) begin
-            read_data = count_q[i];
-            mapped = 1'b1;
-            writable = 1'b1;
-          end
-        end
+        read_data = event_read_data;
+        mapped = event_hit;
+        writable = event_hit;
       end
     endcase
   end
 
   // unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, paddr_i[1:0], verdict_i.link_ctl, verdict_i.resync,
-                           verdict_i.hdr.viral, verdict_i.hdr.reserved, tx_flit_hdr_i.seq,
-                           tx_flit_hdr_i.viral, tx_flit_hdr_i.reserved, report_i.position,
-                           report_i.syndrome};
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
 
   // apb
   `FER_ASSERT_IMPLY(apb_enable_after_select_a, psel_i && !penable_i, ##1 psel_i && penable_i)
@@ -713,6 +526,4 @@ module fer_csr
                     $past(verdict_valid_i))
 
   `FER_COVER(commit_refused_c, commit_due && !commit_ok)
-  `FER_COVER(counter_write_with_event_c, write_ok && (inc_q != '0))
-
 endmodule

@@ -19,5 +19,6 @@ fer_reconfig_health.sv
 fer_reconfig_sched.sv
 fer_reconfig.sv
 fer_csr_log.sv
+fer_csr_events.sv
 fer_csr.sv
 fer_link.sv

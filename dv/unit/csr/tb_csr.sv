@@ -1020,9 +1020,9 @@ module tb_csr;
     quiesce();
 
     // the test presets one counter close to its limit
-    force u_dut.g_counter[CntDiscarded].value_q = 32'hffff_fffd;
+    force u_dut.u_events.g_counter[CntDiscarded].value_q = 32'hffff_fffd;
     step(1);
-    release u_dut.g_counter[CntDiscarded].value_q;
+    release u_dut.u_events.g_counter[CntDiscarded].value_q;
     model_count[CntDiscarded] = 32'hffff_fffd;
     item = idle_event();
     item.discard = 1;
