@@ -100,7 +100,7 @@ Ports
    * - ``phy_tx_ready_i``
      - in
      - 1
-     - the PHY takes a word on every lane in each cycle with ready high
+     - the PHY takes the word presented in the next cycle on every lane
    * - ``media_req_valid_o``
      - out
      - 1
@@ -359,6 +359,26 @@ disabled in the registers drive ``phy_tx_elec_idle_o`` high and zero data.
 The receiver accepts any ``phy_rx_valid_i`` pattern and up to 128 UI (two
 words) of lane-to-lane skew. The details of lock, deskew and map adoption are
 in *Lane framing*.
+
+PHY transmit
+------------
+
+The PHY gives its ready one cycle ahead of the word it takes.
+``phy_tx_ready_i`` high in cycle t means that the PHY takes the word presented
+on every lane of ``phy_tx_data_o`` in cycle t+1, and low means that it does
+not take that word. A word stays on the pins until the cycle in which it is
+taken, and the next word is presented in the cycle after that. All lanes
+advance together. The block registers ``phy_tx_ready_i`` before any use, so
+the pin is timed like any other registered input. Latencies to a transmit word
+count to the cycle in which the PHY takes it.
+
+The block ignores ``phy_tx_ready_i`` while ``rst_ni`` is low. In the first
+cycle after reset the pins still hold their reset value (zero data,
+electrical idle high), and the block counts no word as taken in it, whatever
+ready was in the last cycle of reset, so a PHY that takes the reset value
+there takes nothing of the link. Ready in the first cycle after reset is the
+first that counts. The first word taken on its strength is a zero word, and
+the first alignment marker follows it.
 
 Media streams
 -------------

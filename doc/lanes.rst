@@ -76,11 +76,23 @@ mistaken for that of an active lane, whose logical numbers run 0 to 3 at x4.
 Transmit framer
 ---------------
 
-The framer advances one word time in every cycle with ``phy_tx_ready_i`` high
+The PHY gives its ready one cycle ahead of the word it takes (see *PHY
+transmit* in *Interface specification*). The framer registers
+``phy_tx_ready_i`` in ``phy_take_q``, which is therefore high exactly in the
+cycles in which the PHY takes the word on the pins, and nothing else reads the
+pin. The framer advances one word time in every cycle with ``phy_take_q`` high
 and loads the next word of every lane into the output register, so a word
 taken from the encoder in cycle t is on the pins in cycle t+1 and stays there
-until the PHY takes it. The first load after reset is a marker. The PHY takes
-the reset value of the register (zero on every lane) before it.
+until the PHY takes it. ``phy_take_q`` is low in reset and in the first cycle
+after it. The first load after reset is a marker, and the PHY takes the reset
+value of the register (zero on every lane) before it.
+
+The ready is taken a cycle early because, used in its own cycle, it would
+enable the output register and the beat handshake, and through that the
+encoder, the packer and the credit counters, hundreds of loads in the part of
+the cycle left after the input delay. A skid stage behind the output register
+would still leave the pin on the output selection of every lane, and it would
+add a 512-bit register.
 
 A beat is taken (``beat_ready_o``) in word times that are not marker slots, in
 every one at x8 and in the first of each pair at x4, where the second word of
@@ -226,7 +238,8 @@ Verification
 ``tb_lanes`` connects ``fer_lane_tx`` to ``fer_lane_rx`` through
 ``tb_lanes_channel``. The channel delays each lane by 3 cycles plus a skew of
 0 to 2 words (the largest on one lane chosen at random), gives each lane its
-own 15-in-16 valid phase with the transmit ready 15 in 16, flips bursts of up
+own 15-in-16 valid phase with the transmit ready 15 in 16 (one cycle ahead of
+the take), flips bursts of up
 to 57 bits in data and marker words, and models a stuck lane, block lock low,
 electrical idle, dropouts that lose words, and larger skews. A reference of
 the lane format, written from this chapter, predicts every word on the

@@ -92,8 +92,10 @@ the next cycle. It fills the CRC (bytes 228 to 231) and the check bytes
 (232 to 255) into beat 3, computing them while beats 0 to 2 leave, and offers
 beats on ``beat_valid_o``/``beat_ready_i`` with ``beat_idx_o``. The framer
 takes one beat per cycle at x8 and one every two cycles at x4, only in cycles
-with ``phy_tx_ready_i`` high and no marker, and loads it into the output
-register, so a word taken in cycle t is on the pins in cycle t+1.
+in which the PHY takes a word and no marker is due, and loads it into the
+output register, so a word taken in cycle t is on the pins in cycle t+1. The
+PHY's ready arrives a cycle ahead and is registered in the framer, so the
+whole transmit handshake starts from that register.
 
 ``flit_due_o`` of the framer gives the number of cycles, counting the PHY as
 ready throughout, until the framer takes beat 0 of the next flit (0 means the

@@ -203,8 +203,8 @@ lowest-numbered locked lanes.
      - rising edges of ``clk`` since time zero; a word is stamped with the edge
        at which it was sampled, which is the time base of the queues
 
-The lane channel model ``fer_lane_channel`` carries one direction. It offers
-``in_ready`` 15 cycles in 16 and delivers each word ``LATENCY`` (3) cycles
+The lane channel model ``fer_lane_channel`` carries one direction. It takes
+a word 15 cycles in 16 and delivers each word ``LATENCY`` (3) cycles
 plus the lane's skew later, with a valid gap once in 16 cycles at a phase of
 its own on each lane. A lane with ``in_elec_idle`` high, or in a dropout,
 drives block lock low and electrical idle high and loses its words. Burst
@@ -212,6 +212,9 @@ positions count bits of the words a lane has delivered, 64 to a word, so a
 burst can straddle two words and two flits. In random mode a burst of 1 to 57
 bits is placed on a random lane of a mask at least 32 cycles after the
 previous one, so no flit gets two and every burst stays correctable.
+``in_ready`` is high in the cycle of each take, or with ``EARLY_READY`` set
+one cycle before it, as the block's transmit port requires. The channel
+toward the host sets ``EARLY_READY``, and the one from the host does not.
 
 .. list-table::
    :header-rows: 1
@@ -364,7 +367,8 @@ Timing monitor and measured figures
 -----------------------------------
 
 The timing monitor records the words on the receive pins (when valid) and on
-the transmit pins (when taken) with their cycle numbers, and numbers the
+the transmit pins (when taken, the cycle after the ready) with their cycle
+numbers, and numbers the
 valid words of each receive lane. The channel delivers the words of a lane
 in order and loses none without a dropout, so the word index of a host flit
 on the receive pins is the index at which the host sent it. Cycle 0 of a

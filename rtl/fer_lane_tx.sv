@@ -53,6 +53,7 @@ module fer_lane_tx
   // output register
   logic      [NUM_LANES-1:0][LaneWordBits-1:0] data_q;
   logic      [NUM_LANES-1:0]                   elec_idle_q;
+  logic                                        phy_take_q;
 
   logic      [ FlitPosW-1:0]                   flit_idx;
   logic      [          2:0]                   word_in_flit;
@@ -67,6 +68,13 @@ module fer_lane_tx
   lane_map_t                                   new_map;
   logic      [     DueW-1:0]                   due_in_flit;
 
+  // The PHY gives its ready one cycle ahead of the word it takes. The pin
+  // lands on this register alone, and every consumer uses the registered copy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) phy_take_q <= 1'b0;
+    else phy_take_q <= phy_tx_ready_i;
+  end
+
   // position decode
   assign flit_idx = narrow_q ? word_idx_q[8:3] : word_idx_q[7:2];
   assign word_in_flit = narrow_q ? word_idx_q[2:0] : {1'b0, word_idx_q[1:0]};
@@ -76,7 +84,7 @@ module fer_lane_tx
   assign beat_slot = !marker_due_q && !second_half;
 
   // beat handshake
-  assign beat_ready_o = phy_tx_ready_i && beat_slot && !(skip_q && (beat_pos != '0));
+  assign beat_ready_o = phy_take_q && beat_slot && !(skip_q && (beat_pos != '0));
   assign take = beat_ready_o && beat_valid_i;
 
   // viral correction, decided as beat 0 is loaded
@@ -102,7 +110,7 @@ module fer_lane_tx
       word_idx_q <= '0;
       map_q <= FullMap;
       narrow_q <= map_narrow(FullMap);
-    end else if (phy_tx_ready_i) begin
+    end else if (phy_take_q) begin
       if (marker_due_q) begin
         marker_due_q <= 1'b0;
         word_idx_q <= '0;
@@ -121,7 +129,7 @@ module fer_lane_tx
       skip_q <= 1'b0;
       viral_q <= 1'b0;
       flit_pos_q <= '0;
-    end else if (phy_tx_ready_i && beat_slot && (beat_pos == '0)) begin
+    end else if (phy_take_q && beat_slot && (beat_pos == '0)) begin
       skip_q  <= !beat_valid_i;
       viral_q <= viral_i;
       if (beat_valid_i) flit_pos_q <= flit_idx;
@@ -130,7 +138,7 @@ module fer_lane_tx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) hold_valid_q <= 1'b0;
-    else if (phy_tx_ready_i && beat_slot) hold_valid_q <= take;
+    else if (phy_take_q && beat_slot) hold_valid_q <= take;
   end
 
   always_ff @(posedge clk_i) begin
@@ -165,15 +173,17 @@ module fer_lane_tx
       end else begin
         elec_idle_q[lane] <= !lane_enable_i[lane];
         if (!lane_enable_i[lane]) data_q[lane] <= '0;
-        else if (phy_tx_ready_i) data_q[lane] <= marker_due_q ? marker_word_d : data_word_d;
+        else if (phy_take_q) data_q[lane] <= marker_due_q ? marker_word_d : data_word_d;
       end
     end
+
+    `FER_ASSERT(tx_word_held_a, !phy_take_q && lane_enable_i[lane] |=> $stable(data_q[lane]))
   end
 
   assign phy_tx_data_o = data_q;
   assign phy_tx_elec_idle_o = elec_idle_q;
   assign map_o = map_q;
-  assign marker_o = phy_tx_ready_i && marker_due_q;
+  assign marker_o = phy_take_q && marker_due_q;
   assign flit_pos_o = flit_pos_q;
 
   // assertions
@@ -185,7 +195,7 @@ module fer_lane_tx
     if (!rst_ni) begin
       period_words_q <= '0;
       first_marker_q <= 1'b1;
-    end else if (phy_tx_ready_i) begin
+    end else if (phy_take_q) begin
       if (marker_due_q) begin
         period_words_q <= '0;
         first_marker_q <= 1'b0;
@@ -196,10 +206,16 @@ module fer_lane_tx
   end
 `endif
 
+  // phy handshake
+  `FER_ASSERT(tx_take_after_ready_a, $past(rst_ni) |-> phy_take_q == $past(phy_tx_ready_i))
+  `FER_ASSERT(tx_still_without_take_a, !phy_take_q |=> $stable({marker_due_q, word_idx_q, map_q}))
+  `FER_ASSERT_IMPLY(tx_beat_on_take_a, beat_ready_o, phy_take_q)
+
+  // beats and markers
   `FER_ASSERT_IMPLY(tx_beat_index_a, take, beat_idx_i == beat_pos)
   `FER_ASSERT_IMPLY(tx_beat_starved_a, beat_ready_o && (beat_pos != '0), beat_valid_i)
   `FER_ASSERT_IMPLY(
-      TxMarkerSpacing, marker_o && !first_marker_q,
+      tx_marker_spacing_a, marker_o && !first_marker_q,
       period_words_q == (WordIdxW + 1)'(narrow_q ? PeriodWordsNarrow : PeriodWordsWide))
   `FER_ASSERT_IMPLY(tx_map_at_marker_a, !marker_o, ##1 $stable(map_q))
   `FER_ASSERT_IMPLY(tx_map_legal_a, marker_o && (NUM_LANES == 8), map_legal(next_map_i, NUM_LANES))

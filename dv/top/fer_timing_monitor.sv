@@ -30,27 +30,30 @@ module fer_timing_monitor
   longint tx_gap_cycles[$];
   longint tx_marker_cycles[$];
   int tx_markers_seen;
+  logic tx_take;
 
   initial begin
     cycle = 0;
     tx_markers_seen = 0;
+    tx_take = 1'b0;
     foreach (rx_words[lane]) rx_words[lane] = 0;
   end
 
-  // words as the pins carry them, rx when valid and tx when taken
+  // words as the pins carry them, rx when valid and tx when taken, which is
+  // the cycle after the ready
   always @(posedge clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (rx_valid[lane] === 1'b1) begin
         rx_history[lane].push_back('{rx_data[lane], cycle, rx_words[lane]});
         rx_words[lane]++;
       end
-      if (tx_ready === 1'b1) tx_history[lane].push_back('{tx_data[lane], cycle, 0});
+      if (tx_take === 1'b1) tx_history[lane].push_back('{tx_data[lane], cycle, 0});
       while (rx_history[lane].size() > 0 && rx_history[lane][0].cycle < cycle - HistoryCycles)
       void'(rx_history[lane].pop_front());
       while (tx_history[lane].size() > 0 && tx_history[lane][0].cycle < cycle - HistoryCycles)
       void'(tx_history[lane].pop_front());
     end
-    if (tx_ready !== 1'b1) tx_gap_cycles.push_back(cycle);
+    if (tx_take !== 1'b1) tx_gap_cycles.push_back(cycle);
     else if (tx_data[0][63:32] == MarkerPattern) begin
       tx_marker_cycles.push_back(cycle);
       tx_markers_seen++;
@@ -59,6 +62,7 @@ module fer_timing_monitor
     void'(tx_gap_cycles.pop_front());
     while (tx_marker_cycles.size() > 0 && tx_marker_cycles[0] < cycle - HistoryCycles)
     void'(tx_marker_cycles.pop_front());
+    tx_take = tx_ready;
     cycle <= cycle + 1;
   end
 

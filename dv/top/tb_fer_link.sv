@@ -122,7 +122,8 @@ module tb_fer_link #(
 
   // module to host
   fer_lane_channel #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES  (NUM_LANES),
+      .EARLY_READY(1'b1)
   ) u_to_host (
       .clk           (clk),
       .rst_n         (host_rst_n),

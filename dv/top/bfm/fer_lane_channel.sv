@@ -1,6 +1,8 @@
 module fer_lane_channel #(
     parameter int NUM_LANES = 8,
-    parameter int LATENCY   = 3
+    parameter int LATENCY = 3,
+    // in_ready high in cycle t takes the word of cycle t+1, as the block's PHY does
+    parameter bit EARLY_READY = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +38,7 @@ module fer_lane_channel #(
   longint unsigned cycle;
   int latency;
   int ready_phase;
+  bit ready_before;
   int gap_phase[NUM_LANES];
   int skew[NUM_LANES];
   longint unsigned word_count[NUM_LANES];
@@ -174,6 +177,7 @@ module fer_lane_channel #(
     cycle = 0;
     latency = LATENCY;
     ready_phase = 0;
+    ready_before = 1'b0;
     random_gap = 0;
     random_lanes = '0;
     random_next = 0;
@@ -194,12 +198,13 @@ module fer_lane_channel #(
     if (!rst_n) begin
       for (int lane = 0; lane < NUM_LANES; lane++) lane_q[lane].delete();
       in_ready <= 1'b0;
+      ready_before = 1'b0;
       out_data <= '0;
       out_valid <= '0;
       out_block_lock <= '0;
       out_elec_idle <= '1;
     end else begin
-      if (in_ready)
+      if (EARLY_READY ? ready_before : in_ready)
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           entry_t entry;
           entry.word = in_data[lane];
@@ -209,7 +214,8 @@ module fer_lane_channel #(
         end
       random_step();
       for (int lane = 0; lane < NUM_LANES; lane++) lane_step(lane);
-      in_ready <= int'((cycle + 1) % GapPeriod) != ready_phase;
+      ready_before = in_ready;
+      in_ready <= int'((cycle + 1 + EARLY_READY) % GapPeriod) != ready_phase;
     end
     cycle++;
   end

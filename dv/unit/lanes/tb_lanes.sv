@@ -37,6 +37,8 @@ module tb_lanes
   logic      [NUM_LANES-1:0][LaneWordBits-1:0] tx_data;
   logic      [NUM_LANES-1:0]                   tx_idle;
   logic                                        tx_ready;
+  logic                                        phy_take;
+  logic                                        framer_take;
   logic      [NUM_LANES-1:0][LaneWordBits-1:0] rx_data;
   logic      [NUM_LANES-1:0]                   rx_valid;
   logic      [NUM_LANES-1:0]                   rx_lock;
@@ -277,15 +279,15 @@ module tb_lanes
       slot = m_period * SlotsPerPeriod + slot_in_period;
       beat_pos = (words_per_slot == 8) ? word / 2 : word;
       second_half = (words_per_slot == 8) && (word % 2 == 1);
-      exp_ready = tx_ready && !m_marker_due && !second_half && !(m_skip && beat_pos != 0);
+      exp_ready = framer_take && !m_marker_due && !second_half && !(m_skip && beat_pos != 0);
       exp_due = m_marker_due ? 1 : (word == 0) ? 0 :
           words_per_slot - word + ((slot_in_period == SlotsPerPeriod - 1) ? 1 : 0);
       if (beat_ready !== exp_ready || flit_due !== DueW'(exp_due)
-          || tx_marker !== (tx_ready && m_marker_due) || tx_map !== m_map
+          || tx_marker !== (framer_take && m_marker_due) || tx_map !== m_map
           || tx_flit_pos !== FlitPosW'(m_flit_pos)) begin
         errors++;
         $error("cycle %0d: ready %b/%b due %0d/%0d marker %b/%b map %h/%h pos %0d/%0d", cycle,
-               beat_ready, exp_ready, flit_due, exp_due, tx_marker, tx_ready && m_marker_due,
+               beat_ready, exp_ready, flit_due, exp_due, tx_marker, framer_take && m_marker_due,
                tx_map, m_map, tx_flit_pos, m_flit_pos);
       end
       if (exp_ready && beat_valid && src_beat != beat_pos) begin
@@ -295,7 +297,7 @@ module tb_lanes
 
       // the load of this cycle
       next_pins = m_pins;
-      if (tx_ready) begin
+      if (framer_take) begin
         tag = m_ready_count + 1;
         if (m_marker_due) begin
           new_map = (NUM_LANES == 4) ? FullMap : next_map;
@@ -332,7 +334,7 @@ module tb_lanes
       m_pins = next_pins;
       m_idle = ~tx_enable;
     end
-    if (tx_ready) m_ready_count++;
+    if (phy_take) m_ready_count++;
   end
 
   // receive scoreboard
@@ -711,6 +713,8 @@ module tb_lanes
     errors = 0;
     cycle = 0;
     tx_ready = 1'b0;
+    phy_take = 1'b0;
+    framer_take = 1'b0;
     viral = 1'b0;
     rst_n = 1'b0;
     src_no = 0;
@@ -775,8 +779,12 @@ module tb_lanes
     $finish;
   end
 
-  // phy transmit ready, 15 cycles in 16
-  always @(posedge clk) tx_ready <= (cycle + 1) % 16 != 7;
+  // phy transmit ready, 15 cycles in 16, one cycle ahead of the take
+  always @(posedge clk) begin
+    tx_ready <= (cycle + 2) % 16 != 7;
+    phy_take <= tx_ready;
+    framer_take <= rst_n && tx_ready;
+  end
 
   // cycle watchdog
   initial begin

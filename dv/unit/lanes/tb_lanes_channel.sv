@@ -42,10 +42,12 @@ module tb_lanes_channel
   logic       [LaneWordBits-1:0] altered      [NUM_LANES] [int];
   lane_word_t                    lane_queue   [NUM_LANES] [$];
   int                            lost_words;
+  bit                            take;
 
   initial begin
     tx_count = 0;
     lost_words = 0;
+    take = 1'b0;
     gaps = 1'b1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       skew[lane] = 0;
@@ -80,14 +82,15 @@ module tb_lanes_channel
     bit                            open;
     bit                            dropped;
 
-    // words taken from the transmitter
-    if (tx_ready) begin
+    // words taken from the transmitter, one cycle after the ready
+    if (take) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         lane_queue[lane].push_back('{data: tx_elec_idle[lane] ? '0 : tx_data[lane], tag: tx_count,
                                    sent: cycle});
       end
       tx_count++;
     end
+    take = tx_ready;
 
     // delivery in the next cycle
     for (int lane = 0; lane < NUM_LANES; lane++) begin
