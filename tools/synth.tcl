@@ -54,6 +54,27 @@ puts $summary "cells [llength $cells]"
 puts $summary "macros $macros"
 puts $summary "area [format %.1f $area]"
 puts $summary "worst_setup_slack [format %.1f [worst_slack -max]]"
+
+# input ports grouped by bus name, each with the worst slack of its paths
+set inputs {}
+foreach port [all_inputs -no_clocks] {
+  regsub {\[[0-9]+\]$} [get_full_name $port] "" group
+  dict lappend inputs $group $port
+}
+foreach group [lsort [dict keys $inputs]] {
+  set worst 1e30
+  foreach port [dict get $inputs $group] {
+    set slack [get_property $port slack_max]
+    if {$slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst >= 1e29} {
+    puts $summary "input_slack $group untimed"
+  } else {
+    puts $summary "input_slack $group [format %.1f $worst]"
+  }
+}
 close $summary
 
 # worst paths by unit, taken from the flattened register names
@@ -70,5 +91,11 @@ foreach unit [lsort [dict keys $units]] {
   puts "=== unit $unit ([dict get $units $unit] registers)"
   report_checks -to [get_cells $unit/*] -path_count 5 -format end
   report_checks -to [get_cells $unit/*] -path_count 1
+}
+
+# worst path from each input port group
+foreach group [lsort [dict keys $inputs]] {
+  puts "=== input $group ([llength [dict get $inputs $group]] ports)"
+  report_checks -from [dict get $inputs $group] -path_count 1
 }
 puts "=== end"
