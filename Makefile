@@ -188,9 +188,11 @@ coverage:
 	@awk -v gate=$(COVERAGE_GATE) '{ sub(/%/, "", $$2); if ($$2 + 0 < gate) { print "error: " $$1 " coverage " $$2 "% is below " gate "%"; bad = 1 } } \
 	  END { exit bad }' build/coverage/summary.txt
 
-# synthesis of the default build on the slow corner, the slot buffer on macros
+# synthesis on the slow corner, the slot buffer on macros, of the default build
+# or of another shipped one (make synth SYNTH_BUILD=4x128)
 
-SYNTH_DIR := build/synth
+SYNTH_BUILD ?= $(DEFAULT_BUILD)
+SYNTH_DIR := build/synth$(if $(filter-out $(DEFAULT_BUILD),$(SYNTH_BUILD)),-$(SYNTH_BUILD))
 LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
 SLOW_LIBS = $(addprefix $(LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
@@ -203,17 +205,22 @@ synth: $(SYNTH_DIR)/$(TOP).v
 	@$(call synth_paths,$(SYNTH_DIR)/synth.log) > $(SYNTH_DIR)/paths.txt
 	@for f in summary.txt paths.txt; do [ -s $(SYNTH_DIR)/$$f ] \
 	  || { echo "error: $(SYNTH_DIR)/$$f is missing or empty" >&2; exit 1; }; done
-	@for key in cells macros area worst_setup_slack; do grep -q "^$$key " $(SYNTH_DIR)/summary.txt \
+	@for key in cells macros area worst_setup_slack input_slack; do grep -q "^$$key " $(SYNTH_DIR)/summary.txt \
 	  || { echo "error: the synthesis summary lacks $$key" >&2; exit 1; }; done
 	@grep -q '^=== end' $(SYNTH_DIR)/paths.txt || { echo "error: path report incomplete" >&2; exit 1; }
-	@cat $(SYNTH_DIR)/summary.txt; echo "worst paths by unit in $(SYNTH_DIR)/paths.txt"
+	@for group in $$(awk '$$1 == "input_slack" {print $$2}' $(SYNTH_DIR)/summary.txt); do \
+	  grep -q "^=== input $$group " $(SYNTH_DIR)/paths.txt \
+	    || { echo "error: no path report from input $$group" >&2; exit 1; }; done
+	@echo "build $(SYNTH_BUILD)"; cat $(SYNTH_DIR)/summary.txt
+	@echo "worst paths by unit and from each input in $(SYNTH_DIR)/paths.txt"
 
 $(SYNTH_DIR)/$(TOP).v: FORCE
+	@[ -n "$(filter $(SYNTH_BUILD),$(BUILDS))" ] || { echo "error: $(SYNTH_BUILD) is not one of $(BUILDS)" >&2; exit 1; }
 	@$(call need_tool,$(SYNTH_EXE))
 	@$(call need_file,$(RTL_LIST) syn/$(TOP).sdc syn/synth.sdc $(SLOW_LIBS) $(MACRO_LIBS))
 	@rm -rf $(@D); mkdir -p $(@D)
 	@SYNTH_TOP=$(TOP) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIST=$(RTL_LIST) SYNTH_SDC=syn/synth.sdc \
-	  SYNTH_PARAMS="$(subst -G,,$(call build_params,$(DEFAULT_BUILD)))" \
+	  SYNTH_PARAMS="$(subst -G,,$(call build_params,$(SYNTH_BUILD)))" \
 	  SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" THREADS=$(JOBS) \
 	  $(synth_run) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -40 $(SYNTH_DIR)/synth.log; echo "error: synthesis failed" >&2; exit 1; }
@@ -231,6 +238,7 @@ PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
 PNR_REPORT = $(PNR_DIR)/logs/asap7/$(TOP)/base/6_report.json
 
 pnr: synth
+	@[ "$(SYNTH_BUILD)" = "$(DEFAULT_BUILD)" ] || { echo "error: place and route takes the default build only" >&2; exit 1; }
 	@[ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: the flow scripts are not found under FLOW_HOME" >&2; exit 1; }
 	@$(call need_tool,$(PNR_EXE))
 	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)
