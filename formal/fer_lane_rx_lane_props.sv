@@ -7,16 +7,18 @@ module fer_lane_rx_lane_props
     input logic clk_i,
     input logic rst_ni,
 
-    input lane_lock_e                       state_q,
-    input logic                             narrow_q,
-    input logic                             at_marker_q,
-    input logic          [    WordIdxW-1:0] word_count_q,
-    input logic                             write,
-    input logic          [             1:0] pop,
-    input logic          [  DeskewPtrW-1:0] wr_ptr_q,
-    input logic          [  DeskewPtrW-1:0] rd_ptr_q,
-    input logic          [DeskewCountW-1:0] fill_q,
-    input deskew_entry_t                    mem_q       [DeskewDepth],
+    input logic                              phy_valid_i,
+    input logic          [SilenceCountW-1:0] silent_q,
+    input lane_lock_e                        state_q,
+    input logic                              narrow_q,
+    input logic                              at_marker_q,
+    input logic          [     WordIdxW-1:0] word_count_q,
+    input logic                              write,
+    input logic          [              1:0] pop,
+    input logic          [   DeskewPtrW-1:0] wr_ptr_q,
+    input logic          [   DeskewPtrW-1:0] rd_ptr_q,
+    input logic          [ DeskewCountW-1:0] fill_q,
+    input deskew_entry_t                     mem_q       [DeskewDepth],
 
     output logic [WordIdxW-1:0] head_position
 );
@@ -30,8 +32,20 @@ module fer_lane_rx_lane_props
 
   assign head_position = position_q[rd_ptr_q];
 
+  // cycles in a row without a valid word, held at the limit
+  logic [SilenceCountW:0] quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) quiet_q <= '0;
+    else if (phy_valid_i) quiet_q <= '0;
+    else if (quiet_q != (SilenceCountW + 1)'(SilenceLimit)) quiet_q <= quiet_q + 1'b1;
+  end
+
   always_comb begin
     if (rst_ni) begin
+      silence_unlocked :
+      assert (quiet_q < (SilenceCountW + 1)'(SilenceLimit) || state_q == LANE_SEARCH);
+      silence_count : assert (state_q == LANE_SEARCH || quiet_q == {1'b0, silent_q});
       deskew_no_overflow : assert (!(write && fill_q == DeskewCountW'(DeskewDepth) && pop == '0));
       deskew_no_underflow : assert (DeskewCountW'(pop) <= fill_q);
       deskew_fill_bound : assert (fill_q <= DeskewCountW'(DeskewDepth));

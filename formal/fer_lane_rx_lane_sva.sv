@@ -5,6 +5,7 @@ module fer_lane_rx_lane_sva
     input logic clk_i,
     input logic rst_ni,
 
+    input logic                          phy_valid_i,
     input lane_lock_e                    state_q,
     input logic       [    WordIdxW-1:0] word_count_q,
     input logic                          write,
@@ -24,6 +25,15 @@ module fer_lane_rx_lane_sva
 
   assign head_position = position_q[rd_ptr_q];
 
+  // cycles in a row without a valid word, held at the limit
+  int unsigned quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) quiet_q <= 0;
+    else if (phy_valid_i) quiet_q <= 0;
+    else if (quiet_q < SilenceLimit) quiet_q <= quiet_q + 1;
+  end
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); deskew_no_overflow :
@@ -41,6 +51,12 @@ module fer_lane_rx_lane_sva
   deskew_pointers :
   assert property (fill_q <= DeskewCountW'(DeskewDepth)
                    && DeskewPtrW'(wr_ptr_q - rd_ptr_q) == DeskewPtrW'(fill_q))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  silence_unlocked :
+  assert property (quiet_q >= SilenceLimit |-> state_q == LANE_SEARCH)
   else begin
     failures++;
     $error("%m");

@@ -78,6 +78,7 @@ module fer_lane_rx
   logic                                                              misaligned;
   logic                                                              stall;
   logic                                                              stuck;
+  lane_map_t                                                         named;
   logic        [   BeatBits-1:0]                                     beat_d;
   logic        [   BeatIdxW-1:0]                                     beat_idx_d;
 
@@ -215,6 +216,15 @@ module fer_lane_rx
     end
   end
 
+  // A map announced by the active lanes can only be adopted once all its
+  // lanes are locked, so a lost lane of that map counts as an active one.
+  always_comb begin
+    named = map_q;
+    for (int lane = 0; lane < int'(MaxLanes); lane++) begin
+      if (map_q[lane] && locked[lane]) named = named | lane_map[lane];
+    end
+  end
+
   // remap to logical lanes and gather the beat
   for (genvar slot = 0; slot < MaxLanes; slot++) begin : g_slot
     localparam int unsigned Logical = slot % NarrowLanes;
@@ -259,7 +269,7 @@ module fer_lane_rx
   assign map_o = map_q;
   assign lane_locked_o = locked[NUM_LANES-1:0];
   assign map_locked_o = run && !lost;
-  assign active_lost_o = (map_q & ~locked) != '0;
+  assign active_lost_o = (named & ~locked) != '0;
   assign recovery_req_o = recovery_req_q;
   assign recovery_map_o = recovery_map_q;
   assign skew_error_o = skew_error_q;
@@ -299,8 +309,8 @@ module fer_lane_rx
   `FER_ASSERT_IMPLY(rx_marker_spacing_a, pass && run && spacing_seen_q,
                     spacing_beats_q == WordIdxW'(MarkerPeriodFlits * BeatsPerFlit))
   `FER_ASSERT_IMPLY(rx_map_at_marker_a, !pass, ##1 $stable(map_q))
-  `FER_ASSERT_IMPLY(rx_no_extra_wait_a, run && !at_boundary && (&(~gate | (locked & enough & aligned))),
-                    read)
+  `FER_ASSERT_IMPLY(rx_no_extra_wait_a,
+                    run && !at_boundary && (&(~gate | (locked & enough & aligned))), read)
   `FER_ASSERT_IMPLY(rx_beat_lanes_locked_a, read, (gate & ~locked) == '0)
   `FER_ASSERT_KNOWN(rx_status_known_a, {beat_valid_o, map_locked_o, lane_locked_o, skew_error_o})
 

@@ -38,45 +38,47 @@ module fer_lane_rx_lane
     output logic                                           skew_fault_o
 );
 
-  logic                             block_lock;
-  logic                             elec_idle;
-  logic                             lane_ok;
-  marker_t                          marker;
-  logic                             marker_hit;
+  logic                              block_lock;
+  logic                              elec_idle;
+  logic          [SilenceCountW-1:0] silent_q;
+  logic                              silence;
+  logic                              lane_ok;
+  marker_t                           marker;
+  logic                              marker_hit;
 
   // lock
-  lane_lock_e                       state_q;
-  lane_lock_e                       state_d;
-  logic          [    WordIdxW-1:0] word_count_q;
-  logic          [    WordIdxW-1:0] word_count_d;
-  logic                             at_marker_q;
-  logic                             at_marker_d;
-  logic                             narrow_q;
-  logic                             narrow_d;
-  logic          [  MissCountW-1:0] miss_q;
-  logic          [  MissCountW-1:0] miss_d;
-  lane_map_t                        map_q;
-  lane_map_t                        map_d;
-  logic                             recovery_req_q;
-  logic                             recovery_req_d;
-  lane_map_t                        recovery_map_q;
-  lane_map_t                        recovery_map_d;
-  logic                             count_last;
-  logic                             write;
+  lane_lock_e                        state_q;
+  lane_lock_e                        state_d;
+  logic          [     WordIdxW-1:0] word_count_q;
+  logic          [     WordIdxW-1:0] word_count_d;
+  logic                              at_marker_q;
+  logic                              at_marker_d;
+  logic                              narrow_q;
+  logic                              narrow_d;
+  logic          [   MissCountW-1:0] miss_q;
+  logic          [   MissCountW-1:0] miss_d;
+  lane_map_t                         map_q;
+  lane_map_t                         map_d;
+  logic                              recovery_req_q;
+  logic                              recovery_req_d;
+  lane_map_t                         recovery_map_q;
+  lane_map_t                         recovery_map_d;
+  logic                              count_last;
+  logic                              write;
 
   // deskew fifo
-  deskew_entry_t                    mem_q          [DeskewDepth];
-  logic          [  DeskewPtrW-1:0] wr_ptr_q;
-  logic          [  DeskewPtrW-1:0] rd_ptr_q;
-  logic          [DeskewCountW-1:0] fill_q;
-  deskew_entry_t                    head0;
-  deskew_entry_t                    head1;
-  logic                             head0_start;
-  logic                             head1_start;
-  logic          [             1:0] pop;
-  logic                             standby_start;
-  logic                             skew_fault;
-  logic                             flush;
+  deskew_entry_t                     mem_q          [DeskewDepth];
+  logic          [   DeskewPtrW-1:0] wr_ptr_q;
+  logic          [   DeskewPtrW-1:0] rd_ptr_q;
+  logic          [ DeskewCountW-1:0] fill_q;
+  deskew_entry_t                     head0;
+  deskew_entry_t                     head1;
+  logic                              head0_start;
+  logic                              head1_start;
+  logic          [              1:0] pop;
+  logic                              standby_start;
+  logic                              skew_fault;
+  logic                              flush;
 
   fer_sync #(
       .WIDTH      (2),
@@ -88,7 +90,21 @@ module fer_lane_rx_lane
       .data_o({block_lock, elec_idle})
   );
 
-  assign lane_ok = enable_i && block_lock && !elec_idle;
+  // silence
+  assign silence = (state_q != LANE_SEARCH) && !phy_valid_i
+      && (silent_q == SilenceCountW'(SilenceLimit - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      silent_q <= '0;
+    end else if (phy_valid_i || (state_q == LANE_SEARCH) || silence) begin
+      silent_q <= '0;
+    end else begin
+      silent_q <= silent_q + 1'b1;
+    end
+  end
+
+  assign lane_ok = enable_i && block_lock && !elec_idle && !silence;
 
   // marker check
   assign marker = marker_t'(phy_data_i);
@@ -261,8 +277,15 @@ module fer_lane_rx_lane
 
   // assertions
 `ifndef FER_NO_ASSERT
-  logic [WordIdxW:0] data_words_q;
-  logic              counting_q;
+  logic        [WordIdxW:0] data_words_q;
+  logic                     counting_q;
+  int unsigned              quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) quiet_q <= 0;
+    else if (phy_valid_i) quiet_q <= 0;
+    else if (quiet_q < SilenceLimit) quiet_q <= quiet_q + 1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,6 +312,8 @@ module fer_lane_rx_lane
   `FER_ASSERT_IMPLY(
       LaneMarkerSpacing, (state_q == LANE_LOCKED) && phy_valid_i && at_marker_q && counting_q,
       data_words_q == (WordIdxW + 1)'(narrow_q ? PeriodWordsNarrow : PeriodWordsWide))
+  `FER_ASSERT_IMPLY(lane_silence_unlocked_a, quiet_q >= SilenceLimit, state_q == LANE_SEARCH)
+  `FER_COVER(lane_silence_lost_c, silence && (state_q == LANE_LOCKED))
   `FER_ASSERT_IMPLY(lane_map_at_marker_a, (state_q == LANE_LOCKED) && !(phy_valid_i && at_marker_q),
                     ##1 ((state_q != LANE_LOCKED) || $stable(map_q)))
 
