@@ -373,13 +373,14 @@ limit) loses its lock. If ``phy_rx_valid_i`` of a lane that is locked, or
 confirming its lock, is low in cycles t to t+15, the lane is out of lock from
 cycle t+16 at the latest (``MAP_STATUS.LOCKED``), and it relocks on two
 markers once valid words return. Block lock low and electrical idle high drop
-the lock at once. On a lane of the active receive map the loss of lock
-triggers containment and, past the recovery delay, the recovery remap. On a
-standby lane it causes no containment episode, leaves the receive latency
-unchanged, and removes the lane from the maps that the block requests until it
-relocks. An active lane whose valid stops can also be dropped earlier, when
-the deskew FIFO of another active lane fills. The details of lock, deskew and
-map adoption are in *Lane framing*.
+the lock at once. On a lane of the active receive map, or of a map that the
+markers of the active lanes announce, the loss of lock triggers containment
+and, past the recovery delay, the recovery remap. On any other standby lane it
+causes no containment episode, leaves the receive latency unchanged, and
+removes the lane from the maps that the block requests until it relocks. An
+active lane whose valid stops can also be dropped earlier, when the deskew
+FIFO of another active lane fills. The details of lock, deskew and map
+adoption are in *Lane framing*.
 
 Media streams
 -------------
@@ -482,11 +483,12 @@ The link has the states locking, drain, sync, active and contain. In active a
 trigger moves the link to contain. The triggers are an uncorrectable flit, a
 CRC error after correction, a sequence error, a clean payload or NOP flit with
 the host's viral bit, a protocol error, loss of lock on a lane of the active
-map, a software request, and a control flit of a new episode from the host.
-On a trigger the last clean sequence ``L`` is the expected sequence minus
-one. The triggering flit and every later flit until resync are dropped: no
-slot is written and no credit return is taken, although their reconfiguration
-messages are still read from flits that pass the CRC.
+map or of a map announced in its markers, a software request, and a control
+flit of a new episode from the host. On a trigger the last clean sequence
+``L`` is the expected sequence minus one. The triggering flit and every later
+flit until resync are dropped: no slot is written and no credit return is
+taken, although their reconfiguration messages are still read from flits that
+pass the CRC.
 
 From the trigger until the end of resync ``viral_o`` is high, every header
 sent carries viral, and no payload flit is sent. Slots of flits up to ``L``

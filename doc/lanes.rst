@@ -194,7 +194,8 @@ beat delivered has index 0.
    * - ``map_locked_o``
      - the active map is adopted and all its lanes are locked
    * - ``active_lost_o``
-     - a lane of the active map is not locked
+     - a lane of the active map, or of a map announced by a locked lane of
+       the active map, is not locked
    * - ``lane_locked_o``
      - per lane, ``LANE_LOCKED``
    * - ``recovery_req_o``, ``recovery_map_o``
@@ -217,15 +218,25 @@ marker are dropped. ``lane_locked_o`` falls in the next cycle. The limit is
 four times the longest valid gap that *Interface specification* allows, so a
 lane inside those limits never reaches it.
 
-A lane out of lock takes no part in the candidate map, so no map that names
-it can be adopted until it relocks. If it is a lane of the active map,
+A lane out of lock takes no part in the candidate map, so no map that names it
+can be adopted until it relocks. If it is a lane of the active map,
 ``active_lost_o`` rises with the fall of ``lane_locked_o`` and the reader
 leaves the adopted state. ``map_o`` keeps the active map until another one is
 adopted, so ``active_lost_o`` stays high, which is what starts containment and
-the recovery delay outside the lane framing. A standby lane that falls silent
-gates nothing, so the active lanes, their beats and the latency are not
-affected and no fault is raised. In both cases the lane relocks as from
-reset, on two good markers one period apart, once valid words return.
+the recovery delay outside the lane framing.
+
+The same holds for a lane of the map that the active lanes announce in their
+markers for the next period. When the transmitter switches to a map whose lane
+has fallen silent, the reader waits at the boundary because that map can never
+be agreed, and the active map no longer arrives. ``active_lost_o`` therefore
+also rises when a locked lane of the active map carries a map that names a
+lane out of lock, and it falls once the announced map names only locked lanes
+again, for example after a recovery remap.
+
+A standby lane that falls silent while no switch to it is announced gates
+nothing, so the active lanes, their beats and the latency are not affected and
+no fault is raised. In every case the lane relocks as from reset, on two good
+markers one period apart, once valid words return.
 
 While the read waits on a silent active lane, the other active lanes keep
 writing their FIFOs, and one of them can fill before the limit:
@@ -265,11 +276,14 @@ Verification
 0 to 2 words (the largest on one lane chosen at random), gives each lane its
 own 15-in-16 valid phase with the transmit ready 15 in 16, flips bursts of up
 to 57 bits in data and marker words, and models a stuck lane, block lock low,
-electrical idle, dropouts that lose words, and larger skews. A reference of
-the lane format, written from this chapter, predicts every word on the
-transmit pins and the handshake outputs in every cycle, and checks every
-received beat against the flit sent, with the bursts the channel logged, the
-beat index, the map and a latency of exactly 2 cycles.
+electrical idle, dropouts that lose words, silent lanes that lose words with
+block lock high, and larger skews. A reference of the lane format, written
+from this chapter, predicts every word on the transmit pins and the handshake
+outputs in every cycle, and checks every received beat against the flit sent,
+with the bursts the channel logged, the beat index, the map and a latency of
+exactly 2 cycles. A monitor fails the test when a lane is locked after 16
+cycles in a row without a valid word. Random bursts pause while a test
+corrupts chosen markers, so that the number of bad markers in a row is known.
 
 .. list-table::
    :header-rows: 1
@@ -291,10 +305,18 @@ beat index, the map and a latency of exactly 2 cycles.
    * - ``lanes_late_source``
      - the encoder starts after the first flit slots
    * - ``lanes_narrow``
-     - the 4-lane build, with bad markers and a dropout
+     - the 4-lane build, with bad markers, a dropout, and an active lane
+       silent from its marker that relocks when its words return
+   * - ``lanes_silence``
+     - x8 with an active lane silent from its marker (dropped by the silence
+       limit, recovered by an x4 map without it, relocked as a standby
+       lane), a standby lane silent inside a period (dropped by the limit
+       with no lost beat and no skew error), an active lane silent at a random
+       point, and a lane silent from the marker that announces x8 (the lost
+       lane is reported while the old x4 map stays active)
 
-The tests were run with the lane modules alone, on seeds 1 to 3, in the
-simulator and in Verilator. ``make test`` runs them with the full RTL list,
-which did not yet compile when these figures were taken. Every run passed,
-with a latency of exactly 2 cycles on every beat (between 1,790 and 8,953
-beats per run).
+The first six tests were run with the lane modules alone, on seeds 1 to 3, in
+the simulator and in Verilator. Every run passed, with a latency of exactly 2
+cycles on every beat (between 1,790 and 8,953 beats per run). ``make test``
+runs all seven with the full RTL list in the simulator, ``lanes_silence`` on
+seeds 1 to 6, and every run passed with a latency of exactly 2 cycles.

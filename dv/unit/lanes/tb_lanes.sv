@@ -455,7 +455,37 @@ module tb_lanes
     end
   end
 
+  // silence limit: no lane stays locked after 16 cycles without a valid word
+  localparam int SilenceLimit = 16;
+
+  int quiet[NUM_LANES];
+  int silence_losses;
+  int quiet_at_loss[NUM_LANES];
+  logic [NUM_LANES-1:0] quiet_locked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) quiet[lane] = 0;
+      quiet_locked = '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (quiet[lane] >= SilenceLimit && rx_lane_locked[lane]) begin
+          errors++;
+          $error("cycle %0d: lane %0d locked after %0d cycles without a valid word", cycle, lane,
+                 quiet[lane]);
+        end
+        if (quiet_locked[lane] && !rx_lane_locked[lane]) begin
+          quiet_at_loss[lane] = quiet[lane];
+          if (quiet[lane] == SilenceLimit) silence_losses++;
+        end
+        quiet[lane] = rx_valid[lane] ? 0 : quiet[lane] + 1;
+      end
+      quiet_locked = rx_lane_locked;
+    end
+  end
+
   // traffic knobs
+  localparam int BurstReach = 32;
   int viral_every;
   int burst_every;
 
@@ -467,7 +497,8 @@ module tb_lanes
     int lane;
     if (rst_n && burst_every != 0 && $urandom_range(1, burst_every) == 1) begin
       lane = $urandom_range(0, NUM_LANES - 1);
-      if (u_channel.burst_tag[lane] < m_ready_count) begin
+      // a burst still in the channel keeps its word
+      if (u_channel.burst_tag[lane] + BurstReach < m_ready_count) begin
         u_channel.burst_tag[lane]  = m_ready_count + 4;
         u_channel.burst_mask[lane] = u_channel.burst($urandom_range(0, 63), $urandom_range(1, 57));
       end
@@ -557,7 +588,10 @@ module tb_lanes
     wait_markers(3);
     check(lock_drops == 0 && sb_syncs == 1, "lanes dropped at x8 without a fault");
 
-    // two bad markers keep the lane, a third drops it
+    // two bad markers keep the lane, a third drops it, with no random burst
+    // on the markers around them
+    burst_every = 0;
+    wait_markers(2);
     corrupt_next_marker(2);
     corrupt_next_marker(2);
     check_lane(2, 1'b1, "after two bad markers");
@@ -567,6 +601,7 @@ module tb_lanes
     corrupt_next_marker(6);
     check_lane(6, 1'b0, "after three bad markers");
     check(rx_active_lost && !rx_map_locked, "losing an active lane keeps the map locked");
+    burst_every = 30;
     wait_map_locked(FullMap, 1500);
     check(sb_syncs == 2, "relock after the lost lane");
     wait_markers(4);
@@ -678,6 +713,99 @@ module tb_lanes
     check(sb_syncs <= syncs + 1, "more than one resync after recovery");
   endtask
 
+  // the lane delivers nothing from the next marker on, so the read waits at
+  // a boundary
+  task automatic silence_from_marker(input int lane);
+    u_channel.silent_tag[lane] = next_marker_tag();
+    while (!u_channel.silent[lane]) @(negedge clk);
+    wait_cycles(SilenceLimit + 8);
+  endtask
+
+  task automatic release_silence(input int lane);
+    u_channel.silent[lane] = 1'b0;
+    u_channel.silent_tag[lane] = -1;
+    settle(3);
+    check_lane(lane, 1'b1, "relock once valid words return");
+  endtask
+
+  function automatic int standby_of(input lane_map_t lane_map);
+    int lane;
+    do lane = $urandom_range(0, NUM_LANES - 1); while (lane_map[lane]);
+    return lane;
+  endfunction
+
+  task automatic scenario_silence;
+    lane_map_t map_a;
+    lane_map_t map_b;
+    lane_map_t map_c;
+    int lane;
+    int syncs;
+    int skews;
+    int losses;
+    wait_map_locked(FullMap, 1500);
+    wait_markers(1);
+    check(lock_drops == 0, "lanes dropped at x8 without a fault");
+
+    // an active lane stops at its marker
+    lane = $urandom_range(0, NUM_LANES - 1);
+    silence_from_marker(lane);
+    check_lane(lane, 1'b0, "active lane silent from its marker");
+    check(rx_active_lost && !rx_map_locked, "silent active lane not reported");
+    check(silence_losses == 1 && quiet_at_loss[lane] == SilenceLimit,
+          "active lane at a boundary not dropped by the silence limit");
+    map_a = narrow_map(lane, 1'b0, '0);
+    switch_map_recover(map_a);
+    check(!rx_active_lost, "lane lost after recovery to a map without it");
+    release_silence(lane);
+
+    // a standby lane stops inside a period and nothing else moves
+    lane   = standby_of(map_a);
+    syncs  = sb_syncs;
+    skews  = skew_errors;
+    losses = silence_losses;
+    wait_cycles($urandom_range(20, 200));
+    u_channel.silent[lane] = 1'b1;
+    wait_cycles(SilenceLimit + 8);
+    check_lane(lane, 1'b0, "silent standby lane");
+    check(silence_losses == losses + 1 && quiet_at_loss[lane] == SilenceLimit,
+          "standby lane not dropped by the silence limit");
+    check(rx_map_locked && !rx_active_lost && sb_syncs == syncs && skew_errors == skews,
+          "a silent standby lane disturbed the active lanes");
+    release_silence(lane);
+    check(rx_map_locked && sb_syncs == syncs,
+          "relock of a standby lane disturbed the active lanes");
+
+    // an active lane stops at a random point at x8
+    switch_map_recover(FullMap);
+    lane = $urandom_range(0, NUM_LANES - 1);
+    wait_cycles($urandom_range(20, 300));
+    u_channel.silent[lane] = 1'b1;
+    wait_cycles(SilenceLimit + 8);
+    check_lane(lane, 1'b0, "active lane silent inside a period");
+    check(rx_active_lost && !rx_map_locked, "silent active lane not reported");
+    map_b = narrow_map(lane, 1'b0, '0);
+    switch_map_recover(map_b);
+    check(!rx_active_lost, "lane lost after recovery to a map without it");
+    release_silence(lane);
+
+    // a lane of the map being adopted stops at the marker that announces it
+    lane = standby_of(map_b);
+    losses = silence_losses;
+    next_map = FullMap;
+    silence_from_marker(lane);
+    check_lane(lane, 1'b0, "silent lane of the announced map");
+    check(silence_losses == losses + 1,
+          "lane of the announced map not dropped by the silence limit");
+    check(rx_active_lost && !rx_map_locked && rx_map == map_b,
+          "lost lane of the announced map not reported");
+    map_c = narrow_map(lane, 1'b0, '0);
+    switch_map_recover(map_c);
+    check(!rx_active_lost, "lane lost after recovery to a map without it");
+    release_silence(lane);
+    switch_map_recover(FullMap);
+    wait_markers(2);
+  endtask
+
   task automatic scenario_reset;
     lane_map_t map_a;
     wait_map_locked(FullMap, 1500);
@@ -695,14 +823,26 @@ module tb_lanes
 
   task automatic scenario_narrow_build;
     wait_map_locked(FullMap, 2500);
+    burst_every = 0;
     wait_markers(2);
     corrupt_next_marker(1);
     corrupt_next_marker(1);
     check_lane(1, 1'b1, "after two bad markers");
+    burst_every = 30;
     u_channel.dropout_until[3] = cycle + 60;
     wait_markers(1);
     wait_map_locked(FullMap, 2500);
     check(sb_syncs == 2, "relock after a dropout");
+
+    // an active lane falls silent and comes back
+    wait_markers(1);
+    silence_from_marker(2);
+    check_lane(2, 1'b0, "active lane silent from its marker");
+    check(rx_active_lost && silence_losses == 1, "silent active lane not reported");
+    u_channel.silent[2] = 1'b0;
+    u_channel.silent_tag[2] = -1;
+    wait_map_locked(FullMap, 2500);
+    check(sb_syncs == 3, "relock after a silent lane");
     wait_markers(4);
   endtask
 
@@ -756,6 +896,7 @@ module tb_lanes
       "faults": scenario_faults();
       "reset": scenario_reset();
       "narrow_build": scenario_narrow_build();
+      "silence": scenario_silence();
       default: begin
         errors++;
         $error("unknown scenario %s", scenario);

@@ -30,6 +30,8 @@ module tb_lanes_channel
   int                            phase        [NUM_LANES];
   bit                            gaps;
   bit                            stuck        [NUM_LANES];
+  bit                            silent       [NUM_LANES];
+  int                            silent_tag   [NUM_LANES];
   int                            dropout_until[NUM_LANES];
   bit                            lock_low     [NUM_LANES];
   bit                            idle_high    [NUM_LANES];
@@ -51,6 +53,8 @@ module tb_lanes_channel
       skew[lane] = 0;
       phase[lane] = lane;
       stuck[lane] = 1'b0;
+      silent[lane] = 1'b0;
+      silent_tag[lane] = -1;
       dropout_until[lane] = -1;
       lock_low[lane] = 1'b0;
       idle_high[lane] = 1'b0;
@@ -93,10 +97,15 @@ module tb_lanes_channel
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       open = !gaps || (((cycle + 1 + phase[lane]) % GapPeriod) != 0);
       dropped = dropout_until[lane] > cycle;
+      if (silent_tag[lane] >= 0 && lane_queue[lane].size() != 0
+          && lane_queue[lane][0].tag >= silent_tag[lane]) begin
+        silent[lane] = 1'b1;
+      end
       rx_valid[lane] <= 1'b0;
       rx_data[lane]  <= {$urandom, $urandom};
-      // a dropout loses every word that falls due in it, backlog included
-      while (dropped && (lane_queue[lane].size() != 0)
+      // A dropout loses every word that falls due in it, backlog included. A
+      // silent lane loses them the same way but keeps its block lock.
+      while ((dropped || silent[lane]) && (lane_queue[lane].size() != 0)
              && (lane_queue[lane][0].sent + BaseLatency + skew[lane] <= cycle + 1)) begin
         void'(lane_queue[lane].pop_front());
         lost_words++;

@@ -34,3 +34,9 @@ lanes_narrow.top := tb_lanes
 lanes_narrow.seeds := 1 2 3
 lanes_narrow.params := NUM_LANES=4
 lanes_narrow.args := +scenario=narrow_build
+
+TESTS += lanes_silence
+lanes_silence.files := dv/unit/lanes/tb.f
+lanes_silence.top := tb_lanes
+lanes_silence.seeds := 1 2 3 4 5 6
+lanes_silence.args := +scenario=silence
