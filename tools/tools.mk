@@ -13,6 +13,11 @@ sim_run = poppy sim --threads 1 --timescale 1ns/1ps $(1) --top $(2) --seed $(3) 
 # a random two-state start of every instance of one module: $(call sim_random_start,module,seed)
 sim_random_start = --two-state=random:$(2) --two-state-module $(1)
 
+# simulate a netlist from unknown values with delays and timing checks off,
+# the cell models read as libraries:
+# $(call gls_run,cell models,sources and options,top,seed,plusargs)
+gls_run = $(call sim_run,-nospecify $(foreach f,$(1),-v $(f)) $(2),$(3),$(4),$(5))
+
 # lines by which the simulator reports a failed check, assertion or $fatal
 SIM_CHECK_PATTERN := ^(ERROR|FATAL):
 
