@@ -62,10 +62,15 @@ module tb_fer_link #(
   initial clk = 1'b0;
   always #1.5 clk = ~clk;
 
-  fer_link #(
+  // The synthesized netlist is of one build and takes no parameters.
+  fer_link
+`ifndef FER_GATE_LEVEL
+  #(
       .NUM_LANES (NUM_LANES),
       .SLOT_DEPTH(SLOT_DEPTH)
-  ) dut (
+  )
+`endif
+  dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .phy_rx_data_i      (phy_rx_data),
@@ -226,6 +231,55 @@ module tb_fer_link #(
     end
   end
 
+  // set by +check_known or by the test
+  bit check_known;
+  int unknown_cycles;
+
+  // The checks of known outputs follow the tests, because processes declared
+  // ahead of them would change the random streams of every seed.
   `include "tests.svh"
+
+  // control outputs known once reset has ended, from the first falling edge
+  // after its release
+  initial begin
+    check_known = $test$plusargs("check_known");
+    unknown_cycles = 0;
+  end
+
+  always @(negedge clk) begin
+    if (check_known && rst_n === 1'b1) begin
+      logic [9:0] unknown;
+      unknown = {
+        $isunknown(media_req_valid),
+        $isunknown(media_rsp_ready),
+        $isunknown(commit_valid),
+        $isunknown(commit_fence),
+        $isunknown(commit_cold),
+        $isunknown(viral),
+        $isunknown(irq),
+        $isunknown(pready),
+        $isunknown(pslverr),
+        $isunknown(phy_tx_elec_idle)
+      };
+      if (unknown != 0) begin
+        unknown_cycles++;
+        if (unknown_cycles <= 10)
+          fail($sformatf(
+               "unknown control output at cycle %0d: media_req_valid %b, media_rsp_ready %b, commit_valid %b, commit_fence %b, commit_cold %b, viral %b, irq %b, pready %b, pslverr %b, phy_tx_elec_idle %b",
+               u_timing.cycle,
+               media_req_valid,
+               media_rsp_ready,
+               commit_valid,
+               commit_fence,
+               commit_cold,
+               viral,
+               irq,
+               pready,
+               pslverr,
+               phy_tx_elec_idle
+               ));
+      end
+    end
+  end
 
 endmodule

@@ -509,6 +509,19 @@ task automatic test_traffic(int slots);
   end
 endtask
 
+// Reset is released from unknown state, and every control output must stay
+// known from then on through bring-up, a register access and a short burst
+// of traffic.
+task automatic test_reset_known();
+  check_known = 1'b1;
+  wait_link_up("reset known");
+  apb_check(RegId, IdValue);
+  host_traffic_on = 1'b1;
+  host_rate_percent = 50;
+  u_media.originate = 1'b1;
+  while (host_sent_slots < 30) cycles(10);
+endtask
+
 // Sparse traffic in which every other round corrects a burst in the second
 // word of each of the next three host flits, then the latency figures.
 task automatic latency_rounds(int rounds);
@@ -1212,6 +1225,7 @@ initial begin
     "grant_lost": test_grant_lost();
     "announce_lost": test_announce_lost();
     "health_degrade": test_health_degrade();
+    "reset_known": test_reset_known();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

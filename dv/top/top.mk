@@ -57,5 +57,6 @@ $(eval $(call top_test,top_announce_lost,announce_lost,1,8,128))
 $(eval $(call top_test,top_resync_order_x4,resync_order,1,4,128))
 $(eval $(call top_test,top_ack_lost_x4,ack_lost,1,4,128))
 $(eval $(call top_test,top_health_degrade,health_degrade,1 2,8,128))
+$(eval $(call top_test,top_reset_known,reset_known,1 2,8,128))
 $(eval $(call top_test,top_random_start,traffic,1 2,8,128))
 top_random_start.random_start := fer_link
