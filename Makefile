@@ -28,7 +28,7 @@ need_tool = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" 
 need_file = for f in $(1); do [ -f "$$f" ] || { echo "error: $$f is missing" >&2; exit 1; }; done
 
 .SECONDEXPANSION:
-.PHONY: all lint test coverage elab synth pnr mutants formal model clean FORCE
+.PHONY: all lint test coverage elab synth gls pnr mutants formal model clean FORCE
 FORCE:
 
 all: lint test elab
@@ -97,7 +97,7 @@ run_args = +build_dir=$(1) $($(2).args)
 # TEST PASSED. The verdict goes into its status file, so one failing run
 # never stops the others.
 judge = if [ $$rc -eq 124 ]; then echo timeout; \
-  elif grep -Eq '$(CHECK_PATTERN)' $(1); then echo check; \
+  elif grep -Eq '$(or $(2),$(CHECK_PATTERN))' $(1); then echo check; \
   elif [ $$rc -ne 0 ]; then echo error; \
   elif ! grep -qx 'TEST PASSED' $(1); then echo no-pass; \
   else echo pass; fi
@@ -219,6 +219,48 @@ $(SYNTH_DIR)/$(TOP).v: FORCE
 	  || { tail -40 $(SYNTH_DIR)/synth.log; echo "error: synthesis failed" >&2; exit 1; }
 	@! grep -E '$(SYNTH_LOG_ERRORS)' $(SYNTH_DIR)/synth.log || { echo "error: synthesis reported the lines above" >&2; exit 1; }
 	@[ -s $@ ] || { echo "error: no netlist written" >&2; exit 1; }
+
+# gate-level runs of the default build's netlist from unknown values, outside CI
+
+GLS_DIR := build/gls
+GLS_NETLIST := $(SYNTH_DIR)/$(TOP).v
+GLS_TESTS := top_traffic top_reset_known
+GLS_TIMEOUT ?= 3600
+CELL_MODEL_DIR = $(PLATFORM_DIR)/verilog/stdcell
+CELL_MODELS = $(addprefix $(CELL_MODEL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
+  OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v) $(CELL_MODEL_DIR)/empty.v
+GLS_RUNS = $(foreach t,$(GLS_TESTS),$(foreach s,$(or $($(t).seeds),1),$(GLS_DIR)/$(t)/$(s)/status))
+gls_sources = $(MACRO_MODELS) $(GLS_NETLIST) +define+FER_GATE_LEVEL \
+  $(foreach f,$($(1).files),-F $(f)) $(addprefix -G,$($(1).params))
+
+gls: $(GLS_RUNS)
+	@passed=0; failed=0; \
+	for status in $(GLS_RUNS); do \
+	  run=$${status#$(GLS_DIR)/}; run=$${run%/status}; \
+	  result=$$(cat $$status 2>/dev/null || echo missing); \
+	  seconds=$$(cat $${status%/status}/seconds 2>/dev/null || echo '?'); \
+	  if [ "$$result" = pass ]; then passed=$$((passed + 1)); echo "PASS $$run in $$seconds s"; \
+	  else failed=$$((failed + 1)); echo "FAIL $$run ($$result) in $$seconds s, see $${status%/status}"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# The netlist must be newer than every RTL source, because a stale one would
+# pass on a design that is no longer there.
+$(GLS_DIR)/%/status: FORCE
+	@$(call need_tool,$(SIM_EXE))
+	@$(call need_file,$(GLS_NETLIST) $(CELL_MODELS) $(MACRO_MODELS))
+	@stale=$$(find rtl -newer $(GLS_NETLIST) -type f | head -1); \
+	[ -z "$$stale" ] || { echo "error: $$stale is newer than $(GLS_NETLIST), run make synth" >&2; exit 1; }
+	@name=$(call test_name,$*); \
+	[ "$($(call test_name,$*).params)" = "$(subst -G,,$(call build_params,$(DEFAULT_BUILD)))" ] \
+	  || { echo "error: $$name is not a test of the default build $(DEFAULT_BUILD)" >&2; exit 1; }
+	@rm -rf $(@D); mkdir -p $(@D)
+	@rc=0; start=$$(date +%s); \
+	timeout $(GLS_TIMEOUT) $(call gls_run,$(CELL_MODELS),$(call gls_sources,$(call test_name,$*)),$($(call test_name,$*).top),$(notdir $*),$(call run_args,$(@D),$(call test_name,$*)) +check_known) \
+	  > $(@D)/sim.log 2>&1 || rc=$$?; \
+	echo $$(($$(date +%s) - start)) > $(@D)/seconds; \
+	$(call judge,$(@D)/sim.log,$(SIM_CHECK_PATTERN)) > $@
 
 # place and route, outside CI
 
