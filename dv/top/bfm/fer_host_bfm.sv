@@ -96,6 +96,7 @@ module fer_host_bfm
   bit corrupt_ack;
   bit [15:0] corrupt_tx_opcode;
   int lose_rx_flits;
+  int drop_rx_flits;
   bit [15:0] lose_rx_opcode;
   int fence_delay;
   longint unsigned contain_cycle;
@@ -113,6 +114,7 @@ module fer_host_bfm
   bit stop_valid;
   seq_t stop_seq;
   bit held;
+  bit resolved;
   bit ack_sent;
   seq_t partner_next;
   seq_t partner_clean;
@@ -263,6 +265,7 @@ module fer_host_bfm
     episode = next_episode;
     episodes++;
     held = 1'b0;
+    resolved = 1'b0;
     ack_sent = 1'b0;
   endtask
 
@@ -274,6 +277,7 @@ module fer_host_bfm
 
   // Slots sent after the partner's last clean sequence and before the
   // contain point were never written by the partner, so they are poisoned.
+  // A last clean sequence at or past the stop loses nothing.
   task automatic resolve_outstanding();
     seq_t window = seq_distance(partner_clean, stop_seq);
     foreach (outstanding_q[index]) begin
@@ -281,6 +285,7 @@ module fer_host_bfm
       bit lost = partner_cold || (offset != 0 && offset < window);
       poisoned_t entry;
       if (!stop_valid && !partner_cold) lost = 1'b0;
+      if (window >= seq_t'(OldSlotDistance) && !partner_cold) lost = 1'b0;
       if (lost) begin
         entry.episode = episodes;
         entry.slot = outstanding_q[index];
@@ -536,10 +541,13 @@ module fer_host_bfm
     end
   endtask
 
-  // the transmit map changes only at a marker, which carries the new map
+  // The transmit map changes only at a marker, which carries the new map.
+  // The marker is the first at or past the switch sequence, because a
+  // skipped sequence number moves the sequence but not the position.
   task automatic marker_map_step();
     if ((switch_state == SWITCH_GRANTING || switch_state == SWITCH_ANNOUNCING) &&
-        switch_seq_valid && !own_switched && tx_seq == switch_seq) begin
+        switch_seq_valid && !own_switched &&
+        seq_distance(switch_seq, tx_seq) < seq_t'(OldSlotDistance)) begin
       tx_map = switch_map;
       if (switch_state == SWITCH_ANNOUNCING) begin
         switch_state = SWITCH_IDLE;
@@ -783,6 +791,16 @@ module fer_host_bfm
         return;
       end
 
+      // A lane whose markers have left it out of the map queues no more
+      // words, so a read inside a period that still needs one would wait
+      // for good.
+      if (align_index != 0)
+        for (int lane = 0; lane < NUM_LANES; lane++)
+        if (rx_map[lane] && !lane_map[lane][lane] && lane_q[lane].size() == 0) begin
+          lose_alignment();
+          return;
+        end
+
       // the map of an epoch comes from the words of its first step
       if (align_index == 0) begin
         int lane_with_epoch = -1;
@@ -791,7 +809,15 @@ module fer_host_bfm
           lane_with_epoch = lane;
           break;
         end
-        if (lane_with_epoch < 0) return;
+        // words of a later period only, after a period that queued none
+        if (lane_with_epoch < 0) begin
+          for (int lane = 0; lane < NUM_LANES; lane++)
+          if (lane_q[lane].size() != 0 && lane_q[lane][0].epoch > align_epoch) begin
+            lose_alignment();
+            break;
+          end
+          return;
+        end
         map = lane_q[lane_with_epoch][0].map;
         for (int lane = 0; lane < NUM_LANES; lane++)
         if (map[lane] && !lane_locked[lane]) begin
@@ -887,6 +913,12 @@ module fer_host_bfm
     partner_grant[CLASS_REQUEST] = message.grant_request;
     partner_grant[CLASS_RESPONSE] = message.grant_response;
     partner_grant[CLASS_FLUSH] = message.grant_flush;
+
+    // outstanding slots are resolved on the first message of an episode
+    if (!resolved) begin
+      resolve_outstanding();
+      resolved = 1'b1;
+    end
     if (message.ack && ack_sent) leave_sync();
   endtask
 
@@ -899,6 +931,19 @@ module fer_host_bfm
     verdict_e verdict;
     bit accepted = 1'b0;
     bit is_control = header.kind == KIND_CONTROL;
+
+    // a flit dropped whole leaves a sequence gap, and is recorded as lost
+    if (drop_rx_flits > 0) begin
+      drop_rx_flits--;
+      record.flit = flit;
+      record.verdict = VERDICT_UNCORRECTABLE;
+      record.corrected = decoded.corrected;
+      record.corrected_lanes = decoded.corrected_lanes;
+      record.accepted = 1'b0;
+      record.cycle = arrival;
+      recv_flit_q.push_back(record);
+      return;
+    end
 
     if (lose_rx_flits > 0 || (lose_rx_opcode[control.opcode] && !decoded.uncorrectable)) begin
       decoded.uncorrectable = 1'b1;
@@ -937,6 +982,7 @@ module fer_host_bfm
           if (newer_episode(theirs) || (cold && theirs != episode)) begin
             episode = theirs;
             held = 1'b0;
+            resolved = 1'b0;
             ack_sent = 1'b0;
           end
           if (theirs == episode) hold_message(flit);
@@ -999,6 +1045,7 @@ module fer_host_bfm
     stop_valid = 1'b0;
     stop_seq = '0;
     held = 1'b0;
+    resolved = 1'b0;
     ack_sent = 1'b0;
     partner_next = '0;
     partner_clean = '0;
@@ -1025,6 +1072,7 @@ module fer_host_bfm
     corrupt_ack = 1'b0;
     corrupt_tx_opcode = '0;
     lose_rx_flits = 0;
+    drop_rx_flits = 0;
     lose_rx_opcode = '0;
     contain_cycle = 0;
     skip_seq_next_flag = 1'b0;

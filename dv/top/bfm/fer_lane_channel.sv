@@ -40,10 +40,14 @@ module fer_lane_channel #(
   int skew[NUM_LANES];
   longint unsigned word_count[NUM_LANES];
   longint unsigned words_in[NUM_LANES];
+  longint unsigned words_lost[NUM_LANES];
   int unsigned bursts_applied[NUM_LANES];
   bit stuck[NUM_LANES];
   bit [63:0] stuck_value[NUM_LANES];
   longint unsigned dropout_until[NUM_LANES];
+  longint unsigned lock_drop_until[NUM_LANES];
+  longint unsigned idle_until[NUM_LANES];
+  longint unsigned valid_low_until[NUM_LANES];
   entry_t lane_q[NUM_LANES][$];
   burst_t burst_q[NUM_LANES][$];
 
@@ -90,10 +94,28 @@ module fer_lane_channel #(
   task automatic release_lane(input int lane);
     stuck[lane] = 1'b0;
     dropout_until[lane] = 0;
+    lock_drop_until[lane] = 0;
+    idle_until[lane] = 0;
+    valid_low_until[lane] = 0;
   endtask
 
   task automatic dropout(input int lane, input int cycles);
     dropout_until[lane] = cycle + longint'(cycles);
+  endtask
+
+  // block lock low alone, or electrical idle high alone, words lost
+  task automatic lock_drop(input int lane, input int cycles);
+    lock_drop_until[lane] = cycle + longint'(cycles);
+  endtask
+
+  task automatic elec_idle(input int lane, input int cycles);
+    idle_until[lane] = cycle + longint'(cycles);
+  endtask
+
+  // Valid held low with lock kept loses the words, as a PHY without a
+  // buffer would. Holding them back would add skew that never drains.
+  task automatic valid_low(input int lane, input int cycles);
+    valid_low_until[lane] = cycle + longint'(cycles);
   endtask
 
   // a mean gap of zero stops the random bursts
@@ -141,12 +163,25 @@ module fer_lane_channel #(
   endtask
 
   task automatic lane_step(input int lane);
-    bit down = cycle < dropout_until[lane] || in_elec_idle[lane];
-    out_block_lock[lane] <= !down;
-    out_elec_idle[lane]  <= down;
+    bit dropped = cycle < dropout_until[lane] || in_elec_idle[lane];
+    bit lock_low = cycle < lock_drop_until[lane];
+    bit idle_high = cycle < idle_until[lane];
+    bit down = dropped || lock_low || idle_high;
+    out_block_lock[lane] <= !(dropped || lock_low);
+    out_elec_idle[lane]  <= dropped || idle_high;
     if (down) begin
-      while (lane_q[lane].size() != 0 && lane_q[lane][0].due <= cycle)
-      void'(lane_q[lane].pop_front());
+      while (lane_q[lane].size() != 0 && lane_q[lane][0].due <= cycle) begin
+        void'(lane_q[lane].pop_front());
+        words_lost[lane]++;
+      end
+      out_valid[lane] <= 1'b0;
+      return;
+    end
+    if (cycle < valid_low_until[lane]) begin
+      while (lane_q[lane].size() != 0 && lane_q[lane][0].due <= cycle) begin
+        void'(lane_q[lane].pop_front());
+        words_lost[lane]++;
+      end
       out_valid[lane] <= 1'b0;
       return;
     end
@@ -183,10 +218,14 @@ module fer_lane_channel #(
       skew[lane] = 0;
       word_count[lane] = 0;
       words_in[lane] = 0;
+      words_lost[lane] = 0;
       bursts_applied[lane] = 0;
       stuck[lane] = 1'b0;
       stuck_value[lane] = '0;
       dropout_until[lane] = 0;
+      lock_drop_until[lane] = 0;
+      idle_until[lane] = 0;
+      valid_low_until[lane] = 0;
     end
   end
 
