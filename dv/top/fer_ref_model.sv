@@ -95,8 +95,14 @@ module fer_ref_model
   int trigger_last;
   int trigger_activation;
   bit trigger_expected;
+  bit early_trigger_ok;
   bit viral_q;
   int restarts;
+  int unpredicted_restarts;
+  int unseen_activations;
+  bit block_active_seen;
+  int unseen_activation;
+  bit viral_fell_since_fence;
   bit last_control_bad;
   bit activation_started;
 
@@ -160,8 +166,14 @@ module fer_ref_model
     last_fence_index = -1;
     last_fence_seq = '0;
     trigger_expected = 1'b0;
+    early_trigger_ok = 1'b0;
     viral_q = 1'b0;
     restarts = 0;
+    unpredicted_restarts = 0;
+    unseen_activations = 0;
+    block_active_seen = 1'b0;
+    unseen_activation = -1;
+    viral_fell_since_fence = 1'b1;
     last_control_bad = 1'b0;
     activation_started = 1'b0;
     token_open = 1'b0;
@@ -245,13 +257,43 @@ module fer_ref_model
   function automatic void expect_trigger(int first, int last);
     trigger_expected = 1'b1;
     credit_fault = 1'b1;
-    trigger_first = first;
+    trigger_first = early_trigger_ok ? 0 : first;
     trigger_last = last;
     trigger_activation = host_activation;
   endfunction
 
+  // While a fault that the model cannot place (a lane fault or a software
+  // request) is open, the block may trigger on any flit before the bad one.
+  function automatic void allow_early_trigger(bit on);
+    early_trigger_ok = on;
+    if (on && trigger_expected) trigger_first = 0;
+  endfunction
+
+  // An activation of the host that ends while the block is still in sync
+  // is taken by the block only if it leaves sync on one of its flits. If no
+  // slot of it has been delivered when the next activation starts, the
+  // block never took it and its slots are dropped.
+  function automatic void drop_unseen_activation();
+    req_entry_t keep[$];
+    foreach (expect_req[i]) begin
+      if (expect_req[i].activation == unseen_activation) begin
+        in_queue[expect_req[i].slot.cls]--;
+        dropped_req++;
+        dropped_meta.push_back(expect_req[i].slot.meta);
+      end else begin
+        keep.push_back(expect_req[i]);
+      end
+    end
+    expect_req = keep;
+    unseen_activations++;
+    unseen_activation = -1;
+  endfunction
+
   function automatic void set_host_state(bit active);
+    if (!active && host_is_active && !block_active_seen) unseen_activation = host_activation;
+    if (active && !host_is_active && unseen_activation >= 0) drop_unseen_activation();
     if (active && !host_is_active) begin
+      block_active_seen = 1'b0;
       host_activation++;
       activation_started = 1'b0;
       if (cold_expected) fail("link active before the cold fence was accepted");
@@ -277,6 +319,7 @@ module fer_ref_model
     end
     entry = expect_req.pop_front();
     in_queue[entry.slot.cls]--;
+    if (entry.activation == unseen_activation) unseen_activation = -1;
     if (entry.slot !== slot) begin
       fail($sformatf(
            "request stream slot %0d is %s, expected %s (host flit %0d)",
@@ -349,6 +392,17 @@ module fer_ref_model
            ));
   endfunction
 
+  // A second fence while viral has stayed high is a restart in sync. When
+  // the control flit the block missed was lost in the channel, the model
+  // has not predicted it, and the host's activation since then is cut.
+  function automatic void restart_seen();
+    if (!fence_done || viral_fell_since_fence) return;
+    restarts++;
+    unpredicted_restarts++;
+    cut_activation = host_activation;
+    fence_done = 1'b0;
+  endfunction
+
   function automatic void purge_cut();
     int kept;
     req_entry_t keep[$];
@@ -373,6 +427,7 @@ module fer_ref_model
     last_fence_seq   = seq;
     purge_cut();
     fence_done = 1'b1;
+    viral_fell_since_fence = 1'b0;
     trigger_expected = 1'b0;
   endfunction
 
@@ -600,6 +655,7 @@ module fer_ref_model
           fail("commit token has unknown bits");
         if (commit_cold && !cold_expected) fail("cold fence presented without a reset");
         if (commit_fence && !commit_cold && !viral) fail("fence presented outside an episode");
+        if (commit_fence && !commit_cold) restart_seen();
         if (commit_fence && !commit_cold) check_fence(commit_seq, "presented");
         if (!commit_fence && !commit_cold) begin
           if (delivered_before == delivered_at_token)
@@ -614,6 +670,7 @@ module fer_ref_model
         token_fence = 1'b1;
         token_seq   = commit_seq;
         if (!viral) fail("commit token became a fence outside an episode");
+        restart_seen();
         check_fence(commit_seq, "presented");
       end else if (commit_seq != token_seq || commit_fence != token_fence
                    || commit_cold != token_cold) begin
@@ -647,6 +704,8 @@ module fer_ref_model
     // the cold fence before it raises viral, so that rise is no episode.
     viral_q <= viral;
     if (rst_n && !viral && viral_q && !cold_expected) bring_up = 1'b0;
+    if (rst_n && !viral && viral_q) viral_fell_since_fence = 1'b1;
+    if (rst_n && !viral && host_is_active) block_active_seen = 1'b1;
     if (rst_n && viral && !viral_q && !bring_up) begin
       episodes++;
       cut_activation = host_activation;
@@ -667,6 +726,7 @@ module fer_ref_model
     bring_up = 1'b1;
     cut_activation = host_activation;
     fence_done = 1'b1;
+    viral_fell_since_fence = 1'b1;
     token_open = 1'b0;
     delivered_at_token = delivered;
     trigger_expected = 1'b0;
