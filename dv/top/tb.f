@@ -5,4 +5,5 @@ fer_media_bfm.sv
 fer_apb_bfm.sv
 fer_ref_model.sv
 fer_timing_monitor.sv
+fer_invariant_monitor.sv
 tb_fer_link.sv

@@ -216,6 +216,23 @@ module tb_fer_link #(
       .tx_ready(phy_tx_ready)
   );
 
+  fer_invariant_monitor u_invariant (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .viral       (viral),
+      .req_valid   (media_req_valid),
+      .req_ready   (media_req_ready),
+      .req_seq     (media_req_seq),
+      .rsp_valid   (media_rsp_valid),
+      .rsp_ready   (media_rsp_ready),
+      .rsp_class   (media_rsp_class),
+      .commit_valid(commit_valid),
+      .commit_ready(commit_ready),
+      .commit_seq  (commit_seq),
+      .commit_fence(commit_fence),
+      .commit_cold (commit_cold)
+  );
+
   // port rules in reset
   always @(posedge clk) begin
     if (rst_n === 1'b0) begin

@@ -441,14 +441,16 @@ task automatic finish_test();
            u_model.credit_checks);
   $display("summary: %0d response slots discarded, %0d lost at episode edges",
            u_model.discarded_rsp, u_model.lost_rsp);
-  if (errors == 0 && u_model.errors == 0 && u_apb.errors == 0) $display("TEST PASSED");
+  if (errors == 0 && u_model.errors == 0 && u_apb.errors == 0 && u_invariant.errors == 0)
+    $display("TEST PASSED");
   else
     $error(
-        "test %s failed: %0d testbench, %0d model, %0d apb errors",
+        "test %s failed: %0d testbench, %0d model, %0d apb, %0d invariant errors",
         test_name,
         errors,
         u_model.errors,
-        u_apb.errors
+        u_apb.errors,
+        u_invariant.errors
     );
   $finish;
 endtask
@@ -1095,6 +1097,7 @@ endtask
 `include "tests_switch.svh"
 `include "tests_credit.svh"
 `include "tests_resync.svh"
+`include "tests_random.svh"
 
 // test selection and watchdog
 
@@ -1158,7 +1161,7 @@ initial begin
   if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = DefaultWatchdog;
   $display("test %s, %0d lanes, %0d slots", test_name, NUM_LANES, SLOT_DEPTH);
 
-  if (test_name == "skew" || test_name == "burst") random_skew();
+  if (test_name == "skew" || test_name == "burst" || test_name == "random_mix") random_skew();
   // The host's own buffer is split for the block's mix, which is mostly
   // responses, so that its credits limit neither direction.
   if (test_name == "throughput") begin
@@ -1212,6 +1215,7 @@ initial begin
     "grant_lost": test_grant_lost();
     "announce_lost": test_announce_lost();
     "health_degrade": test_health_degrade();
+    "random_mix": test_random_mix();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

@@ -59,3 +59,4 @@ $(eval $(call top_test,top_ack_lost_x4,ack_lost,1,4,128))
 $(eval $(call top_test,top_health_degrade,health_degrade,1 2,8,128))
 $(eval $(call top_test,top_random_start,traffic,1 2,8,128))
 top_random_start.random_start := fer_link
+$(eval $(call top_test,top_random_mix,random_mix,1 2 3,8,128))
