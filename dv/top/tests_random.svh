@@ -52,7 +52,6 @@ localparam int MixRepartitionWindow = 1500;
 localparam int MixIrqTimeouts = 32'h0000_000C;
 localparam logic [11:0] RegFenceTimeout = 12'h028;
 localparam logic [11:0] RegResyncTimeout = 12'h02C;
-localparam logic [11:0] RegIrqStatus = 12'h0C0;
 localparam logic [11:0] RegIrqEnable = 12'h0C4;
 
 bit mix_on;
@@ -892,8 +891,10 @@ task automatic mix_wait_repartition();
     apb_read(RegLinkStatus, status);
     reads++;
   end while ((status[StatusRepartition] || status[StatusSwitch]) && reads < 500);
-  check(!status[StatusRepartition] && !status[StatusSwitch],
-        "repartition or switch still shown once idle");
+  check(!status[StatusRepartition] && !status[StatusSwitch], $sformatf(
+        "status %h once idle, a repartition or switch still shown (limits %0d %0d %0d)",
+        status, mix_limits[0], mix_limits[1], mix_limits[2]));
+  if (status[StatusRepartition] || status[StatusSwitch]) mix_dump();
 endtask
 
 task automatic mix_report();
