@@ -260,8 +260,8 @@ $(GLS_DIR)/%/status: FORCE
 	@stale=$$(find rtl -newer $(GLS_NETLIST) -type f | head -1); \
 	[ -z "$$stale" ] || { echo "error: $$stale is newer than $(GLS_NETLIST), run make synth" >&2; exit 1; }
 	@name=$(call test_name,$*); \
-	[ "$($(call test_name,$*).params)" = "$(subst -G,,$(call build_params,$(DEFAULT_BUILD)))" ] \
-	  || { echo "error: $$name is not a test of the default build $(DEFAULT_BUILD)" >&2; exit 1; }
+	[ "$($(call test_name,$*).params)" = "$(subst -G,,$(call build_params,$(SYNTH_BUILD)))" ] \
+	  || { echo "error: $$name is not a test of the synthesized build $(SYNTH_BUILD)" >&2; exit 1; }
 	@rm -rf $(@D); mkdir -p $(@D)
 	@rc=0; start=$$(date +%s); \
 	timeout $(GLS_TIMEOUT) $(call gls_run,$(CELL_MODELS),$(call gls_sources,$(call test_name,$*)),$($(call test_name,$*).top),$(notdir $*),$(call run_args,$(@D),$(call test_name,$*)) +check_known) \
