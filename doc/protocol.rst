@@ -272,6 +272,8 @@ A switch is in progress at a side from the grant or the request until both direc
 
 When an active lane stays lost past the recovery delay, the recovery request and its map travel in the alignment markers. The partner switches its transmitter to that map at its next marker and the side adopts it from the markers and relocks. Containment runs as for any other trigger, and resync follows the relock.
 
+A side answers a recovery request once. It answers again only after it has received a marker without the request or with another map. The request is still shown in the markers until the first marker after it was met, and a switch agreed in that time must not be undone by a second answer, which would end that switch at one side only.
+
 A recovery remap ends a granted switch at both sides, with no switch completed. The partner ends any switch in progress when it takes the recovery request. The side that asked ends a granted switch when its receive map is the recovery map, and a request of its own that still waits for an answer goes on. The second rule matters because the partner has given up the switch, so the receive map would never become the map of the switch and every later request would be rejected.
 
 Model checking

@@ -265,8 +265,10 @@ A recovery request from the partner (``rx_recovery_req_i`` with
 ``rx_recovery_map_i``, from the markers of any locked lane) is answered when
 its map names four or eight enabled lanes and differs from the transmit map.
 Locks are not checked, because the map is for this side's transmitter.
-The transmit map switches to it at the next marker, and ``recovery_remap_o``
-pulses in the cycle after that marker. An answer ends a switch in progress,
+A request is answered once, and again only after the markers have dropped it
+or changed its map, because the partner's markers show it until the first
+marker after it was met. The transmit map switches to it at the next marker,
+and ``recovery_remap_o`` pulses in the cycle after that marker. An answer ends a switch in progress,
 which returns to ``SWITCH_IDLE`` without ``switch_done_o``, and no new switch
 starts while an answer or a recovery request is pending.
 
@@ -386,7 +388,9 @@ checks:
 * a granted switch ended by a met recovery request, with the planned switch
   of the own transmitter still landing before a new request;
 * recovery after the delay and not at it, its map, its end, the answer to a
-  partner's request at the next marker, and the end of a switch by an answer.
+  partner's request at the next marker, and the end of a switch by an answer;
+* a partner's request answered once, kept while a later granted switch moves
+  the transmitter away, and answered again after it has dropped.
 
 The 4-lane build runs the same tests and checks that nothing is requested or
 granted. For an x8 to x4 switch requested by this side, the test checks that

@@ -348,9 +348,15 @@ module fer_reconfig
   assign tx_recovery_map_o = recovery_map_q;
 
   // recovery, the partner's receive direction
+  // A request is answered once. The partner's markers show it until the
+  // first marker after it was met, and a switch granted in between must not
+  // be undone by answering it again.
+  logic answered_q;
+
   assign answer_start = rx_recovery_req_i && map_usable(
       rx_recovery_map_i, enabled_lanes, NUM_LANES
-  ) && (rx_recovery_map_i != tx_map_i) && !(answer_q && (answer_map_q == rx_recovery_map_i));
+  ) && (rx_recovery_map_i != tx_map_i) &&
+      !((answer_q || answered_q) && (answer_map_q == rx_recovery_map_i));
   assign answer_done = answer_q && sched_switched;
   assign recovery_switch = answer_start || answer_q;
 
@@ -364,11 +370,19 @@ module fer_reconfig
     if (!rst_ni) begin
       answer_q <= 1'b0;
       answer_map_q <= '0;
-    end else if (answer_start) begin
-      answer_q <= 1'b1;
-      answer_map_q <= rx_recovery_map_i;
-    end else if (answer_done) begin
-      answer_q <= 1'b0;
+      answered_q <= 1'b0;
+    end else begin
+      if (answer_start) begin
+        answer_q <= 1'b1;
+        answer_map_q <= rx_recovery_map_i;
+      end else if (answer_done) begin
+        answer_q <= 1'b0;
+      end
+      if (answer_start) begin
+        answered_q <= 1'b1;
+      end else if (!rx_recovery_req_i) begin
+        answered_q <= 1'b0;
+      end
     end
   end
 

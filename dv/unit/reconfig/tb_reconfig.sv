@@ -1125,6 +1125,34 @@ module tb_reconfig;
       check(!switch_busy, "recovery: switch not abandoned");
       while (tx_map != 8'hf0) @(negedge clk);
       rx_recovery_req = 1'b0;
+
+      // A request is answered once. It still shows while a switch agreed
+      // after the answer moves the transmitter away, and must not undo it.
+      wait_flits(4);
+      remap_pulses = 0;
+      rx_recovery_req = 1'b1;
+      rx_recovery_map = 8'h0f;
+      while (tx_map != 8'h0f) @(negedge clk);
+      repeat (4) @(negedge clk);
+      check(remap_pulses == 1, "recovery: second request not answered");
+      host_op  = RCFG_REQUEST;
+      host_map = 8'h3c;
+      host_seq = 12'd400;
+      while (tx_map != 8'h3c) @(negedge clk);
+      host_op = RCFG_NONE;
+      markers = u_framer.markers;
+      while (u_framer.markers < markers + 2) @(negedge clk);
+      check(tx_map == 8'h3c && remap_pulses == 1,
+            "recovery: an answered request was answered again");
+
+      // the request drops at a marker and comes back, and is answered again
+      rx_recovery_req = 1'b0;
+      wait_flits(2);
+      rx_recovery_req = 1'b1;
+      while (tx_map != 8'h0f) @(negedge clk);
+      rx_recovery_req = 1'b0;
+      repeat (4) @(negedge clk);
+      check(remap_pulses == 2 && !switch_busy, "recovery: a renewed request was not answered");
     end
     stream_on = 1'b0;
   endtask
