@@ -134,7 +134,6 @@ module fer_ref_model
   logic [7:0] switch_host_from;
   logic [7:0] switch_to;
   bit switch_module_moved;
-  bit switch_host_moved;
   window_request_t window_request[seq_t];
   int window_rejects_owed[seq_t];
   bit window_ignored[seq_t];
@@ -485,15 +484,15 @@ module fer_ref_model
     switch_host_from = host_from;
     switch_to = to;
     switch_module_moved = 1'b0;
-    switch_host_moved = 1'b0;
     window_request.delete();
   endfunction
 
   function automatic bit in_window();
-    return switch_open && switch_module_moved && !switch_host_moved;
+    return switch_open && switch_module_moved;
   endfunction
 
-  // the host's first flit on the new map settles which requests were inside
+  // The host's first flit on the new map settles which requests were
+  // inside, and ends the switch as far as the model goes.
   function automatic void window_close(int index);
     foreach (window_request[number]) begin
       int expected;
@@ -513,6 +512,13 @@ module fer_ref_model
       if (expected == 0) window_ignored[number] = 1'b1;
     end
     window_request.delete();
+    switch_open = 1'b0;
+  endfunction
+
+  // a recovery remap ended the switch
+  function automatic void switch_abandon();
+    switch_open = 1'b0;
+    window_request.delete();
   endfunction
 
   // host flits as sent, with the map they were sent on
@@ -524,13 +530,13 @@ module fer_ref_model
     index  = host_flits.size() - 1;
     if (fields.opcode == 4'd2) switch_begin(module_map, map, fields.lane_map);
     if (!switch_open) return;
-    if (!switch_host_moved && map == switch_to && map != switch_host_from) begin
-      switch_host_moved = 1'b1;
+    if (map == switch_to && map != switch_host_from) begin
       window_close(index);
-    end else if (map != switch_to && map != switch_host_from) begin
-      // a recovery remap ended the switch
-      switch_open = 1'b0;
-      window_request.delete();
+      return;
+    end
+    if (map != switch_to && map != switch_host_from) begin
+      switch_abandon();
+      return;
     end
     if (fields.opcode == 4'd1 && in_window()) begin
       seq_t number;
@@ -548,6 +554,7 @@ module fer_ref_model
     fields = decode_flit(flit);
     number = fields.switch_seq;
     if (fields.opcode == 4'd2) switch_begin(map, host_map, fields.lane_map);
+    if (switch_open && map != switch_to && map != switch_module_from) switch_abandon();
     if (switch_open && map == switch_to && map != switch_module_from) switch_module_moved = 1'b1;
     if (in_window() && fields.opcode == 4'd1)
       fail($sformatf("module asked for %b while its switch to %b was in progress", fields.lane_map,
