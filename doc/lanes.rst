@@ -283,7 +283,9 @@ outputs in every cycle, and checks every received beat against the flit sent,
 with the bursts the channel logged, the beat index, the map and a latency of
 exactly 2 cycles. A monitor fails the test when a lane is locked after 16
 cycles in a row without a valid word. Random bursts pause while a test
-corrupts chosen markers, so that the number of bad markers in a row is known.
+corrupts chosen markers or checks the recovery fields, so that no other marker
+is bad. A relock is awaited for up to three marker periods longer than two
+markers take, because a random burst on one of those markers delays it.
 
 .. list-table::
    :header-rows: 1

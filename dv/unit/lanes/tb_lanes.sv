@@ -544,6 +544,19 @@ module tb_lanes
     end
   endtask
 
+  // Two good markers relock a lane. A random burst on one of them costs a
+  // marker period or two more.
+  task automatic wait_relock(input int lane, input string why);
+    int markers = 0;
+    settle(3);
+    while (!rx_lane_locked[lane] && markers < 3) begin
+      wait_markers(1);
+      wait_cycles(30);
+      markers++;
+    end
+    check_lane(lane, 1'b1, why);
+  endtask
+
   task automatic check(input bit condition, input string what);
     if (!condition) begin
       errors++;
@@ -640,7 +653,9 @@ module tb_lanes
     standby = worst_lane;
     do active = $urandom_range(0, 7); while (!map_a[active]);
 
-    // recovery request in the markers
+    // recovery request in the markers, which a random burst must not hit
+    burst_every = 0;
+    wait_markers(1);
     recovery_map = ~map_a;
     recovery_req = 1'b1;
     settle(1);
@@ -650,6 +665,7 @@ module tb_lanes
     settle(1);
     wait_cycles(40);
     check(!rx_recovery_req, "recovery request held after it was withdrawn");
+    burst_every = 30;
 
     // a stuck standby lane drops out alone
     u_channel.stuck[standby] = 1'b1;
@@ -657,8 +673,7 @@ module tb_lanes
     check_lane(standby, 1'b0, "stuck standby lane");
     check(rx_map_locked && sb_syncs == 1, "a standby fault stopped the beats");
     u_channel.stuck[standby] = 1'b0;
-    settle(3);
-    check_lane(standby, 1'b1, "standby lane after the fault cleared");
+    wait_relock(standby, "standby lane after the fault cleared");
 
     // block lock, electrical idle and a dropout on the standby lane
     u_channel.lock_low[standby] = 1'b1;
@@ -670,8 +685,7 @@ module tb_lanes
     check_lane(standby, 1'b0, "electrical idle high");
     u_channel.idle_high[standby] = 1'b0;
     u_channel.dropout_until[standby] = cycle + 100;
-    settle(3);
-    check_lane(standby, 1'b1, "after a dropout");
+    wait_relock(standby, "after a dropout");
     check(rx_map_locked && sb_syncs == 1, "standby faults stopped the beats");
     check(skew_errors == 0, "skew error without skew");
 
@@ -683,16 +697,14 @@ module tb_lanes
     // the lane retrains to a legal skew, which drops the words it held back
     u_channel.skew[standby] = 2;
     u_channel.dropout_until[standby] = cycle + 20;
-    settle(3);
-    check_lane(standby, 1'b1, "standby lane back in the window");
+    wait_relock(standby, "standby lane back in the window");
 
     // a disabled transmit lane goes to electrical idle
     tx_enable[standby] = 1'b0;
     wait_cycles(20);
     check_lane(standby, 1'b0, "transmit lane disabled");
     tx_enable[standby] = 1'b1;
-    settle(3);
-    check_lane(standby, 1'b1, "transmit lane enabled again");
+    wait_relock(standby, "transmit lane enabled again");
 
     // an active lane sticks: the map is lost until the transmitter leaves it
     u_channel.stuck[active] = 1'b1;
@@ -724,8 +736,7 @@ module tb_lanes
   task automatic release_silence(input int lane);
     u_channel.silent[lane] = 1'b0;
     u_channel.silent_tag[lane] = -1;
-    settle(3);
-    check_lane(lane, 1'b1, "relock once valid words return");
+    wait_relock(lane, "relock once valid words return");
   endtask
 
   function automatic int standby_of(input lane_map_t lane_map);
