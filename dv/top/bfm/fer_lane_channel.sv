@@ -1,6 +1,8 @@
 module fer_lane_channel #(
     parameter int NUM_LANES = 8,
-    parameter int LATENCY   = 3
+    parameter int LATENCY = 3,
+    // in_ready high in cycle t takes the word of cycle t+1, as the block's PHY does
+    parameter bit EARLY_READY = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,12 +38,14 @@ module fer_lane_channel #(
   longint unsigned cycle;
   int latency;
   int ready_phase;
+  bit ready_before;
   int gap_phase[NUM_LANES];
   int skew[NUM_LANES];
   longint unsigned word_count[NUM_LANES];
   longint unsigned words_in[NUM_LANES];
   int unsigned bursts_applied[NUM_LANES];
   bit stuck[NUM_LANES];
+  bit valid_stopped[NUM_LANES];
   bit [63:0] stuck_value[NUM_LANES];
   longint unsigned dropout_until[NUM_LANES];
   entry_t lane_q[NUM_LANES][$];
@@ -87,8 +91,14 @@ module fer_lane_channel #(
     stuck_value[lane] = value;
   endtask
 
+  // valid low for good, with block lock high and electrical idle low
+  task automatic stop_valid(input int lane);
+    valid_stopped[lane] = 1'b1;
+  endtask
+
   task automatic release_lane(input int lane);
     stuck[lane] = 1'b0;
+    valid_stopped[lane] = 1'b0;
     dropout_until[lane] = 0;
   endtask
 
@@ -102,6 +112,11 @@ module fer_lane_channel #(
     random_lanes = lanes;
     random_next  = cycle + RandomBurstSpacing + $urandom_range(2 * mean_gap);
   endtask
+
+  // the next word the lane will deliver, zero if none is queued
+  function automatic bit [63:0] next_word(input int lane);
+    return lane_q[lane].size() != 0 ? lane_q[lane][0].word : '0;
+  endfunction
 
   // first bit of the lane's stream not yet delivered
   function automatic longint unsigned next_bit(input int lane);
@@ -144,7 +159,7 @@ module fer_lane_channel #(
     bit down = cycle < dropout_until[lane] || in_elec_idle[lane];
     out_block_lock[lane] <= !down;
     out_elec_idle[lane]  <= down;
-    if (down) begin
+    if (down || valid_stopped[lane]) begin
       while (lane_q[lane].size() != 0 && lane_q[lane][0].due <= cycle)
       void'(lane_q[lane].pop_front());
       out_valid[lane] <= 1'b0;
@@ -174,6 +189,7 @@ module fer_lane_channel #(
     cycle = 0;
     latency = LATENCY;
     ready_phase = 0;
+    ready_before = 1'b0;
     random_gap = 0;
     random_lanes = '0;
     random_next = 0;
@@ -185,6 +201,7 @@ module fer_lane_channel #(
       words_in[lane] = 0;
       bursts_applied[lane] = 0;
       stuck[lane] = 1'b0;
+      valid_stopped[lane] = 1'b0;
       stuck_value[lane] = '0;
       dropout_until[lane] = 0;
     end
@@ -194,12 +211,13 @@ module fer_lane_channel #(
     if (!rst_n) begin
       for (int lane = 0; lane < NUM_LANES; lane++) lane_q[lane].delete();
       in_ready <= 1'b0;
+      ready_before = 1'b0;
       out_data <= '0;
       out_valid <= '0;
       out_block_lock <= '0;
       out_elec_idle <= '1;
     end else begin
-      if (in_ready)
+      if (EARLY_READY ? ready_before : in_ready)
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           entry_t entry;
           entry.word = in_data[lane];
@@ -209,7 +227,8 @@ module fer_lane_channel #(
         end
       random_step();
       for (int lane = 0; lane < NUM_LANES; lane++) lane_step(lane);
-      in_ready <= int'((cycle + 1) % GapPeriod) != ready_phase;
+      ready_before = in_ready;
+      in_ready <= int'((cycle + 1 + EARLY_READY) % GapPeriod) != ready_phase;
     end
     cycle++;
   end
