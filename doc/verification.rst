@@ -584,10 +584,11 @@ checks run in every test. The list below gives what each test adds.
        and relocks once its valid returns
    * - ``valid_stuck_adopt``
      - a lane of the map the host is switching to stops after the block's
-       grant: at x8 to x4 (the lane also active) one episode and a recovery
-       remap that ends the switch at both sides, at x4 to x4 (the lane on
-       standby before) no adoption of the new map until the lane relocks,
-       then the switch completes
+       grant, at x8 to x4 (the lane also active) and at x4 to x4 (the lane on
+       standby until the active lanes announce the new map); the lane is out
+       of lock within the silence limit, one episode with the loss of lock
+       as its cause, and a recovery remap without the lane that ends the
+       switch at both sides with no switch counted, then traffic resumes
    * - ``switch_window``
      - with the host's switch margin at 128 flits, a request arrives after
        the block's transmitter has switched and before its receive map
@@ -601,7 +602,7 @@ test runs on the default build (8 lanes, 128 slots). ``traffic`` also runs at
 64, 192 and 256 slots, and ``bringup``, ``traffic``, ``burst``, ``latency``,
 ``contain_crc``, ``viral_sweep``, ``shrink_full``, ``resync_order``,
 ``ack_lost`` and ``valid_stuck_active`` on the 4-lane build.
-``switch_window`` runs on seeds 1 and 2. ``throughput`` also runs at 64
+``switch_window`` and ``valid_stuck_active`` run on seeds 1 and 2. ``throughput`` also runs at 64
 slots, where the specification expects occupancy near 76% and the test
 reports the figure without a limit on the receive direction.
 

@@ -452,11 +452,13 @@ task automatic wait_host_granted(string what);
         "%s: the host's request was not granted", what));
 endtask
 
-// waits for the link to be active on maps without the lane in both places
-task automatic wait_active_without(int lane, string what);
+// waits for an episode to begin and for the link to be active again with the
+// host sending on a map without the lane
+task automatic wait_active_without(int lane, int episodes_before, string what);
   int waited;
   waited = 0;
-  while (waited < 30000 && !(host_active() && rst_n && !viral && !u_host.tx_map[lane])) begin
+  while (waited < 30000 && !(u_model.episodes > episodes_before && host_active() && rst_n
+         && !viral && !u_host.tx_map[lane])) begin
     tick();
     waited++;
   end
@@ -464,48 +466,63 @@ task automatic wait_active_without(int lane, string what);
   wait_link_up(what);
 endtask
 
+// The recovery remap leaves the silent lane and ends the switch at both
+// sides without a switch done, after one episode, and traffic resumes.
+task automatic check_recovered_switch(int lane, logic [31:0] recoveries_before,
+                                      logic [31:0] switches_before, int episodes_before,
+                                      string what);
+  logic [31:0] data;
+  int delivered_before;
+  wait_active_without(lane, episodes_before, what);
+  apb_read(RegMapStatus, data);
+  check(data[15:8] == u_host.tx_map && !data[8+lane] && $countones(data[15:8]) == 4, $sformatf(
+        "%s: block receives on %b, host sends on %b", what, data[15:8], u_host.tx_map));
+  apb_read(RegLinkStatus, data);
+  check(!data[StatusSwitch], $sformatf("%s: the recovery did not end the block's switch", what));
+  check(u_host.switch_state == fer_tb_pkg::SWITCH_IDLE, $sformatf(
+        "%s: host still in %s after the recovery", what, u_host.switch_state.name()));
+  check_counter(RegCountRecovery, recoveries_before + 1, $sformatf("%s recovery", what));
+  check_counter(RegCountSwitches, switches_before, $sformatf("%s switch", what));
+  apb_read(RegCauseLog, data);
+  check(data[0] && data[7:4] == CauseLockLoss, $sformatf(
+        "%s: cause log %h, expected the loss of lock as the first cause", what, data));
+  apb_write(RegCauseLog, 32'h1);
+  check(u_model.episodes == episodes_before + 1, $sformatf(
+        "%s: %0d episodes for one lane whose valid stopped", what, u_model.episodes - episodes_before
+        ));
+  delivered_before = u_model.delivered;
+  cycles(2000);
+  check(u_model.delivered > delivered_before + 100, $sformatf(
+        "%s: traffic did not resume", what));
+endtask
+
 // A lane of a map that is being adopted stops its valid after the block has
 // granted the host's switch and before the host's switch marker. At x8 to
-// x4 the lane is also in the active map, so its loss of lock is a
-// containment episode, and the recovery remap leaves it and ends the switch
-// at both sides. At x4 to x4 the lane is on standby until the switch, and no
-// map that names it is adopted until it relocks once its valid returns.
+// x4 the lane is also in the active map. At x4 to x4 it is on standby until
+// the host's switch marker, from which the active lanes announce a map that
+// names it. Either way its loss of lock is one containment episode, and the
+// recovery remap leaves it.
 task automatic test_valid_stuck_adopt();
   localparam int ActiveLane = 2;
   localparam int StandbyLane = 5;
   logic [31:0] recoveries_before;
   logic [31:0] switches_before;
-  logic [31:0] data;
   int episodes_before;
-  int delivered_before;
-  longint took;
   wait_link_up("valid stuck on a map being adopted");
   full_load();
   cycles(2000);
+  apb_write(RegCauseLog, 32'h1);
 
   // x8 to x4 with the lane in both maps
+  apb_read(RegCountSwitches, switches_before);
   apb_read(RegCountRecovery, recoveries_before);
   episodes_before = u_model.episodes;
   u_host.request_switch(8'h0F);
   wait_host_granted("x8 to x4");
   u_to_module.stop_valid(ActiveLane);
   check_valid_loss_unlocks(ActiveLane, "x8 to x4");
-  wait_active_without(ActiveLane, "recovery during a switch");
-  apb_read(RegMapStatus, data);
-  check(data[15:8] == u_host.tx_map && !data[8+ActiveLane] && $countones(data[15:8]) == 4,
-        $sformatf("x8 to x4: block receives on %b, host sends on %b", data[15:8], u_host.tx_map));
-  apb_read(RegLinkStatus, data);
-  check(!data[StatusSwitch], "x8 to x4: the recovery did not end the block's switch");
-  check(u_host.switch_state == fer_tb_pkg::SWITCH_IDLE, $sformatf(
-        "x8 to x4: host still in %s after the recovery", u_host.switch_state.name()));
-  check_counter(RegCountRecovery, recoveries_before + 1, "recovery");
-  check(u_model.episodes == episodes_before + 1, $sformatf(
-        "x8 to x4: %0d episodes for one lane whose valid stopped",
-        u_model.episodes - episodes_before
-        ));
-  delivered_before = u_model.delivered;
-  cycles(2000);
-  check(u_model.delivered > delivered_before + 100, "x8 to x4: traffic did not resume");
+  check_recovered_switch(ActiveLane, recoveries_before, switches_before, episodes_before,
+                         "x8 to x4");
   u_to_module.release_lane(ActiveLane);
   wait_lane_relock(ActiveLane, "x8 to x4");
   switch_untimed(FullMap);
@@ -513,29 +530,16 @@ task automatic test_valid_stuck_adopt();
   // x4 to x4 with the lane on standby until the switch
   switch_untimed(8'h0F);
   apb_read(RegCountSwitches, switches_before);
+  apb_read(RegCountRecovery, recoveries_before);
+  episodes_before = u_model.episodes;
   u_host.request_switch(8'hF0);
   wait_host_granted("x4 to x4");
   u_to_module.stop_valid(StandbyLane);
   check_valid_loss_unlocks(StandbyLane, "x4 to x4");
-  cycles(3000);
-  apb_read(RegMapStatus, data);
-  check(data[15:8] != 8'hF0, "x4 to x4: a map with a lane out of lock was adopted");
+  check_recovered_switch(StandbyLane, recoveries_before, switches_before, episodes_before,
+                         "x4 to x4");
   u_to_module.release_lane(StandbyLane);
   wait_lane_relock(StandbyLane, "x4 to x4");
+  switch_untimed(8'hF0);
   cycles(2000);
-  wait_link_up("x4 to x4 after the lane came back");
-  apb_check(RegMapStatus, 32'h0000_F0F0, 32'h0000_FFFF);
-  apb_read(RegLinkStatus, data);
-  check(!data[StatusSwitch], "x4 to x4: block still switching after the adoption");
-  check(u_host.switch_state == fer_tb_pkg::SWITCH_IDLE && u_host.tx_map == 8'hF0
-          && u_host.rx_map == 8'hF0, $sformatf(
-        "x4 to x4: host in %s, sends on %b, receives on %b",
-        u_host.switch_state.name(),
-        u_host.tx_map,
-        u_host.rx_map
-        ));
-  check_counter(RegCountSwitches, switches_before + 1, "x4 to x4 switch");
-  delivered_before = u_model.delivered;
-  cycles(3000);
-  check(u_model.delivered > delivered_before + 100, "x4 to x4: traffic did not resume");
 endtask

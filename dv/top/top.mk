@@ -61,7 +61,7 @@ $(eval $(call top_test,top_random_start,traffic,1 2,8,128))
 top_random_start.random_start := fer_link
 $(eval $(call top_test,top_order_long_stall,order_long_stall,1,8,128))
 $(eval $(call top_test,top_fence_long_wait,fence_long_wait,1,8,128))
-$(eval $(call top_test,top_valid_stuck_active,valid_stuck_active,1,8,128))
+$(eval $(call top_test,top_valid_stuck_active,valid_stuck_active,1 2,8,128))
 $(eval $(call top_test,top_valid_stuck_active_x4,valid_stuck_active,1,4,128))
 $(eval $(call top_test,top_valid_stuck_standby,valid_stuck_standby,1,8,128))
 $(eval $(call top_test,top_switch_window,switch_window,1 2,8,128))
