@@ -584,8 +584,9 @@ checks run in every test. The list below gives what each test adds.
        and relocks once its valid returns
    * - ``valid_stuck_adopt``
      - a lane of the map the host is switching to stops after the block's
-       grant, at x8 to x4 (the lane also active) and at x4 to x4 (the lane on
-       standby until the active lanes announce the new map); the lane is out
+       grant, at x8 to x4 (the lane also active) and at x4 to x4 and x4 to
+       x8 (the lane on standby until the active lanes announce the new map);
+       the lane is out
        of lock within the silence limit, one episode with the loss of lock
        as its cause, and a recovery remap without the lane that ends the
        switch at both sides with no switch counted, then traffic resumes

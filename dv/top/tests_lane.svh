@@ -498,9 +498,9 @@ endtask
 
 // A lane of a map that is being adopted stops its valid after the block has
 // granted the host's switch and before the host's switch marker. At x8 to
-// x4 the lane is also in the active map. At x4 to x4 it is on standby until
-// the host's switch marker, from which the active lanes announce a map that
-// names it. Either way its loss of lock is one containment episode, and the
+// x4 the lane is also in the active map. At x4 to x4 and x4 to x8 it is on
+// standby until the host's switch marker, from which the active lanes
+// announce a map that names it. Either way its loss of lock is one containment episode, and the
 // recovery remap leaves it.
 task automatic test_valid_stuck_adopt();
   localparam int ActiveLane = 2;
@@ -540,6 +540,20 @@ task automatic test_valid_stuck_adopt();
                          "x4 to x4");
   u_to_module.release_lane(StandbyLane);
   wait_lane_relock(StandbyLane, "x4 to x4");
-  switch_untimed(8'hF0);
+
+  // x4 to x8 with the lane on standby until the switch
+  switch_untimed(8'h0F);
+  apb_read(RegCountSwitches, switches_before);
+  apb_read(RegCountRecovery, recoveries_before);
+  episodes_before = u_model.episodes;
+  u_host.request_switch(FullMap);
+  wait_host_granted("x4 to x8");
+  u_to_module.stop_valid(StandbyLane);
+  check_valid_loss_unlocks(StandbyLane, "x4 to x8");
+  check_recovered_switch(StandbyLane, recoveries_before, switches_before, episodes_before,
+                         "x4 to x8");
+  u_to_module.release_lane(StandbyLane);
+  wait_lane_relock(StandbyLane, "x4 to x8");
+  switch_untimed(FullMap);
   cycles(2000);
 endtask
