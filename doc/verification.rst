@@ -586,10 +586,10 @@ checks run in every test. The list below gives what each test adds.
      - a lane of the map the host is switching to stops after the block's
        grant, at x8 to x4 (the lane also active) and at x4 to x4 and x4 to
        x8 (the lane on standby until the active lanes announce the new map);
-       the lane is out
-       of lock within the silence limit, one episode with the loss of lock
-       as its cause, and a recovery remap without the lane that ends the
-       switch at both sides with no switch counted, then traffic resumes
+       the lane is out of lock within the silence limit, one episode with the
+       loss of lock as its cause, and a recovery remap without the lane that
+       ends the switch at both sides with no switch counted, then traffic
+       resumes
    * - ``switch_window``
      - with the host's switch margin at 128 flits, a request arrives after
        the block's transmitter has switched and before its receive map
