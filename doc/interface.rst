@@ -566,8 +566,9 @@ Where requests meet
      - the module yields and grants the host's request
    * - a switch request from the host or from software after the module's
        transmitter has switched and before its receive map has followed
-     - the switch is still in progress, so the host's request is rejected and
-       the software request dropped, as given in *Reconfiguration and lane
+     - the switch is still in progress, so a host request for another map is
+       rejected, one for the map being switched to is ignored, and the
+       software request is dropped, as given in *Reconfiguration and lane
        health*, section *Requests during a switch*
 
 Performance

@@ -241,6 +241,9 @@ A side is idle, requesting, granting or switching.
    * - request with a number the side has rejected before
      - any
      - reject again
+   * - request for the map that is both the transmit and the receive map
+     - idle or module requesting
+     - reject and remember the number
    * - request
      - idle and active
      - grant, switch the transmitter at the own switch sequence
@@ -268,18 +271,20 @@ A side is idle, requesting, granting or switching.
 
 Any other message has no effect. A request is rejected when the side is not active, when a switch is in progress, or when a lane of the map is not locked. The requester accepts a grant even when the granter's switch sequence has passed, because each transmitter switches on its own sequence. A switch that was already granted goes ahead through containment, because both transmitters switch by position.
 
-A switch is in progress at a side from the grant or the request until both directions use the new map, that is, until its own transmitter has switched and its receive map is the new map. The granter also waits until the requester is heard. Both sides therefore stay busy after their own transmitter has switched, until the partner's switch marker arrives. A request that arrives in this window is rejected as during any switch in progress, in the granter and in the requester role, and its number is remembered. The requester goes idle on the reject and may ask again under a new number, which is granted once the window has closed. The window closes when the partner's switch marker arrives, which the switch sequences fix by position once the grant has been received, or when a recovery remap ends the switch (see below). The side stays busy until its receive map has followed so that a new request is checked against the map that the partner sends with, and so that at most one switch is in flight in each direction.
+A switch is in progress at a side from the grant or the request until both directions use the new map, that is, until its own transmitter has switched and its receive map is the new map. The granter also waits until the requester is heard. A side whose transmitter switches before the partner's therefore stays busy after its own switch until the partner's switch marker arrives, and a side whose partner switched first has no such window. A request for another map that arrives in this window is rejected as during any switch in progress, in the granter and in the requester role, and its number is remembered. A request for the map being switched to is ignored, because it can be a copy sent before the requester heard a lost grant. The requester goes idle on the reject and may ask again under a new number, which is granted once the window has closed. The window closes when the partner's switch marker arrives, which the switch sequences fix by position once the grant has been received, or when a recovery remap or a reset of the partner ends the switch (see below). The side stays busy until its receive map has followed so that a new request is checked against the map that the partner sends with, and so that at most one switch is in flight in each direction.
 
 When an active lane stays lost past the recovery delay, the recovery request and its map travel in the alignment markers. The partner switches its transmitter to that map at its next marker and the side adopts it from the markers and relocks. Containment runs as for any other trigger, and resync follows the relock.
 
 A side answers a recovery request once. It answers again only after it has received a marker without the request or with another map. The request is still shown in the markers until the first marker after it was met, and a switch agreed in that time must not be undone by a second answer, which would end that switch at one side only.
 
-A recovery remap ends a granted switch at both sides, with no switch completed. The partner ends any switch in progress when it takes the recovery request. The side that asked ends a granted switch when its receive map is the recovery map, and a request of its own that still waits for an answer goes on. The second rule matters because the partner has given up the switch, so the receive map would never become the map of the switch and every later request would be rejected.
+A side that receives a control flit with the cold-start flag ends any switch in progress, with no switch completed, because the partner has been reset and has dropped the switch. A switch of its own transmitter that is already planned still lands at its marker.
+
+While its recovery request is up, a side chooses the map again when a lane of the requested map loses lock, and its markers carry the new map. A recovery remap ends a granted switch at both sides, with no switch completed. The partner ends any switch in progress when it takes the recovery request, and a switch of its transmitter that was planned and not yet made is replaced by the recovery map at the next marker. The side that asked ends a granted switch when its receive map is the recovery map, and a request of its own that still waits for an answer goes on. The second rule matters because the partner has given up the switch, so the receive map would never become the map of the switch and every later request would be rejected.
 
 Model checking
 --------------
 
-The protocol was model-checked with three Murphi models, run by ``make model`` outside CI. Each run must report no error within five minutes. The containment model runs twice, because its liveness check does not finish in that time at full size: once at the sizes below for safety and deadlock, and once cut down for liveness. Each rule choice is a boolean constant in its model. ``make model-variants`` sets each one to false in a copy, which restores the rule of the plan or of an earlier draft, and requires a counterexample, so every rule below is shown to matter. The switch model's ``BUSY_UNTIL_RECEIVED`` is the exception. Set to false, it lets a side go idle once its own transmitter has switched and the model still finds no error, because the rule is chosen for the checks of later requests and is not needed for the properties below, so it is not among the variants.
+The protocol was model-checked with three Murphi models, run by ``make model`` outside CI. Each run must report no error within five minutes. The containment model runs twice, because its liveness check does not finish in that time at full size: once at the sizes below for safety and deadlock, and once cut down for liveness. Each rule choice is a boolean constant in its model. ``make model-variants`` sets each one to false in a copy, which restores the rule of the plan or of an earlier draft, and requires a counterexample, so every rule below is shown to matter. The switch model's ``BUSY_UNTIL_RECEIVED`` is the exception. Set to false, it lets a side go idle once its own transmitter has switched. The invariant of an idle side with one map in both of its directions is then not checked, and the other properties still hold, because the rule is chosen for the checks of later requests. It is therefore not among the variants.
 
 .. list-table::
    :header-rows: 1

@@ -141,9 +141,10 @@ it builds.
      - the own switch marker passed and ``rx_map_i`` equal to the map (to
        ``SWITCH_IDLE``, with a pulse on ``switch_done_o`` in the next cycle)
 
-An answer to the partner's recovery request ends the switch from any state
-but ``SWITCH_IDLE``, and a met recovery request of this side ends it from
-``SWITCH_GRANT``, ``SWITCH_ANNOUNCE`` and ``SWITCH_SETTLE``, both without
+An answer to the partner's recovery request or a control flit from the
+partner with the cold-start flag ends the switch from any state but
+``SWITCH_IDLE``, and a met recovery request of this side ends it from
+``SWITCH_GRANT``, ``SWITCH_ANNOUNCE`` and ``SWITCH_SETTLE``, all without
 ``switch_done_o`` (see *Recovery remap*).
 
 ``switch_busy_o`` is high in every state but ``SWITCH_IDLE``. The request
@@ -155,8 +156,11 @@ that already equalled the granted map when the grant was given does not count
 as hearing the requester.
 
 A partner request is granted in ``SWITCH_IDLE`` and ``SWITCH_REQUEST`` when
-the link is active, its map is usable, its number has not been rejected, and
-no recovery request or answer is pending. In ``SWITCH_REQUEST`` this drops the
+the link is active, its map is usable and differs from the transmit or the
+receive map, its number has not been rejected, no recovery request or answer
+is pending, and no switch of the own transmitter is planned and not yet made.
+The unit plans one switch at a time, so a local request does not start while
+such a switch is planned either. In ``SWITCH_REQUEST`` this drops the
 own request, so the module yields to the host. Every other partner request
 is rejected, except a request for the map being switched to in
 ``SWITCH_GRANT``, ``SWITCH_ANNOUNCE`` and ``SWITCH_SETTLE``, which is
@@ -176,10 +180,10 @@ Requests during a switch
 ------------------------
 
 The unit stays busy after its own transmitter has switched until
-``rx_map_i`` is the new map, as the chapter *Link protocol* requires. In the
-granter role this window lasts from the own switch marker until the host's
-switch marker has been adopted, and in the requester role from the own
-switch marker until the host's, when the host switches later. Lane health
+``rx_map_i`` is the new map, as the chapter *Link protocol* requires. In
+either role the window opens when the own transmitter switches before the
+host's and lasts until the host's switch marker has been adopted. When the
+host switches first there is no window. Lane health
 asks for nothing in the window, because it compares against the receive map
 that is about to be replaced. The table gives what is seen when a request
 arrives in the window. It is the same in both roles.
@@ -194,12 +198,14 @@ arrives in the window. It is the same in both roles.
        request's number, and only that flit. A later copy of that number is
        rejected again. The switch in progress goes on unchanged.
    * - host request for the map being switched to
-     - no answer. A copy that arrives after the window is granted as a new
-       switch.
+     - no answer, because it can be a copy sent before the host heard a lost
+       grant. After the window a request for that map, which is then both the
+       transmit and the receive map, is rejected.
    * - software request (``CTRL.RCFG`` with ``RCFG_MAP``)
      - dropped. No request is sent, and no second switch follows the one in
        progress. Software must wait for ``LINK_STATUS.SWITCH`` to fall before
-       it asks again.
+       it asks again. A request is taken only in a cycle in which
+       ``switch_busy_o`` is low, and no register reports a dropped request.
 
 In both roles ``MAP_STATUS`` shows the new transmit map and the old receive
 map during the window, and ``LINK_STATUS.SWITCH`` reads 1. One cycle after
@@ -255,22 +261,26 @@ partner any more. In the cycle after the loss has lasted
 ``recovery_delay_i + 1`` cycles it raises ``tx_recovery_req_o`` with
 ``tx_recovery_map_o`` set to the chosen map of lane health, four healthy
 locked lanes with the lowest window counts, and the framer carries both in
-every marker. The request
-stays up, with its map fixed, until ``rx_map_i`` equals that map with no
-active lane lost, and ``recovery_remap_o`` then pulses. A delay of zero turns
-recovery off. The 4-lane build never asks for recovery, because it has no
-other map. If no four healthy lanes exist, no request is made until they do.
+every marker. The request stays up until ``rx_map_i`` equals its map with no
+active lane lost, and ``recovery_remap_o`` then pulses. While it is up, a
+lane of its map that loses lock or is disabled makes the unit take the chosen
+map of lane health again, so that the partner is not asked to send on a lane
+that cannot be received. A delay of zero turns recovery off. The 4-lane build
+never asks for recovery, because it has no other map. If no four healthy
+lanes exist, no request is made until they do.
 
 A recovery request from the partner (``rx_recovery_req_i`` with
 ``rx_recovery_map_i``, from the markers of any locked lane) is answered when
 its map names four or eight enabled lanes and differs from the transmit map.
-Locks are not checked, because the map is for this side's transmitter.
-A request is answered once, and again only after the markers have dropped it
+Locks are not checked, because the map is for this side's transmitter. A
+request is answered once, and again only after the markers have dropped it
 or changed its map, because the partner's markers show it until the first
 marker after it was met. The transmit map switches to it at the next marker,
-and ``recovery_remap_o`` pulses in the cycle after that marker. An answer ends a switch in progress,
-which returns to ``SWITCH_IDLE`` without ``switch_done_o``, and no new switch
-starts while an answer or a recovery request is pending.
+and ``recovery_remap_o`` pulses in the cycle after that marker. A switch of
+the transmitter that was planned and not yet made is replaced by the
+recovery map. An answer ends a switch in progress, which returns to
+``SWITCH_IDLE`` without ``switch_done_o``, and no new switch starts while an
+answer or a recovery request is pending.
 
 The side that asked for recovery also ends a granted switch, in the cycle in
 which its request is met, without ``switch_done_o``. The partner gave up that
@@ -390,7 +400,10 @@ checks:
 * recovery after the delay and not at it, its map, its end, the answer to a
   partner's request at the next marker, and the end of a switch by an answer;
 * a partner's request answered once, kept while a later granted switch moves
-  the transmitter away, and answered again after it has dropped.
+  the transmitter away, and answered again after it has dropped;
+* the recovery map chosen again when a lane of it loses lock, a switch ended
+  by the partner's cold-start flag, and a reject of a request for the map
+  already used in both directions.
 
 The 4-lane build runs the same tests and checks that nothing is requested or
 granted. For an x8 to x4 switch requested by this side, the test checks that

@@ -60,7 +60,11 @@ module fer_reconfig
 
   // unused verdict fields
   logic unused_verdict;
-  assign unused_verdict = ^{verdict_i.deliver, verdict_i.hdr, verdict_i.resync,
+  assign unused_verdict = ^{verdict_i.deliver, verdict_i.hdr.seq, verdict_i.hdr.viral,
+                            verdict_i.hdr.slot_valid, verdict_i.hdr.slot_class,
+                            verdict_i.hdr.reserved, verdict_i.resync.reserved,
+                            verdict_i.resync.grant, verdict_i.resync.episode, verdict_i.resync.ack,
+                            verdict_i.resync.last_clean_seq, verdict_i.resync.next_seq,
                             verdict_i.link_ctl.credit_return, verdict_i.link_ctl.reserved};
 
   // lanes this side can use
@@ -115,6 +119,13 @@ module fer_reconfig
   assign partner_grant    = partner_valid && (partner_op == RCFG_GRANT);
   assign partner_reject   = partner_valid && (partner_op == RCFG_REJECT);
   assign partner_announce = partner_valid && (partner_op == RCFG_SWITCH);
+
+  // A partner that was reset sends the cold-start flag and has dropped any
+  // switch, so the receive map would never follow a switch in progress.
+  logic partner_cold;
+
+  assign partner_cold = partner_valid && (verdict_i.hdr.ftype == FLIT_CONTROL)
+      && verdict_i.resync.cold_start;
 
   // switch state
   switch_state_e state_q;
@@ -178,7 +189,7 @@ module fer_reconfig
   assign rejected_before = rejected_valid_q && (partner_seq == rejected_q);
   assign partner_ok = active && !rejected_before && map_usable(
       partner_map, usable_lanes, NUM_LANES
-  );
+  ) && !((partner_map == tx_map_i) && (partner_map == rx_map_i));
   assign can_grant = !sched_armed && !answer_start && !recovery_req_q;
 
   always_comb begin
@@ -324,6 +335,12 @@ module fer_reconfig
       && (lost_cycles_q >= recovery_delay_i);
   assign own_recovered = recovery_req_q && (rx_map_i == recovery_map_q) && !rx_active_lost_i;
 
+  // A lane of the requested map that loses lock before the partner has taken
+  // the map would keep the link down, so the map is chosen again.
+  logic recovery_lane_lost;
+
+  assign recovery_lane_lost = (recovery_map_q & ~usable_lanes) != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_cycles_q  <= '0;
@@ -339,6 +356,8 @@ module fer_reconfig
         recovery_req_q <= 1'b0;
       end else if (!recovery_req_q && overdue && (health_map != '0) && (NUM_LANES == 8)) begin
         recovery_req_q <= 1'b1;
+        recovery_map_q <= health_map;
+      end else if (recovery_req_q && recovery_lane_lost && (health_map != '0)) begin
         recovery_map_q <= health_map;
       end
     end
@@ -363,7 +382,7 @@ module fer_reconfig
   // A met recovery request also ends a granted switch, because the partner
   // gave it up when it took the recovery map and rx_map_i would never reach
   // the target. A request still waiting for its answer goes on.
-  assign abandon = (answer_start && (state_q != SWITCH_IDLE))
+  assign abandon = ((answer_start || partner_cold) && (state_q != SWITCH_IDLE))
       || (own_recovered && (state_q inside {SWITCH_GRANT, SWITCH_ANNOUNCE, SWITCH_SETTLE}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -251,6 +251,9 @@ module tb_reconfig;
   // so that a switch is planned while the sequence steps.
   bit align_to_sent;
 
+  // the partner was reset and sends control flits with the cold-start flag
+  bit host_cold;
+
   always begin
     @(negedge clk);
     verdict_valid = 1'b0;
@@ -265,6 +268,8 @@ module tb_reconfig;
       verdict.link_ctl.switch_seq = host_seq;
       verdict.link_ctl.credit_return = 24'($urandom);
       verdict.hdr.seq = seq_t'(flits_received);
+      verdict.hdr.ftype = host_cold ? FLIT_CONTROL : FLIT_PAYLOAD;
+      verdict.resync.cold_start = host_cold;
       report = flit_report;
       verdict_valid = 1'b1;
       last_verdict_cycle = cycle;
@@ -370,6 +375,7 @@ module tb_reconfig;
     margin_tracks = 1'b0;
     margin_offset = 0;
     align_to_sent = 1'b0;
+    host_cold = 1'b0;
     sw_rcfg_req = 1'b0;
     sw_rcfg_map = '0;
     host_op = RCFG_NONE;
@@ -1087,9 +1093,30 @@ module tb_reconfig;
     @(negedge clk);
     expected = model_choice();
     if (NUM_LANES == 8) begin
+      lane_map_t first;
       check(tx_recovery_req && tx_recovery_map == expected, $sformatf(
             "recovery: request %0b for %h, expected %h", tx_recovery_req, tx_recovery_map, expected
             ));
+
+      // a lane of the requested map loses lock, and the map is chosen again
+      first = tx_recovery_map;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (first[lane]) begin
+          rx_lane_locked[lane] = 1'b0;
+          break;
+        end
+      end
+      repeat (8) @(negedge clk);
+      expected = model_choice();
+      check(tx_recovery_req && tx_recovery_map == expected && tx_recovery_map != first, $sformatf(
+            "recovery: map %h after a lane of %h lost lock, expected %h",
+            tx_recovery_map,
+            first,
+            expected
+            ));
+      rx_lane_locked = '1;
+      rx_lane_locked[LostLane] = 1'b0;
+      repeat (8) @(negedge clk);
       rx_map = tx_recovery_map;
       rx_active_lost = 1'b0;
       repeat (4) @(negedge clk);
@@ -1257,6 +1284,34 @@ module tb_reconfig;
     software_request(8'hff);
     await_sent_op(RCFG_REQUEST, 200, found, entry);
     check(found && entry.lane_map == 8'hff, "window: no request after the recovery");
+
+    // the partner grants, switches and is heard, then is reset before this
+    // side's receive map follows, and its cold-start flag ends the switch
+    host_op  = RCFG_GRANT;
+    host_map = 8'hff;
+    host_seq = seq_t'(flits_received + 100);
+    await_sent_op(RCFG_SWITCH, 200, found, entry);
+    host_op = RCFG_NONE;
+    while (tx_map != 8'hff) @(negedge clk);
+    wait_flits(4);
+    check(switch_busy, "window: switch ended before the receive map");
+    host_cold  = 1'b1;
+    link_state = LINK_SYNC;
+    wait_flits(2);
+    check(!switch_busy && done_pulses == 0, "window: a partner reset did not end the switch");
+    host_cold = 1'b0;
+    link_state = LINK_ACTIVE;
+    rx_map = 8'hff;
+    wait_flits(2);
+
+    // a request for the map already used both ways is rejected, not granted
+    host_op  = RCFG_REQUEST;
+    host_map = 8'hff;
+    host_seq = 12'd340;
+    await_reject(12'd340, 100, found);
+    host_op = RCFG_NONE;
+    wait_flits(4);
+    check(found && !switch_busy, "window: a request for the current map was not rejected");
     stream_on = 1'b0;
   endtask
 
