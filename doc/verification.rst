@@ -129,7 +129,8 @@ for recovery itself when a lane of its receive map has been unlocked for that
 many cycles, naming the four lowest-numbered locked lanes.
 ``send_stray_request(map)`` puts a request for a map, numbered with its own
 sequence, into the next flit whatever the switch state, as a late copy of a
-request would arrive.
+request would arrive, and ``repeat_stray_request()`` sends it again under the
+same number.
 
 .. list-table::
    :header-rows: 1
@@ -594,7 +595,8 @@ checks run in every test. The list below gives what each test adds.
      - with the host's switch margin at 128 flits, a request arrives after
        the block's transmitter has switched and before its receive map
        follows, with the block as granter and as requester: a host request
-       for another map is rejected once, one for the new map gets no answer,
+       for another map is rejected once and a later copy of it again, one
+       for the new map gets no answer,
        and a software request is dropped; map status and the switch bit in
        the window, then one switch done and no second switch
 

@@ -1,9 +1,9 @@
 // receive lanes whose valid stops, the busy window after a switch, and order
 // across a long stall
 
-// The silence limit: a locked lane with valid low in cycles t to t+15 is out
-// of lock from t+16. The check reads the lock a few cycles later, because
-// the channel's output register and the register read come in between.
+// A locked lane with valid low in cycles t to t+15 is out of lock from t+16.
+// The check reads the lock a few cycles later, because the channel's output
+// register and the register read come in between.
 localparam int ValidLossCycles = 16;
 localparam int ValidLossSlack = 4;
 
@@ -364,9 +364,9 @@ endtask
 // A request arrives after the block's own transmitter has switched and before
 // its receive map has followed, with the block as granter (the host asked)
 // and as requester (software asked). A host request for another map is
-// rejected once, one for the map being switched to gets no answer, and a
-// software request is dropped. The switch in progress finishes once, and
-// no second switch follows.
+// rejected in one flit, and so is a later copy of it. One for the map being
+// switched to gets no answer, and a software request is dropped. The switch
+// in progress finishes once, and no second switch follows.
 task automatic switch_window_round(bit block_requests, int kind, logic [7:0] target,
                                    logic [7:0] other);
   string what;
@@ -389,7 +389,11 @@ task automatic switch_window_round(bit block_requests, int kind, logic [7:0] tar
       wait_switch_window(target, host_from, what);
       requests_before = module_requests_seen;
       case (kind)
-        WindowHostRequest: u_host.send_stray_request(other);
+        WindowHostRequest: begin
+          u_host.send_stray_request(other);
+          cycles(20);
+          u_host.repeat_stray_request();
+        end
         WindowHostSameMap: u_host.send_stray_request(target);
         default: begin
           apb_write(RegRcfgMap, 32'(other));

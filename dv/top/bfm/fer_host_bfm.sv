@@ -135,6 +135,7 @@ module fer_host_bfm
   bit partner_heard;
   bit [7:0] rx_map_at_grant;
   bit stray_request_next;
+  bit stray_request_again;
   bit [7:0] stray_request_map;
   seq_t stray_request_number;
   int unsigned switches;
@@ -221,8 +222,15 @@ module fer_host_bfm
   // sequence, whatever the switch state. It stands for a late or stray copy
   // of a request, which the partner answers by its own rules.
   task automatic send_stray_request(input bit [7:0] map);
-    stray_request_next = 1'b1;
-    stray_request_map  = map;
+    stray_request_next  = 1'b1;
+    stray_request_again = 1'b0;
+    stray_request_map   = map;
+  endtask
+
+  // the same stray request again, under its first number
+  task automatic repeat_stray_request();
+    stray_request_next  = 1'b1;
+    stray_request_again = 1'b1;
   endtask
 
   // ask the partner, through the markers, to send on this map
@@ -463,8 +471,8 @@ module fer_host_bfm
     if (stray_request_next) begin
       control.opcode = OP_REQUEST;
       control.lane_map = stray_request_map;
-      control.switch_seq = tx_seq;
-      stray_request_number = tx_seq;
+      if (!stray_request_again) stray_request_number = tx_seq;
+      control.switch_seq = stray_request_number;
       stray_request_next = 1'b0;
       return;
     end
@@ -1078,6 +1086,7 @@ module fer_host_bfm
     partner_heard = 1'b0;
     rx_map_at_grant = '0;
     stray_request_next = 1'b0;
+    stray_request_again = 1'b0;
     stray_request_map = '0;
     stray_request_number = '0;
     recovery_req = 1'b0;
