@@ -1,3 +1,5 @@
+`include "fer_assert.svh"
+
 module fer_link
   import fer_pkg::*;
 #(
@@ -447,5 +449,9 @@ module fer_link
       .recovery_remap_i  (recovery_remap),
       .degrade_request_i (degrade_request)
   );
+
+  // A control flit is asked for only while the packer discards, which empties
+  // its staging, so an accepted slot never waits behind a control flit.
+  `FER_ASSERT_IMPLY(control_flit_while_discarding_a, send_control, tx_discard)
 
 endmodule
