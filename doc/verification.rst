@@ -781,7 +781,26 @@ draw different random numbers from one seed.
 state of ``fer_link``, and ``make test SIM=verilator`` starts every run from
 random register values.
 
-The 64-entry figure is set by the credits alone. The mean loop of 120.5
-cycles spans about 28 flits, or 84 slots, against 64 credits, which gives
-about 76%. The measured figure is about two points lower, and the difference
-has not been analysed.
+The 64-entry figure is set by the credits alone. In ``make test
+TESTS_ONLY=top_throughput_d64`` the host sent 0.522 slots per cycle against a
+line rate of 0.700 (three slots in four words, a PHY ready 15 cycles in 16 and
+one marker word in 257), or 74.5%, over a credit loop of 117 to 123 cycles
+with a mean of 120.0. The specification's 76% is 64 credits over that loop,
+but the loop is counted from the first word of the flit carrying a slot
+leaving the host to the arrival of the flit that returns its credit, and the
+host holds each credit for longer. It spends the credit when it builds a flit,
+about a cycle before that flit's first word leaves, and a returned credit
+serves only the next flit it builds. At the measured rate every credit is away
+for 64 / 0.522 = 122.6 cycles, 2.6 more than the loop, and
+64 / (122.6 x 0.700) is the measured 74.5%. A probe of the host model's credit
+counts in the same run, which is not part of the suite, put 1.5 of those
+cycles on the wait for the next flit and 1.1 between building a flit and its
+first word. The block's own share lies inside the measured loop. A freed
+entry's return waits for the next flit that the packer hands to the encoder,
+once every 4.27 cycles, and the probe measured 1.48 returns pending on
+average, a wait of 2.8 cycles. The host's share is set by the phase between
+the flit boundaries of the two directions, so it moves whenever the start of
+either stream moves by a word. A version of the block whose transmit stream
+started one word earlier after reset measured 73.7% with a mean loop of 120.5
+cycles, which is 3.5 cycles held at the host. No fault of the block was found
+behind the difference.
