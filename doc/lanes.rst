@@ -78,14 +78,16 @@ Transmit framer
 
 The PHY gives its ready one cycle ahead of the word it takes (see *PHY
 transmit* in *Interface specification*). The framer registers
-``phy_tx_ready_i`` in ``phy_take_q``, which is therefore high exactly in the
-cycles in which the PHY takes the word on the pins, and nothing else reads the
-pin. The framer advances one word time in every cycle with ``phy_take_q`` high
-and loads the next word of every lane into the output register, so a word
-taken from the encoder in cycle t is on the pins in cycle t+1 and stays there
-until the PHY takes it. ``phy_take_q`` is low in reset and in the first cycle
-after it. The first load after reset is a marker, and the PHY takes the reset
-value of the register (zero on every lane) before it.
+``phy_tx_ready_i`` in ``phy_take_q``, and nothing else reads the pin.
+``phy_take_q`` is low in reset and in the first cycle after it, where the PHY
+may still take the reset value on the strength of a ready given in reset.
+After that it is high in exactly the cycles in which the PHY takes the word on
+the pins. The framer advances one word time in every cycle with
+``phy_take_q`` high and loads the next word of every lane into the output
+register, so a word taken from the encoder in cycle t is on the pins in cycle
+t+1 and stays there until the PHY takes it. The first load after reset is a
+marker, and the PHY takes the reset value of the register (zero on every
+lane) before it.
 
 The ready is taken a cycle early because, used in its own cycle, it would
 enable the output register and the beat handshake, and through that the
