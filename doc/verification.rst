@@ -99,10 +99,11 @@ episode enters contain with that number. Contain ends when the host's buffer
 is empty, and sync then grants the limits as they stand. The host leaves sync
 when it holds the partner's message of its episode with the acknowledge set
 and has sent a control flit with its own acknowledge, or on a clean NOP or
-payload flit with viral clear at the partner's next sequence. On leaving, each
-slot sent after the partner's last clean sequence and before the host's own
-trigger is moved to ``poisoned_q``, as is every outstanding slot when the
-partner's message carries the cold-start flag. While the host's own cold-start
+payload flit with viral clear at the partner's next sequence. On the first
+message of the partner that it holds in an episode, each slot sent after the
+partner's last clean sequence and before the host's own trigger is moved to
+``poisoned_q``, as is every outstanding slot when the partner's message
+carries the cold-start flag. While the host's own cold-start
 flag is set it adopts the episode of the partner's control flits, so that a
 reset of either side alone can complete its handshake.
 
@@ -118,7 +119,8 @@ with a number rejected before is rejected again, and every request is
 ignored while the host's own request is up, because the module yields. Both
 the grant and the announcement name the first flit after a marker at least
 ``switch_margin`` (default 8) flits ahead, and the transmitter switches at
-that marker. The announcement repeats up to the switch. The grant repeats
+the first marker at or past that sequence, so a skipped sequence number does
+not lose the switch. The announcement repeats up to the switch. The grant repeats
 until the module's announcement arrives or its markers carry the granted map,
 also past the host's own switch. The host stays in the switch until its own
 transmitter has switched and its receive map is the new map. A recovery
@@ -162,6 +164,8 @@ request would arrive.
    * - ``lose_rx_flits``, ``lose_rx_opcode``
      - the next flits received, or every received flit carrying one of the
        opcodes of the mask, are taken as uncorrectable
+   * - ``drop_rx_flits``
+     - the next flits received are dropped whole, which leaves a sequence gap
    * - ``fence_delay``, ``ignore_reject``
      - cycles the host's fence waits after contain is entered, and rejects
        left unanswered
@@ -245,9 +249,18 @@ toward the host sets ``EARLY_READY``, and the one from the host does not.
        lost, undone by ``release_lane``
    * - ``next_word(lane)``
      - the next word the lane will deliver
+   * - ``lock_drop(lane, cycles)``, ``elec_idle(lane, cycles)``
+     - block lock low alone, or electrical idle high alone, words lost
+   * - ``valid_low(lane, cycles)``
+     - valid low with block lock high and electrical idle low, words lost
 
-``word_count``, ``words_in``, ``bursts_applied`` and ``random_bursts`` count
-words delivered and taken per lane and bursts applied.
+``word_count``, ``words_in``, ``words_lost``, ``bursts_applied`` and
+``random_bursts`` count words delivered, taken and lost per lane and bursts
+applied. A burst position counts delivered words only, so a test that aims at
+a word by the host's word index subtracts the words the lane has lost. Lost
+words never come back as skew: a fault that held them would add a delay that
+the channel, delivering at most one word a cycle at the rate it takes them,
+never drains.
 
 The self-test ``bfm_loop`` (and ``bfm_loop_x4`` with ``NUM_LANES`` of 4)
 connects two host models back to back through two channels with random skew
@@ -377,7 +390,20 @@ Restart
    When the first NOP or payload flit that the host sends after leaving sync
    follows a control flit of its own that failed the CRC, the block is still
    in sync and sees an unannounced sequence, so the model expects the block to
-   restart containment and drop every slot of that activation.
+   restart containment and drop every slot of that activation. Where the
+   control flits were lost in the channel instead, the model cannot predict
+   the restart. A second fence presented while ``viral_o`` has stayed high
+   since the last accepted one is then taken as the restart, and the host's
+   current activation is cut. An activation of the host that ends while
+   ``viral_o`` has been high throughout was never taken by the block, unless
+   the block leaves sync on one of its flits. If no slot of it has been
+   delivered when the host next becomes active, its slots are dropped.
+
+Unplaced faults
+   A test that opens a fault whose first bad flit the model cannot name (a
+   lane fault toward the block or a software containment request) calls
+   ``allow_early_trigger(1)``. While it is open, a named bad flit still bounds
+   the fence from above, and the fence may lie at any earlier flit.
 
 Flits from the block
    Clean flits from the block must carry consecutive sequence numbers, NOP
@@ -612,6 +638,170 @@ way, which closes the loop in 117 to 122 cycles, and splits the host's own
 so that the host's buffer does not limit the block's transmit direction. The
 host keeps 16 slots of each class queued and sends with ``class_bypass``, so
 every class can use all of its credits.
+
+Random mixed events
+-------------------
+
+The test ``random_mix`` lets faults, switches, repartitions and resets meet at
+random under saturated traffic in both directions. The host keeps 16 slots
+queued and the media model keeps the response stream full, both over random
+back-pressure. After bring-up the test programs a fence time-out of 2,000
+cycles, a resync time-out of 4,000 cycles, the interrupt for both time-outs, a
+health threshold of 16 or 32 and a bucket of 16 to 64 flits. The host asks for
+recovery after 512 cycles, as the block does. Every lane starts with a random
+skew of up to 128 UI and a random valid gap phase in both directions.
+
+A scheduler draws, per seed, a mean gap of 40 to 400 cycles and a weight of
+0 to 4 for each event (4 more for the two kinds of burst, 0 or 1 for a
+reset). It then alternates storm phases of 1,000 to 8,000 cycles, in which it
+draws from every event, with quiet phases, in which it draws only the events
+marked benign below. A quiet phase lasts until 7,000 cycles have passed since
+the last fault ended, so every episode must end inside it. The run lasts
+40,000 cycles of events (``+mix_cycles=``), then waits for the running events,
+releases every lane, opens the streams, drains both directions and checks
+that each side holds exactly its partner's limits as credits. Events that
+take time run beside the scheduler, so later events meet them. Register
+accesses of concurrent events take turns on the APB model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - what is applied
+     - benign
+   * - ``MixBurstIn``, ``MixBurstOut``
+     - a correctable burst of 1 to 57 bits on a lane of the map, at a random
+       bit 4 to 7 words ahead, or toward the block across the end of a host
+       flit; at least 40 cycles apart in each direction, so no flit gets two
+     - yes
+   * - ``MixUncorrectableIn``, ``MixUncorrectableOut``
+     - 8-bit bursts on two lanes in one word of a flit; toward the block the
+       flit is named to the model when nothing else can have triggered first
+     - no
+   * - ``MixCrcIn``, ``MixCrcOut``
+     - a host flit with a bad CRC and a valid code, or a block flit taken as
+       uncorrectable at the host
+     - no
+   * - ``MixGapIn``, ``MixGapOut``
+     - a skipped host sequence number, or a block flit dropped whole at the
+       host
+     - no
+   * - ``MixLockLoss``, ``MixElecIdle``, ``MixValidLow``
+     - block lock low, electrical idle high (1 to 600 cycles), or valid low
+       (1 to 24 cycles) on a random lane, toward the block, the host or both
+     - no
+   * - ``MixSkew``
+     - a new skew of 0 to 128 UI on one lane of one direction
+     - yes
+   * - ``MixSwitchHost``, ``MixSwitchSoftware``, ``MixSwitchBoth``
+     - a host request, a software request through ``RCFG_MAP``, or both within
+       4 cycles, each for x8 or a random map of four lanes
+     - yes
+   * - ``MixHealth``
+     - 40 bursts of 17 to 57 bits on one lane of the map toward the block,
+       which take its window count over the threshold
+     - yes
+   * - ``MixRecovery``
+     - a lane of the map stuck in both directions for 4,000 to 8,000 cycles
+     - no
+   * - ``MixLimits``, ``MixGrow``
+     - new random limits, or one class grown into entries no class owns,
+       committed through the shadow registers
+     - yes
+   * - ``MixShrinkFull``
+     - the media side takes nothing until the host holds no request credit
+       (up to 1,500 cycles), then the request class is cut to a third
+     - yes
+   * - ``MixHostLimits``
+     - a new partition of the host's own 128 entries
+     - yes
+   * - ``MixSoftContain``, ``MixHostViral``
+     - a containment request through ``COMMAND``, or ``force_viral()``
+     - no
+   * - ``MixBackPressure``
+     - new pacing of both media streams, of the host's drain and of the
+       commit port (acceptance after 0 to 4, 20 to 80 or 100 to 300 cycles)
+     - yes
+   * - ``MixApbRead``
+     - reads of the status, maps, credits, logs and counters, and a clear of
+       ``IRQ_STATUS``; the episode counter must not fall between resets
+     - yes
+   * - ``MixReset``
+     - ``rst_ni`` low for 3 to 20 cycles, then an APB read, a response slot,
+       request and commit ready in the first cycle, which must complete with
+       no wait state; the test's settings are written again
+     - no
+
+The 4-lane build draws no switch, health or recovery event, because it runs
+x4 on its only map.
+
+The reference model checks every slot, flit and token as in every test. The
+limits the model expects at each resync follow the commits: a commit in the
+active state is a repartition, and the grant frozen at each fence acceptance
+holds the limits committed before it. Limits committed in sync follow as a
+repartition once both ends are active. A commit within 16 cycles of a fence
+acceptance, or during bring-up, leaves the next grant unchecked, because
+*Interface specification* (Credits) puts the freeze in the cycle after the
+cold fence is accepted while *Link protocol* (Bring-up) enters sync only once
+the lanes are locked, and the block follows the latter.
+
+Three invariants are checked in every cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - what is compared
+   * - every slot of a class delivered once and in order, or poisoned within
+       the bound
+     - The model compares every slot on the media request stream with the
+       next slot the host sent in a clean flit. At each activation of the
+       host, the slots it has poisoned since the last activation must equal
+       the slots the model dropped over the same time, or include them after
+       a cold start. ``viral_o`` must fall, and the host must be active again,
+       within the fence time-out plus the resync time-out (6,000 cycles) of
+       the later of the episode's start and the end of the last fault. The
+       time-out interrupt may rise only within that time of a fault.
+   * - credits conserved
+     - Toward the block the model checks, per class, the host's credits plus
+       the slots in flight or held minus those delivered and not yet
+       returned against the credits the class owns. Toward the host the
+       invariant monitor deduces the block's credits as the host's grant,
+       taken when ``viral_o`` falls, plus every return in a NOP or payload
+       flit the host has sent since it became active, minus every slot taken
+       on the media response stream with ``viral_o`` low since then, and
+       requires it never to fall below zero. The host's own protocol check
+       refuses any flit with more slots of a class than it has room for.
+   * - no write after the last clean sequence committed
+     - The invariant monitor keeps the sequence of every slot delivered and
+       every commit token presented from the rise of ``viral_o``. When the
+       episode's fence is presented, each must lie at or before its sequence
+       ``L`` (modulo 4,096). No slot may be delivered and no commit token
+       presented from the fence until ``viral_o`` falls, except a new fence
+       of a restart. The model adds that ``L`` is the flit before a named bad
+       flit.
+
+Further checks catch what no invariant names. Every episode of either side
+must start within 3,000 cycles of a fault or of the end of the last episode.
+Every switch at the host must end within 8,000 cycles of its start or of the
+last fault. Once idle, ``LINK_STATUS`` must show no switch or repartition.
+
+The covergroup ``mix_cg`` samples each applied event with the link state and
+width: bring-up (from reset until ``viral_o`` first falls), active,
+switching (the host's switch state is not idle), repartition (within 1,500
+cycles of a limit commit), contain (``viral_o`` high, fence not accepted) and
+sync (fence accepted), at x4 or x8 of the host's transmit map. In Verilator
+the covergroup goes into the coverage data. Each run also prints its counts
+as ``COVER`` lines, which ``make regress`` sums over the seeds into
+``holes.txt`` in its run folder.
+
+CI runs ``top_random_mix`` on seeds 1 to 8 at 8 lanes and 128 slots,
+``top_random_mix_x4`` on seeds 1 to 4 at 4 lanes and ``top_random_mix_d64``
+on seeds 1 to 4 at 64 slots. ``make regress`` runs seeds 1 to
+``REGRESS_SEEDS`` (200) of the build ``REGRESS_BUILD`` (8x128) outside CI,
+prints each failing seed and the count, and fails if any seed fails. A
+failing seed is kept in the suite as a test of its own that runs that seed
+and is listed in ``dv/known_failing.txt`` until it is fixed.
 
 Cover points
 ------------

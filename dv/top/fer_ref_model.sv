@@ -403,8 +403,10 @@ module fer_ref_model
     end
     if (max_delivered_index > index && host_flits[max_delivered_index].activation <= cut_activation)
       fail($sformatf(
-           "fence at %0d but a slot of host flit %0d (seq %0d) was delivered",
+           "fence at %0d (host flit %0d of %0d) but a slot of host flit %0d (seq %0d) was delivered",
            seq,
+           index,
+           host_flits.size(),
            max_delivered_index,
            host_flits[max_delivered_index].seq
            ));

@@ -92,6 +92,9 @@ bit mix_dump_due;
 bit mix_poison_due;
 logic [7:0] mix_host_tx_map;
 logic [7:0] mix_host_rx_map;
+int unsigned mix_rejects_seen;
+int unsigned mix_switches_seen;
+int unsigned mix_recoveries_seen;
 
 covergroup mix_cg with function sample (int kind, int state, int wide);
   event_kind: coverpoint kind {bins kind[] = {[0 : MixEventCount - 1]};}
@@ -189,6 +192,13 @@ always @(negedge clk) begin
                u_host.rx_map);
     mix_host_tx_map = u_host.tx_map;
     mix_host_rx_map = u_host.rx_map;
+    if (u_host.switch_rejects != mix_rejects_seen || u_host.switches != mix_switches_seen
+        || u_host.recoveries != mix_recoveries_seen)
+      $display("mix: cycle %0d, host counts %0d switches, %0d rejects, %0d recoveries", now,
+               u_host.switches, u_host.switch_rejects, u_host.recoveries);
+    mix_rejects_seen = u_host.switch_rejects;
+    mix_switches_seen = u_host.switches;
+    mix_recoveries_seen = u_host.recoveries;
 
     // viral bounded from its rise or from the end of the last fault
     if (rst_n && viral != mix_viral_q)
@@ -370,6 +380,24 @@ task automatic mix_commit_limits(int limits[NumClasses]);
     u_model.owned_set = 1'b0;
   if (!viral && host_active() && rst_n) u_model.repartition(limits);
 endtask
+
+// where each fence's sequence lies among the host's flits, for triage
+always @(posedge clk) begin
+  if (mix_on && rst_n && commit_valid && commit_fence && !commit_cold && !u_invariant.fence_seen)
+  begin
+    int found;
+    found = -1;
+    for (int i = u_host.sent_flit_q.size() - 1; i >= 0 && found < 0; i--)
+      if (u_host.sent_flit_q[i].seq == commit_seq) found = i;
+    if (found >= 0)
+      $display("mix: cycle %0d, fence at %0d, host flit %0d of %0d sent in cycle %0d, type %0d",
+               u_timing.cycle, commit_seq, found, u_host.sent_flit_q.size(),
+               u_host.sent_flit_q[found].cycle,
+               decode_flit(u_host.sent_flit_q[found].flit).kind);
+    else $display("mix: cycle %0d, fence at %0d, never sent by the host", u_timing.cycle,
+                  commit_seq);
+  end
+end
 
 // the grant frozen at each entry to sync
 always @(posedge clk)
@@ -898,13 +926,11 @@ task automatic mix_wait_repartition();
 endtask
 
 task automatic mix_report();
-  int holes;
   for (int kind = 0; kind < MixEventCount; kind++)
     for (int state = 0; state < MixStateCount; state++)
       for (int wide = 0; wide < 2; wide++)
-        if (mix_hits[kind][state][wide] > 0)
-          $display("COVER %s %s x%0d %0d", mix_event_name(kind), mix_state_name(state),
-                   wide ? 8 : 4, mix_hits[kind][state][wide]);
+        $display("COVER %s %s x%0d %0d", mix_event_name(kind), mix_state_name(state),
+                 wide ? 8 : 4, mix_hits[kind][state][wide]);
   $display("summary: %0d resets, %0d time-out interrupts, %0d poison checks, %0d fences checked",
            mix_resets, mix_irqs, mix_poison_checks, u_invariant.fences_checked);
   $display("summary: %0d credit checks of the host, %0d of the block's transmit credits",

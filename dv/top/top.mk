@@ -67,4 +67,29 @@ $(eval $(call top_test,top_valid_stuck_active_x4,valid_stuck_active,1,4,128))
 $(eval $(call top_test,top_valid_stuck_standby,valid_stuck_standby,1,8,128))
 $(eval $(call top_test,top_switch_window,switch_window,1 2,8,128))
 $(eval $(call top_test,top_valid_stuck_adopt,valid_stuck_adopt,1,8,128))
-$(eval $(call top_test,top_random_mix,random_mix,1 2 3,8,128))
+$(eval $(call top_test,top_random_mix,random_mix,1 2 3 4 5 6 7 8,8,128))
+$(eval $(call top_test,top_random_mix_x4,random_mix,1 2 3 4,4,128))
+$(eval $(call top_test,top_random_mix_d64,random_mix,1 2 3 4,8,64))
+
+# The random mix over many seeds, outside CI, lists every failing seed:
+# make regress REGRESS_SEEDS=200 REGRESS_BUILD=8x128
+REGRESS_SEEDS ?= 200
+REGRESS_BUILD ?= 8x128
+ifneq ($(filter regress,$(MAKECMDGOALS)),)
+$(eval $(call top_test,top_random_sweep,random_mix,$(shell seq 1 $(REGRESS_SEEDS)),$(call lanes_of,$(REGRESS_BUILD)),$(call slots_of,$(REGRESS_BUILD))))
+endif
+
+.PHONY: regress
+regress: $$(foreach s,$$(top_random_sweep.seeds),$$(RUN_DIR)/top_random_sweep/$$(s)/status)
+	@failed=0; \
+	for seed in $(top_random_sweep.seeds); do \
+	  result=$$(cat $(RUN_DIR)/top_random_sweep/$$seed/status 2>/dev/null || echo missing); \
+	  if [ "$$result" != pass ]; then failed=$$((failed + 1)); \
+	    echo "FAIL seed $$seed ($$result), see $(RUN_DIR)/top_random_sweep/$$seed"; fi; \
+	done; \
+	echo "$$failed of $(words $(top_random_sweep.seeds)) seeds failed on $(REGRESS_BUILD)"; \
+	cat $(RUN_DIR)/top_random_sweep/*/sim.log | awk '/^COVER / { bin = $$2 " " $$3 " " $$4; \
+	  hits[bin] += $$5 } END { for (bin in hits) if (hits[bin] == 0) { print "HOLE " bin; holes++ } \
+	  print holes + 0 " of " length(hits) " event, state and width bins never hit" }' \
+	  > $(RUN_DIR)/top_random_sweep/holes.txt; tail -1 $(RUN_DIR)/top_random_sweep/holes.txt; \
+	[ $$failed -eq 0 ]
