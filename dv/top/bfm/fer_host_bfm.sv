@@ -97,6 +97,14 @@ module fer_host_bfm
   bit [15:0] corrupt_tx_opcode;
   int lose_rx_flits;
   bit [15:0] lose_rx_opcode;
+
+  // counted faults, -1 for every such flit: sent flits of the kinds in a mask
+  // and control flits with the acknowledge set, sent with a bad crc, and
+  // received control flits with the acknowledge set, taken as uncorrectable
+  bit [3:0] corrupt_tx_kinds;
+  int corrupt_tx_count;
+  int corrupt_ack_count;
+  int lose_rx_ack_count;
   int fence_delay;
   longint unsigned contain_cycle;
   bit ignore_reject;
@@ -114,6 +122,7 @@ module fer_host_bfm
   seq_t stop_seq;
   bit held;
   bit ack_sent;
+  bit completed;
   seq_t partner_next;
   seq_t partner_clean;
   bit partner_cold;
@@ -160,6 +169,7 @@ module fer_host_bfm
   bit [7:0] rx_map;
   flit_t rx_flit;
   int rx_flit_word;
+  int rx_flit_position;
   longint unsigned rx_flit_cycle;
 
   // controls
@@ -264,6 +274,7 @@ module fer_host_bfm
     episodes++;
     held = 1'b0;
     ack_sent = 1'b0;
+    completed = 1'b0;
   endtask
 
   task automatic trigger(input string reason);
@@ -274,6 +285,8 @@ module fer_host_bfm
 
   // Slots sent after the partner's last clean sequence and before the
   // contain point were never written by the partner, so they are poisoned.
+  // A last clean sequence at or past the payload stop, as a restarted
+  // episode can give, loses nothing.
   task automatic resolve_outstanding();
     seq_t window = seq_distance(partner_clean, stop_seq);
     foreach (outstanding_q[index]) begin
@@ -281,6 +294,7 @@ module fer_host_bfm
       bit lost = partner_cold || (offset != 0 && offset < window);
       poisoned_t entry;
       if (!stop_valid && !partner_cold) lost = 1'b0;
+      if (window >= seq_t'(OldSlotDistance) && !partner_cold) lost = 1'b0;
       if (lost) begin
         entry.episode = episodes;
         entry.slot = outstanding_q[index];
@@ -301,7 +315,6 @@ module fer_host_bfm
           partner_grant[2],
           partner_next
       );
-    resolve_outstanding();
     state = LINK_ACTIVE;
     left_sync_cycle = cycle;
     left_by_flit = 1'b0;
@@ -415,6 +428,14 @@ module fer_host_bfm
     reconfig_control(control);
     if (corrupt_tx_opcode[control.opcode] || (corrupt_ack && header.kind == KIND_CONTROL && held))
       bad_crc_next = 1'b1;
+    if (corrupt_tx_count != 0 && corrupt_tx_kinds[header.kind]) begin
+      bad_crc_next = 1'b1;
+      if (corrupt_tx_count > 0) corrupt_tx_count--;
+    end
+    if (corrupt_ack_count != 0 && header.kind == KIND_CONTROL && held) begin
+      bad_crc_next = 1'b1;
+      if (corrupt_ack_count > 0) corrupt_ack_count--;
+    end
     if (protocol_error_next) begin
       header.kind = KIND_INVALID;
       protocol_error_next = 1'b0;
@@ -818,6 +839,7 @@ module fer_host_bfm
         int logical = logical_lane(rx_map, lane);
         if (logical < 0) continue;
         entry = lane_q[lane].pop_front();
+        if (rx_flit_word == 0) rx_flit_position = entry.index / (FlitBytes / (8 * lanes));
         rx_flit[8*(8*lanes*rx_flit_word+8*logical)+:64] = entry.word;
         if (rx_flit_word == 0 && logical == 0) rx_flit_cycle = entry.cycle;
         if (entry.cycle > rx_flit_cycle) rx_flit_cycle = entry.cycle;
@@ -887,6 +909,13 @@ module fer_host_bfm
     partner_grant[CLASS_REQUEST] = message.grant_request;
     partner_grant[CLASS_RESPONSE] = message.grant_response;
     partner_grant[CLASS_FLUSH] = message.grant_flush;
+
+    // outstanding work is completed on the first message of the episode, so a
+    // restart before leaving cannot move the lost range
+    if (!completed) begin
+      resolve_outstanding();
+      completed = 1'b1;
+    end
     if (message.ack && ack_sent) leave_sync();
   endtask
 
@@ -903,6 +932,11 @@ module fer_host_bfm
     if (lose_rx_flits > 0 || (lose_rx_opcode[control.opcode] && !decoded.uncorrectable)) begin
       decoded.uncorrectable = 1'b1;
       if (lose_rx_flits > 0) lose_rx_flits--;
+    end
+    if (lose_rx_ack_count != 0 && !decoded.uncorrectable && is_control && get_resync(flit).ack)
+    begin
+      decoded.uncorrectable = 1'b1;
+      if (lose_rx_ack_count > 0) lose_rx_ack_count--;
     end
 
     if (decoded.uncorrectable) verdict = VERDICT_UNCORRECTABLE;
@@ -938,6 +972,7 @@ module fer_host_bfm
             episode = theirs;
             held = 1'b0;
             ack_sent = 1'b0;
+            completed = 1'b0;
           end
           if (theirs == episode) hold_message(flit);
         end else if (verdict == VERDICT_CLEAN && held && !header.viral) begin
@@ -964,6 +999,8 @@ module fer_host_bfm
     record.corrected_lanes = decoded.corrected_lanes;
     record.accepted = accepted;
     record.cycle = arrival;
+    record.map = rx_map;
+    record.position = rx_flit_position;
     recv_flit_q.push_back(record);
   endtask
 
@@ -1000,6 +1037,7 @@ module fer_host_bfm
     stop_seq = '0;
     held = 1'b0;
     ack_sent = 1'b0;
+    completed = 1'b0;
     partner_next = '0;
     partner_clean = '0;
     partner_cold = 1'b0;
@@ -1026,6 +1064,10 @@ module fer_host_bfm
     corrupt_tx_opcode = '0;
     lose_rx_flits = 0;
     lose_rx_opcode = '0;
+    corrupt_tx_kinds = '0;
+    corrupt_tx_count = 0;
+    corrupt_ack_count = 0;
+    lose_rx_ack_count = 0;
     contain_cycle = 0;
     skip_seq_next_flag = 1'b0;
     switch_state = SWITCH_IDLE;
@@ -1060,6 +1102,7 @@ module fer_host_bfm
     global_marker_cycle = 0;
     aligned = 1'b0;
     rx_flit_word = 0;
+    rx_flit_position = 0;
     rx_map = '0;
   endtask
 

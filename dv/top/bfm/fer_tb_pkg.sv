@@ -131,7 +131,8 @@ package fer_tb_pkg;
   } sent_flit_t;
 
   // verdict is taken against the receiver's state at arrival, accepted tells
-  // whether its slots and credit returns were taken
+  // whether its slots and credit returns were taken, and map and position are
+  // those it was framed with
   typedef struct {
     flit_t           flit;
     verdict_e        verdict;
@@ -139,6 +140,8 @@ package fer_tb_pkg;
     bit [7:0]        corrected_lanes;
     bit              accepted;
     longint unsigned cycle;
+    bit [7:0]        map;
+    int              position;
   } recv_flit_t;
 
   typedef struct packed {
