@@ -209,14 +209,16 @@ module fer_ref_model
     // The first NOP or payload flit after a lost control flit of the host's
     // resync reaches a module still in sync at a sequence it was not
     // announced, so the module restarts containment and drops this activation.
-    if (fields.kind != FlitControl && !fields.viral && host_is_active && !activation_started
-        && viral_q && fence_done && last_control_bad) begin
+    // Such a flit was built in the active state even when the host has left
+    // it again by the time its last word is sent.
+    if (fields.kind != FlitControl && !fields.viral && !activation_started && viral_q && fence_done
+        && last_control_bad) begin
       restarts++;
       cut_activation = host_activation;
       fence_done = 1'b0;
     end
     if (fields.kind == FlitControl) last_control_bad = !crc_good(flit);
-    else if (host_is_active && !fields.viral) activation_started = 1'b1;
+    else if (!fields.viral) activation_started = 1'b1;
 
     // after the fence, flits of the activation that was cut are dropped, and
     // so are the slots of a bad flit, reserved type included
@@ -254,6 +256,10 @@ module fer_ref_model
     if (active && !host_is_active) begin
       host_activation++;
       activation_started = 1'b0;
+
+      // the module triggered again before the host left sync, so every flit
+      // of this activation comes after its last clean sequence
+      if (viral_q && !fence_done) cut_activation = host_activation;
       if (cold_expected) fail("link active before the cold fence was accepted");
       credits_tracked = 1'b0;
     end
