@@ -1212,7 +1212,7 @@ initial begin
     "grant_lost": test_grant_lost();
     "announce_lost": test_announce_lost();
     "health_degrade": test_health_degrade();
-    default: $fatal(1, "unknown test %s", test_name);
+    default: run_protocol_test();
   endcase
   finish_test();
 end
@@ -1222,3 +1222,5 @@ initial begin
   repeat (watchdog_cycles) @(posedge clk);
   $fatal(1, "watchdog: test %s did not end within %0d cycles", test_name, watchdog_cycles);
 end
+
+`include "tests_protocol.svh"
