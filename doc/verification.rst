@@ -99,10 +99,13 @@ episode enters contain with that number. Contain ends when the host's buffer
 is empty, and sync then grants the limits as they stand. The host leaves sync
 when it holds the partner's message of its episode with the acknowledge set
 and has sent a control flit with its own acknowledge, or on a clean NOP or
-payload flit with viral clear at the partner's next sequence. On leaving, each
-slot sent after the partner's last clean sequence and before the host's own
-trigger is moved to ``poisoned_q``, as is every outstanding slot when the
-partner's message carries the cold-start flag. While the host's own cold-start
+payload flit with viral clear at the partner's next sequence. On the first
+message of an episode that the host holds, each slot sent after the partner's
+last clean sequence and before the host's own trigger is moved to
+``poisoned_q``, unless that sequence is at or past the trigger point, and
+every outstanding slot is moved there when the message carries the
+cold-start flag. A later message of the same episode, or a message of a
+newer episode taken in sync, no longer changes what was lost. While the host's own cold-start
 flag is set it adopts the episode of the partner's control flits, so that a
 reset of either side alone can complete its handshake.
 
@@ -165,6 +168,13 @@ request would arrive.
    * - ``fence_delay``, ``ignore_reject``
      - cycles the host's fence waits after contain is entered, and rejects
        left unanswered
+   * - ``corrupt_tx_kinds``, ``corrupt_tx_count``
+     - the next flits sent whose type is in the mask (bit 0 NOP, bit 1
+       payload, bit 2 control) get a wrong CRC, as many as the count, or
+       every one with a count of -1
+   * - ``corrupt_ack_count``, ``lose_rx_ack_count``
+     - the same count for control flits with the acknowledge set, sent with
+       a wrong CRC or, when received from the block, taken as uncorrectable
 
 .. list-table::
    :header-rows: 1
@@ -181,8 +191,9 @@ request would arrive.
        sent, and ``tx_started`` the flit whose first word was taken last
    * - ``recv_flit_q``
      - every flit received, corrected, with its verdict, the number and
-       logical lanes of corrected symbols, whether it was accepted, and the
-       cycle its last word arrived
+       logical lanes of corrected symbols, whether it was accepted, the
+       cycle its last word arrived, the receive map it was framed with and
+       its position in the marker period
    * - ``poisoned_q``
      - slots poisoned at the end of an episode, with the episode count
    * - ``outstanding_q``
@@ -374,10 +385,15 @@ Lane switch
    switch marker arrives.
 
 Restart
-   When the first NOP or payload flit that the host sends after leaving sync
-   follows a control flit of its own that failed the CRC, the block is still
-   in sync and sees an unannounced sequence, so the model expects the block to
-   restart containment and drop every slot of that activation.
+   When the first NOP or payload flit without viral that the host sends after
+   leaving sync follows a control flit of its own that failed the CRC, the
+   block is still in sync and sees an unannounced sequence, so the model
+   expects the block to restart containment and drop every slot of that
+   activation. This holds also when the host has triggered again before the
+   flit's last word is sent. A host activation that begins while a fence of
+   the block is still due is dropped whole, because the block triggered
+   again before the host left sync and every flit of that activation follows
+   its last clean sequence.
 
 Flits from the block
    Clean flits from the block must carry consecutive sequence numbers, NOP
@@ -595,12 +611,74 @@ checks run in every test. The list below gives what each test adds.
        for another map is rejected once, one for the new map gets no answer,
        and a software request is dropped; map status and the switch bit in
        the window, then one switch done and no second switch
+   * - ``restart_before_leaving``
+     - a bad CRC under load loses host writes; the host fences late and loses
+       every block control flit with the acknowledge set, so the block
+       leaves while the host stays in sync, and the block's first NOP or
+       payload flit makes the host restart. The block's second fence lies at
+       the host flit before its first viral flit, past the host's payload
+       stop; two episodes with the viral bit as the second cause, and the
+       host poisons exactly the writes the block dropped in the first one
+   * - ``clean_past_stop``
+     - with every host write delivered and still outstanding, software
+       contains the block; the host stays in sync, losing every block flit
+       after the first message it holds, while the block leaves and is
+       contained by software again. The second fence is a host control flit
+       at or past the host's payload stop, and no write is dropped or
+       poisoned
+   * - ``unaligned_switch``
+     - at switch margins of 8, 4 and 63 flits the host asks for x4 and x8 in
+       turn, timed so that the block's grant is first carried exactly the
+       margin before a marker and one flit later; software then asks twice
+       at each margin. In every grant and announcement the switch sequence is
+       the first flit after a marker, at least the margin and less than the
+       margin plus 64 flits after the first flit carrying it, and the first
+       block flit framed with the new map is that flit, with every block flit
+       clean and no episode
+   * - ``free_at_boundary``
+     - 48 request slots are freed one at a time, each a few cycles after a
+       block flit starts on the pins, and each credit must be back at the
+       host, never above the limit; then 16 limit commits, shrinking the
+       request class by 16 entries and growing it back, each with four frees
+       in consecutive cycles at 0 to 7 cycles after the commit. After each
+       commit the repartition ends and, with the link idle, the host holds
+       exactly the block's new limits
+   * - ``sync_nop_lost``, ``sync_payload_lost``
+     - the host's first flit after leaving sync, a NOP or a payload flit,
+       fails the CRC, first alone and then with every host control flit
+       carrying the acknowledge lost too. Alone it reaches a block that has
+       left and is a CRC error; with the acknowledges lost the block is
+       still in sync, drops it and restarts on the next host flit, with the
+       sequence cause. In both rounds the second fence lies at the last host
+       control flit with a good CRC, and the host poisons exactly the slots
+       the block dropped
+   * - ``sync_both_lost``
+     - control flits lost at both ends of one resync: the block loses every
+       host acknowledge while the host loses the block's first three, so the
+       host leaves late and the block restarts; then the host loses every
+       block acknowledge while the block loses the host's first three, so
+       the host restarts in sync and the block is contained by its viral
+       flits with the last clean sequence past the host's payload stop
+   * - ``sync_restart_trigger``
+     - with the host's acknowledges lost the block restarts on the host's
+       first flit, and a new trigger meets the restart 0 to 54 cycles after
+       the host leaves sync, in turn the host's own and a software request
+       to the block. A request to the block while it is viral adds no
+       episode, and a trigger after the restart's resync is an episode of
+       its own; the restart's fence lies at the last host control flit with
+       a good CRC, the episode counter matches the fences, and the host
+       poisons exactly what the block dropped
+   * - ``sync_restart_repeated``
+     - every host acknowledge is lost for 20,000 cycles, so the block
+       restarts in every resync; at least 20 fences, one cause per fence,
+       and the link comes back once the losses stop
 
 The builds and seeds are listed in the test fragment of the make flow. Each
 test runs on the default build (8 lanes, 128 slots). ``traffic`` also runs at
 64, 192 and 256 slots, and ``bringup``, ``traffic``, ``burst``, ``latency``,
 ``contain_crc``, ``viral_sweep``, ``shrink_full``, ``resync_order``,
-``ack_lost`` and ``valid_stuck_active`` on the 4-lane build.
+``ack_lost``, ``valid_stuck_active`` and the five ``sync_`` tests on the
+4-lane build.
 ``switch_window`` runs on seeds 1 and 2. ``throughput`` also runs at 64
 slots, where the specification expects occupancy near 76% and the test
 reports the figure without a limit on the receive direction.
@@ -646,6 +724,61 @@ Cover points
      - ``resync_order``, which fails unless all four were seen
    * - requests of both sides on the link at once
      - ``both_request``, which fails unless one round had both
+   * - a grant first carried exactly the switch margin before a marker, and
+       one flit later
+     - ``unaligned_switch``, which fails unless both were seen at each margin
+   * - a freed credit in each cycle of the block's transmit flit period
+     - ``free_at_boundary``, which fails unless frees 1, 2, 3 and 4 cycles
+       before a flit's first word were all seen
+   * - the host's first flit after resync lost with the block active, and
+       with the block still in sync
+     - ``sync_nop_lost`` and ``sync_payload_lost``, by the cause logged for
+       the second episode
+   * - the host's own trigger meeting a restart of the block
+     - ``sync_restart_trigger``, which fails unless one round had the
+       restart and the host's trigger in one resync
+
+Protocol counterexamples
+------------------------
+
+Every counterexample of *Link protocol* (Counterexamples) has a directed
+top-level test, listed below. The rules of the host's completion (restart
+before leaving, last clean sequence past the payload stop) sit in the host
+model, so their tests bring about the events at the block's ports and check
+the block's fences, causes and delivered slots, and that the host poisons
+exactly the slots the block dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counterexample
+     - test
+   * - fence after a wrap
+     - ``fence_wrap``, ``fence_long_wait``
+   * - last acknowledge lost
+     - ``ack_lost``, ``sync_nop_lost``, ``sync_payload_lost``,
+       ``sync_both_lost``, ``sync_restart_trigger``,
+       ``sync_restart_repeated``
+   * - quick fence
+     - ``quick_fence``
+   * - limit change in sync
+     - ``repartition_contain``
+   * - restart before leaving
+     - ``restart_before_leaving``, ``sync_both_lost``
+   * - ``L`` past the payload stop
+     - ``clean_past_stop``, ``restart_before_leaving``
+   * - unaligned switch
+     - ``unaligned_switch``
+   * - grant lost
+     - ``grant_lost``
+   * - reject crossed by a grant
+     - ``reject_contain``
+   * - announcement lost
+     - ``announce_lost``
+   * - fence before the last writes
+     - ``soft_contain``
+   * - free at a flit boundary
+     - ``free_at_boundary``
 
 Formal proofs
 -------------
