@@ -661,13 +661,17 @@ checks run in every test. The list below gives what each test adds.
        flits with the last clean sequence past the host's payload stop
    * - ``sync_restart_trigger``
      - with the host's acknowledges lost the block restarts on the host's
-       first flit, and a new trigger meets the restart 0 to 54 cycles after
-       the host leaves sync, in turn the host's own and a software request
-       to the block. A request to the block while it is viral adds no
-       episode, and a trigger after the restart's resync is an episode of
-       its own; the restart's fence lies at the last host control flit with
-       a good CRC, the episode counter matches the fences, and the host
-       poisons exactly what the block dropped
+       first flit, and a new trigger meets the restart, in turn the host's
+       own 0 to 54 cycles after the host leaves sync and a software request
+       to the block 0 to 27 cycles after it. A request to the block while it
+       is viral adds no episode, and a trigger of the host after the
+       restart's resync is an episode of its own; the restart's fence lies
+       at the last host control flit with a good CRC, the episode counter
+       matches the fences, and the host poisons exactly what the block
+       dropped. The request to the block is written only until the
+       restart's fence is accepted, because the reference model does not
+       predict which host flits a trigger of the block drops when it comes
+       after the restart's resync and before the host has left it
    * - ``sync_restart_repeated``
      - every host acknowledge is lost for 20,000 cycles, so the block
        restarts in every resync; at least 20 fences, one cause per fence,
