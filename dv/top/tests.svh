@@ -1246,7 +1246,7 @@ initial begin
     "valid_stuck_adopt": test_valid_stuck_adopt();
     "random_mix": test_random_mix();
     "reset_known": test_reset_known();
-    default: $fatal(1, "unknown test %s", test_name);
+    default: run_protocol_test();
   endcase
   finish_test();
 end
@@ -1256,3 +1256,5 @@ initial begin
   repeat (watchdog_cycles) @(posedge clk);
   $fatal(1, "watchdog: test %s did not end within %0d cycles", test_name, watchdog_cycles);
 end
+
+`include "tests_protocol.svh"

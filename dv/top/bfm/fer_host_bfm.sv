@@ -98,6 +98,14 @@ module fer_host_bfm
   int lose_rx_flits;
   int drop_rx_flits;
   bit [15:0] lose_rx_opcode;
+
+  // counted faults, -1 for every such flit: sent flits of the kinds in a mask
+  // and control flits with the acknowledge set, sent with a bad crc, and
+  // received control flits with the acknowledge set, taken as uncorrectable
+  bit [3:0] corrupt_tx_kinds;
+  int corrupt_tx_count;
+  int corrupt_ack_count;
+  int lose_rx_ack_count;
   int fence_delay;
   longint unsigned contain_cycle;
   bit ignore_reject;
@@ -166,6 +174,7 @@ module fer_host_bfm
   bit [7:0] rx_map;
   flit_t rx_flit;
   int rx_flit_word;
+  int rx_flit_position;
   longint unsigned rx_flit_cycle;
 
   // controls
@@ -326,7 +335,6 @@ module fer_host_bfm
           partner_grant[2],
           partner_next
       );
-    resolve_outstanding();
     state = LINK_ACTIVE;
     left_sync_cycle = cycle;
     left_by_flit = 1'b0;
@@ -440,6 +448,14 @@ module fer_host_bfm
     reconfig_control(control);
     if (corrupt_tx_opcode[control.opcode] || (corrupt_ack && header.kind == KIND_CONTROL && held))
       bad_crc_next = 1'b1;
+    if (corrupt_tx_count != 0 && corrupt_tx_kinds[header.kind]) begin
+      bad_crc_next = 1'b1;
+      if (corrupt_tx_count > 0) corrupt_tx_count--;
+    end
+    if (corrupt_ack_count != 0 && header.kind == KIND_CONTROL && held) begin
+      bad_crc_next = 1'b1;
+      if (corrupt_ack_count > 0) corrupt_ack_count--;
+    end
     if (protocol_error_next) begin
       header.kind = KIND_INVALID;
       protocol_error_next = 1'b0;
@@ -886,6 +902,7 @@ module fer_host_bfm
         int logical = logical_lane(rx_map, lane);
         if (logical < 0) continue;
         entry = lane_q[lane].pop_front();
+        if (rx_flit_word == 0) rx_flit_position = entry.index / (FlitBytes / (8 * lanes));
         rx_flit[8*(8*lanes*rx_flit_word+8*logical)+:64] = entry.word;
         if (rx_flit_word == 0 && logical == 0) rx_flit_cycle = entry.cycle;
         if (entry.cycle > rx_flit_cycle) rx_flit_cycle = entry.cycle;
@@ -956,7 +973,8 @@ module fer_host_bfm
     partner_grant[CLASS_RESPONSE] = message.grant_response;
     partner_grant[CLASS_FLUSH] = message.grant_flush;
 
-    // outstanding slots are resolved on the first message of an episode
+    // outstanding work is completed on the first message of the episode, so a
+    // restart before leaving cannot move the lost range
     if (!resolved) begin
       resolve_outstanding();
       resolved = 1'b1;
@@ -990,6 +1008,11 @@ module fer_host_bfm
     if (lose_rx_flits > 0 || (lose_rx_opcode[control.opcode] && !decoded.uncorrectable)) begin
       decoded.uncorrectable = 1'b1;
       if (lose_rx_flits > 0) lose_rx_flits--;
+    end
+    if (lose_rx_ack_count != 0 && !decoded.uncorrectable && is_control && get_resync(flit).ack)
+    begin
+      decoded.uncorrectable = 1'b1;
+      if (lose_rx_ack_count > 0) lose_rx_ack_count--;
     end
 
     if (decoded.uncorrectable) verdict = VERDICT_UNCORRECTABLE;
@@ -1052,6 +1075,8 @@ module fer_host_bfm
     record.corrected_lanes = decoded.corrected_lanes;
     record.accepted = accepted;
     record.cycle = arrival;
+    record.map = rx_map;
+    record.position = rx_flit_position;
     recv_flit_q.push_back(record);
   endtask
 
@@ -1116,6 +1141,10 @@ module fer_host_bfm
     lose_rx_flits = 0;
     drop_rx_flits = 0;
     lose_rx_opcode = '0;
+    corrupt_tx_kinds = '0;
+    corrupt_tx_count = 0;
+    corrupt_ack_count = 0;
+    lose_rx_ack_count = 0;
     contain_cycle = 0;
     skip_seq_next_flag = 1'b0;
     switch_state = SWITCH_IDLE;
@@ -1154,6 +1183,7 @@ module fer_host_bfm
     global_marker_cycle = 0;
     aligned = 1'b0;
     rx_flit_word = 0;
+    rx_flit_position = 0;
     rx_map = '0;
   endtask
 
