@@ -386,7 +386,14 @@ module fer_ref_model
     int index;
     index = fence_index(seq);
     if (index < 0) begin
-      fail($sformatf("fence %s at sequence %0d, which the host never sent", when, seq));
+      fail($sformatf("fence %s at sequence %0d, which the host never sent up to activation %0d",
+                     when, seq, cut_activation));
+      for (int i = host_flits.size() - 1; i >= 0; i--)
+        if (host_flits[i].seq == seq) begin
+          $display("model: host flit %0d has that sequence, in activation %0d", i,
+                   host_flits[i].activation);
+          break;
+        end
       return;
     end
     foreach (expect_req[i]) begin
@@ -427,6 +434,7 @@ module fer_ref_model
     if (!fence_done || viral_fell_since_fence) return;
     restarts++;
     unpredicted_restarts++;
+    episode_flits = host_flits.size();
     cut_activation = host_activation;
     fence_done = 1'b0;
   endfunction

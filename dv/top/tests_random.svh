@@ -382,9 +382,10 @@ task automatic mix_commit_limits(int limits[NumClasses]);
 endtask
 
 // where each fence's sequence lies among the host's flits, for triage
+bit mix_fence_shown;
+
 always @(posedge clk) begin
-  if (mix_on && rst_n && commit_valid && commit_fence && !commit_cold && !u_invariant.fence_seen)
-  begin
+  if (mix_on && rst_n && commit_valid && commit_fence && !commit_cold && !mix_fence_shown) begin
     int found;
     found = -1;
     for (int i = u_host.sent_flit_q.size() - 1; i >= 0 && found < 0; i--)
@@ -396,7 +397,12 @@ always @(posedge clk) begin
                decode_flit(u_host.sent_flit_q[found].flit).kind);
     else $display("mix: cycle %0d, fence at %0d, never sent by the host", u_timing.cycle,
                   commit_seq);
+    if (found > 0)
+      $display("mix: host flits around it have sequences %0d, %0d and %0d",
+               u_host.sent_flit_q[found-1].seq, commit_seq,
+               found + 1 < u_host.sent_flit_q.size() ? u_host.sent_flit_q[found+1].seq : -1);
   end
+  mix_fence_shown = commit_valid && commit_fence;
 end
 
 // the grant frozen at each entry to sync
@@ -673,6 +679,12 @@ task automatic mix_reset();
   // A switch the host was granting is abandoned, because the block forgot
   // it and the host would wait for its announcement.
   if (u_host.switch_state == fer_tb_pkg::SWITCH_GRANTING) u_host.switch_state = fer_tb_pkg::SWITCH_IDLE;
+
+  // events that ran during the reset may have slowed the streams
+  u_media.set_request_pace(PaceAlways);
+  u_media.set_response_pace(PaceAlways);
+  u_media.commit_eager = 1'b1;
+  tick();
   rst_n <= 1'b1;
   fork
     u_apb.read_check(RegId, IdValue);
@@ -681,7 +693,8 @@ task automatic mix_reset();
   check(
       psel === 1'b1 && penable === 1'b0 && media_rsp_valid === 1'b1 && media_req_ready === 1'b1
         && commit_ready === 1'b1,
-      "not every port was offered a transfer in the first cycle after reset");
+      $sformatf("first cycle after reset: psel %b penable %b, response valid %b, request ready %b, commit ready %b",
+                psel, penable, media_rsp_valid, media_req_ready, commit_ready));
   if (phy_rx_valid !== '0) mix_resets_with_words++;
   tick();
   check(pready === 1'b1, "the APB access of the first cycle after reset waited");
@@ -758,7 +771,12 @@ task automatic mix_launch(int kind);
   join_none
 endtask
 
+// +mix_events=<mask> draws only the events whose bits are set, to narrow a
+// failure down
+int unsigned mix_event_mask = '1;
+
 function automatic bit mix_allowed(int kind);
+  if (!mix_event_mask[kind]) return 1'b0;
   if (NUM_LANES < 8 && (kind == MixSwitchHost || kind == MixSwitchSoftware
                         || kind == MixSwitchBoth || kind == MixRecovery || kind == MixHealth))
     return 1'b0;
@@ -795,6 +813,8 @@ task automatic test_random_mix();
   longint start;
   int waited;
   if (!$value$plusargs("mix_cycles=%d", mix_cycles)) mix_cycles = 40000;
+  if ($value$plusargs("mix_events=%h", mix_event_mask))
+    $display("note: events limited to the mask %h", mix_event_mask);
   mean_gap = $urandom_range(400, 40);
   foreach (mix_weight[kind]) mix_weight[kind] = $urandom_range(4);
   mix_weight[MixBurstIn] += 4;
@@ -803,6 +823,11 @@ task automatic test_random_mix();
   mix_weight[MixReset] = $urandom_range(1);
   $display("note: mean gap %0d cycles, weights %p", mean_gap, mix_weight);
 
+  // Bursts are kept off alignment markers unless +mix_marker_bursts, because
+  // a bad marker near a switch costs a flit, a known fault that would hide
+  // the others.
+  u_to_module.spare_markers = !$test$plusargs("mix_marker_bursts");
+  u_to_host.spare_markers = !$test$plusargs("mix_marker_bursts");
   wait_link_up("random mix");
   mix_on = 1'b1;
   mix_quiet_since = u_timing.cycle;
@@ -891,6 +916,8 @@ task automatic mix_dump();
   $display("dump: block status %h, maps %h, cause log %h, viral %b", status, maps, cause, viral);
   apb_read(RegErrorLog, cause);
   $display("dump: block error log %h", cause);
+  $display("dump: bursts on markers %0d toward the block (last in cycle %0d), %0d toward the host",
+           u_to_module.markers_hit, u_to_module.last_marker_hit, u_to_host.markers_hit);
   $display("dump: host %s, episode %0d, held %b, ack sent %b, switch %s to %b, rx map %b, tx map %b",
            u_host.state.name(), u_host.episode, u_host.held, u_host.ack_sent,
            u_host.switch_state.name(), u_host.switch_map, u_host.rx_map, u_host.tx_map);

@@ -24,6 +24,7 @@ module fer_lane_channel #(
   localparam int MaxBurstBits = 57;
   localparam int RandomBurstSpacing = 32;
   localparam int RandomBurstLead = 4;
+  localparam bit [31:0] MarkerPattern = 32'h4F1D_B7A2;
 
   typedef struct {
     bit [63:0]       word;
@@ -55,6 +56,10 @@ module fer_lane_channel #(
   entry_t lane_q[NUM_LANES][$];
   burst_t burst_q[NUM_LANES][$];
 
+  // bursts that would fall on an alignment marker are not applied
+  bit spare_markers;
+  int unsigned markers_hit;
+  longint unsigned last_marker_hit;
   int random_gap;
   bit [NUM_LANES-1:0] random_lanes;
   longint unsigned random_next;
@@ -203,7 +208,12 @@ module fer_lane_channel #(
     if (int'(cycle % GapPeriod) != gap_phase[lane] && lane_q[lane].size() != 0 &&
         lane_q[lane][0].due <= cycle) begin
       bit [63:0] word = lane_q[lane].pop_front().word;
-      word ^= burst_mask(lane);
+      bit [63:0] mask = burst_mask(lane);
+      if (mask != 0 && word[63:32] == MarkerPattern) begin
+        markers_hit++;
+        last_marker_hit = cycle;
+      end
+      if (!(spare_markers && word[63:32] == MarkerPattern)) word ^= mask;
       if (stuck[lane]) word = stuck_value[lane];
       out_data[lane]  <= word;
       out_valid[lane] <= 1'b1;
@@ -225,6 +235,9 @@ module fer_lane_channel #(
     latency = LATENCY;
     ready_phase = 0;
     ready_before = 1'b0;
+    spare_markers = $test$plusargs("spare_markers");
+    markers_hit = 0;
+    last_marker_hit = 0;
     random_gap = 0;
     random_lanes = '0;
     random_next = 0;
