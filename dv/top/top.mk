@@ -81,20 +81,20 @@ top_random_marker_burst.args += +mix_events=100f000 +mix_cycles=30000 +mix_marke
 REGRESS_SEEDS ?= 200
 REGRESS_BUILD ?= 8x128
 ifneq ($(filter regress,$(MAKECMDGOALS)),)
-$(eval $(call top_test,top_random_sweep,random_mix,$(shell seq 1 $(REGRESS_SEEDS)),$(call lanes_of,$(REGRESS_BUILD)),$(call slots_of,$(REGRESS_BUILD))))
+$(eval $(call top_test,top_random_sweep_$(REGRESS_BUILD),random_mix,$(shell seq 1 $(REGRESS_SEEDS)),$(call lanes_of,$(REGRESS_BUILD)),$(call slots_of,$(REGRESS_BUILD))))
 endif
 
 .PHONY: regress
-regress: $$(foreach s,$$(top_random_sweep.seeds),$$(RUN_DIR)/top_random_sweep/$$(s)/status)
+regress: $$(foreach s,$$(top_random_sweep_$(REGRESS_BUILD).seeds),$$(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/$$(s)/status)
 	@failed=0; \
-	for seed in $(top_random_sweep.seeds); do \
-	  result=$$(cat $(RUN_DIR)/top_random_sweep/$$seed/status 2>/dev/null || echo missing); \
+	for seed in $(top_random_sweep_$(REGRESS_BUILD).seeds); do \
+	  result=$$(cat $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/$$seed/status 2>/dev/null || echo missing); \
 	  if [ "$$result" != pass ]; then failed=$$((failed + 1)); \
-	    echo "FAIL seed $$seed ($$result), see $(RUN_DIR)/top_random_sweep/$$seed"; fi; \
+	    echo "FAIL seed $$seed ($$result), see $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/$$seed"; fi; \
 	done; \
-	echo "$$failed of $(words $(top_random_sweep.seeds)) seeds failed on $(REGRESS_BUILD)"; \
-	cat $(RUN_DIR)/top_random_sweep/*/sim.log | awk '/^COVER / { bin = $$2 " " $$3 " " $$4; \
+	echo "$$failed of $(words $(top_random_sweep_$(REGRESS_BUILD).seeds)) seeds failed on $(REGRESS_BUILD)"; \
+	cat $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/*/sim.log | awk '/^COVER / { bin = $$2 " " $$3 " " $$4; \
 	  hits[bin] += $$5 } END { for (bin in hits) if (hits[bin] == 0) { print "HOLE " bin; holes++ } \
 	  print holes + 0 " of " length(hits) " event, state and width bins never hit" }' \
-	  > $(RUN_DIR)/top_random_sweep/holes.txt; tail -1 $(RUN_DIR)/top_random_sweep/holes.txt; \
+	  > $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/holes.txt; tail -1 $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/holes.txt; \
 	[ $$failed -eq 0 ]
