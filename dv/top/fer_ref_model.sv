@@ -863,7 +863,7 @@ module fer_ref_model
     bring_up = 1'b1;
     cut_activation = host_activation;
     fence_done = 1'b1;
-    viral_fell_since_fence = 1'b1;
+    viral_fell_since_fence = 1'b0;
     token_open = 1'b0;
     delivered_at_token = delivered;
     trigger_expected = 1'b0;
