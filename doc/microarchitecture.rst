@@ -102,7 +102,10 @@ ready throughout, until the framer takes beat 0 of the next flit (0 means the
 current cycle). The packer opens its accept window from it, so that a slot
 accepted in cycle t goes into a flit whose beat 0 is taken by cycle t+5 even
 with one PHY gap. The window is at least three cycles per flit at both widths,
-so three slots can be bound to every flit.
+so three slots can be bound to every flit. The containment unit asks for
+control flits only in sync, while the packer discards and its staging is
+empty, so a staged slot never waits behind a control flit. ``fer_link``
+asserts this (``control_flit_while_discarding_a``).
 
 The viral bit is set by the framer alone. When ``viral_i`` is high as beat 0
 of a flit is loaded into the output register, the framer sets the header's

@@ -552,7 +552,7 @@ without a limit on the receive direction.
 
 The channels add 3 cycles each way in every test but ``throughput``, which
 gives a credit loop of about 30 cycles. ``throughput`` sets 48 cycles each
-way, which closes the loop in 117 to 122 cycles, and splits the host's own
+way, which closes the loop in 117 to 123 cycles, and splits the host's own
 128 entries as 24, 80 and 24 for the block's mix, which is mostly responses,
 so that the host's buffer does not limit the block's transmit direction. The
 host keeps 16 slots of each class queued and sends with ``class_bypass``, so
@@ -730,12 +730,13 @@ the jobs one after another in 2 minutes 42 seconds.
 Results
 -------
 
-``make -j8 test`` and ``make -j8 test SIM=verilator`` ran every test, the 59
-runs of the top-level tests among them. Every run passed in both simulators,
-and nothing is listed as known failing. The figures below come from those
-runs. They were the same in the two simulators except where two are given,
-the first from the simulator and the second from Verilator, because the two
-draw different random numbers from one seed.
+``make -j4 test`` and ``make -j4 test SIM=verilator`` ran every test, the 59
+runs of the top-level tests among them, with the PHY transmit ready given one
+cycle ahead of the take as *Interface specification* requires. Every run
+passed in both simulators, and nothing is listed as known failing. The
+figures below come from those runs. They were the same in the two simulators
+except where two are given, the first from the simulator and the second from
+Verilator, because the two draw different random numbers from one seed.
 
 .. list-table::
    :header-rows: 1
@@ -754,27 +755,27 @@ draw different random numbers from one seed.
      - at most 6
    * - viral latency
      - ``viral_sweep``, ``viral_sweep_x4``, ``standby_skew``
-     - 11, 11 and 10 cycles
+     - 12, 12 and 12 cycles
      - at most 16
    * - slots carrying payload, both directions, 120-cycle credit loop
      - ``throughput``
-     - 100% (loop 117 to 122 cycles, mean 120.5)
+     - 100% (loop 117 to 123 cycles, mean 120.4)
      - at least 96%
    * - slots carrying payload to the block, 64 entries, same loop
      - ``throughput_d64``
-     - 73.7% (99.8% and 99.9% from the block)
+     - 74.5% (99.8% from the block)
      - near 76%
    * - degrade x8 to x4 under full load, from the grant
      - ``degrade``, ``health_degrade``
-     - 273 to 299 and 150 to 286 cycles, and 175 to 231 and 98 to 292 cycles
+     - 267 to 294 and 144 to 280 cycles, and 167 to 222 and 218 to 296 cycles
      - within 1,000
    * - software switches from the grant
      - ``sw_switch``
-     - 154 (x8 to x4), 499 (x4 to x4), 495 (x4 to x8) cycles
+     - 145 (x8 to x4), 491 (x4 to x4), 486 (x4 to x8) cycles
      - within 1,000 for x8 to x4
    * - stuck lane to the link active on the recovery map
      - ``recovery``, ``recovery_x4``
-     - 1,865 and 3,038 cycles
+     - 1,869 and 3,046 cycles
      - no figure
 
 ``random_start`` runs ``traffic`` in the simulator from a random initial
