@@ -47,3 +47,7 @@ equiv_job = printf '%s\n' "input_paths:" \
   "hints: ['$(5)']" "budget_wall_s: 3600"
 comma := ,
 space := $(subst ,, )
+
+# figures of the layout from the router's reports and the sign-off hook:
+# $(PNR_REPORT_RUN) reports_dir logs_dir corners..
+PNR_REPORT_RUN = python3 tools/pnr_report.py
