@@ -20,3 +20,8 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export HOLD_SLACK_MARGIN = 20
+
+# the macros in five columns with their pins toward the logic, and the
+# figures of the finished layout for the report
+export MACRO_PLACEMENT_TCL = $(FER_ROOT)/syn/macro_place.tcl
+export POST_FINAL_REPORT_TCL = $(FER_ROOT)/syn/signoff.tcl
