@@ -227,15 +227,12 @@ $(SYNTH_DIR)/$(TOP).v: FORCE
 	@! grep -E '$(SYNTH_LOG_ERRORS)' $(SYNTH_DIR)/synth.log || { echo "error: synthesis reported the lines above" >&2; exit 1; }
 	@[ -s $@ ] || { echo "error: no netlist written" >&2; exit 1; }
 
-# place and route, outside CI
-
-
 # place and route of the synthesized netlist at both corners, then equivalence
 # of the routed netlist with the RTL; outside CI
 
 PNR_DIR := build/pnr
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
-PNR_REPORT = $(PNR_DIR)/logs/asap7/$(TOP)/base/6_report.json
+PNR_CORNERS := WC BC
 
 pnr: synth
 	@[ "$(SYNTH_BUILD)" = "$(DEFAULT_BUILD)" ] || { echo "error: place and route takes the default build only" >&2; exit 1; }
@@ -246,18 +243,9 @@ pnr: synth
 	  FER_ROOT=$(CURDIR) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(TOP).v \
 	  OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(JOBS) finish > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/flow.log; echo "error: place and route failed (see $(PNR_DIR)/flow.log)" >&2; exit 1; }
-	@drc=$(PNR_DIR)/reports/asap7/$(TOP)/base/5_route_drc.rpt; [ -f $$drc ] || { echo "error: $$drc is missing" >&2; exit 1; }; \
-	count=$$(grep -c 'violation type' $$drc || true); [ "$$count" -eq 0 ] || { echo "error: $$count routing DRC violations in $$drc" >&2; exit 1; }
-	@[ -s $(PNR_REPORT) ] || { echo "error: $(PNR_REPORT) is missing" >&2; exit 1; }
-	@python3 -c 'import json, sys; \
-	m = json.load(open(sys.argv[1])); \
-	keys = ["finish__timing__setup__ws", "finish__timing__hold__ws", "detailedroute__route__drc_errors"]; \
-	keys += [k for k in m if k.startswith(("finish__timing__setup__ws__corner", "finish__timing__hold__ws__corner"))]; \
-	missing = [k for k in keys[:3] if k not in m]; \
-	[print(k, m[k]) for k in keys if k in m]; \
-	bad = missing or [k for k in keys if "ws" in k and float(m[k]) < 0] or m.get(keys[2], 1) != 0; \
-	sys.exit("error: missing " + " ".join(missing) if missing else ("error: routing or timing not met" if bad else 0))' \
-	  $(PNR_REPORT) | tee $(PNR_DIR)/summary.txt
+	@status=0; $(PNR_REPORT_RUN) $(PNR_DIR)/reports/asap7/$(TOP)/base $(PNR_DIR)/logs/asap7/$(TOP)/base \
+	  $(PNR_CORNERS) > $(PNR_DIR)/summary.txt || status=$$?; cat $(PNR_DIR)/summary.txt; \
+	  [ $$status -ne 1 ] || exit 1; echo $$status > $(PNR_DIR)/summary.status
 	@mkdir -p $(PNR_DIR)/equiv/in
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/equiv/in/routed.v
 	@$(call equiv_ref,$(TOP),$(call build_params,$(DEFAULT_BUILD)) -F $(RTL_LIST),$(SLOW_LIBS) $(MACRO_LIBS),$(PNR_DIR)/equiv/in/ref.v)
@@ -265,6 +253,7 @@ pnr: synth
 	@cd $(PNR_DIR)/equiv && $(call equiv_run,job.yaml) > equiv.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/equiv/equiv.log; echo "error: the routed netlist is not proved equal to the RTL" >&2; exit 1; }
 	@echo "routed netlist proved equal to the RTL"
+	@[ "$$(cat $(PNR_DIR)/summary.status)" -eq 0 ] || { echo "error: the layout is not clean" >&2; exit 1; }
 
 # planted faults, each applied to its own copy of rtl/
 
