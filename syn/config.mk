@@ -20,6 +20,9 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export HOLD_SLACK_MARGIN = 20
+# Setup repair aims 60 ps past zero, because slack on global routes came out
+# about 36 ps above the extracted slack on the receive lane pointer paths.
+export SETUP_SLACK_MARGIN = 60
 
 # the macros in five columns with their pins toward the logic, and the
 # figures of the finished layout for the report
