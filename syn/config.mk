@@ -20,3 +20,11 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export HOLD_SLACK_MARGIN = 20
+# Setup repair aims 60 ps past zero, because slack on global routes came out
+# about 36 ps above the extracted slack on the receive lane pointer paths.
+export SETUP_SLACK_MARGIN = 60
+
+# the macros in five columns with their pins toward the logic, and the
+# figures of the finished layout for the report
+export MACRO_PLACEMENT_TCL = $(FER_ROOT)/syn/macro_place.tcl
+export POST_FINAL_REPORT_TCL = $(FER_ROOT)/syn/signoff.tcl
