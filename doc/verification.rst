@@ -674,8 +674,9 @@ checks run in every test. The list below gives what each test adds.
        after the restart's resync and before the host has left it
    * - ``sync_restart_repeated``
      - every host acknowledge is lost for 20,000 cycles, so the block
-       restarts in every resync; at least 20 fences, one cause per fence,
-       and the link comes back once the losses stop
+       restarts in each resync in which it holds a host message; at least 20
+       fences, one cause per fence, and the link comes back once the losses
+       stop
 
 The builds and seeds are listed in the test fragment of the make flow. Each
 test runs on the default build (8 lanes, 128 slots). ``traffic`` also runs at
@@ -971,6 +972,19 @@ draw different random numbers from one seed.
      - ``recovery``, ``recovery_x4``
      - 1,865 and 3,038 cycles
      - no figure
+
+The tests of the protocol counterexamples and of the sync restart rule, from
+``restart_before_leaving`` to ``sync_restart_repeated`` in the list above,
+were run with ``make test`` and ``make test SIM=verilator`` on the default
+and the 4-lane builds, and every run passed in both simulators. In
+``unaligned_switch`` the block's grant was first carried 53 to 61 flits after
+a marker at margins 8 and 4, and 1 or 2 flits after it at margin 63. In
+``free_at_boundary`` single credits were freed 1 to 5 cycles before the first
+word of a block flit. ``sync_restart_repeated`` gave 49 fences at x8 and 238
+at x4 in both simulators. At x8 the host entered sync of the 49th episode
+after the block, so every control flit it sent carried the acknowledge and
+was lost, and both sides waited in sync until the losses stopped, as the
+protocol expects with every acknowledge lost.
 
 ``random_start`` runs ``traffic`` in the simulator from a random initial
 state of ``fer_link``, and ``make test SIM=verilator`` starts every run from

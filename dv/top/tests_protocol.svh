@@ -851,9 +851,9 @@ task automatic test_sync_restart_trigger();
 endtask
 
 // Every host control flit with the acknowledge set is lost for 20,000
-// cycles, so the block restarts containment in every resync, each time on the
-// host's first flit after it. Each restart gives one fence and one cause, and
-// the link comes back once the losses stop.
+// cycles, so the block restarts containment in each resync in which it holds
+// a host message, on the host's first flit after it. Each restart gives one
+// fence and one cause, and the link comes back once the losses stop.
 task automatic test_sync_restart_repeated();
   int poisoned_before;
   int dropped_before;
