@@ -96,8 +96,14 @@ module fer_ref_model
   int trigger_last;
   int trigger_activation;
   bit trigger_expected;
+  bit early_trigger_ok;
   bit viral_q;
   int restarts;
+  int unpredicted_restarts;
+  int unseen_activations;
+  bit block_active_seen;
+  int unseen_activation;
+  bit viral_fell_since_fence;
   bit last_control_bad;
   bit activation_started;
 
@@ -134,7 +140,6 @@ module fer_ref_model
   logic [7:0] switch_host_from;
   logic [7:0] switch_to;
   bit switch_module_moved;
-  bit switch_host_moved;
   window_request_t window_request[seq_t];
   int window_rejects_owed[seq_t];
   bit window_ignored[seq_t];
@@ -181,8 +186,14 @@ module fer_ref_model
     episode_flits = 0;
     last_fence_seq = '0;
     trigger_expected = 1'b0;
+    early_trigger_ok = 1'b0;
     viral_q = 1'b0;
     restarts = 0;
+    unpredicted_restarts = 0;
+    unseen_activations = 0;
+    block_active_seen = 1'b0;
+    unseen_activation = -1;
+    viral_fell_since_fence = 1'b1;
     last_control_bad = 1'b0;
     activation_started = 1'b0;
     token_open = 1'b0;
@@ -271,13 +282,43 @@ module fer_ref_model
   function automatic void expect_trigger(int first, int last);
     trigger_expected = 1'b1;
     credit_fault = 1'b1;
-    trigger_first = first;
+    trigger_first = early_trigger_ok ? 0 : first;
     trigger_last = last;
     trigger_activation = host_activation;
   endfunction
 
+  // While a fault that the model cannot place (a lane fault or a software
+  // request) is open, the block may trigger on any flit before the bad one.
+  function automatic void allow_early_trigger(bit on);
+    early_trigger_ok = on;
+    if (on && trigger_expected) trigger_first = 0;
+  endfunction
+
+  // An activation of the host that ends while the block is still in sync
+  // is taken by the block only if it leaves sync on one of its flits. If no
+  // slot of it has been delivered when the next activation starts, the
+  // block never took it and its slots are dropped.
+  function automatic void drop_unseen_activation();
+    req_entry_t keep[$];
+    foreach (expect_req[i]) begin
+      if (expect_req[i].activation == unseen_activation) begin
+        in_queue[expect_req[i].slot.cls]--;
+        dropped_req++;
+        dropped_meta.push_back(expect_req[i].slot.meta);
+      end else begin
+        keep.push_back(expect_req[i]);
+      end
+    end
+    expect_req = keep;
+    unseen_activations++;
+    unseen_activation = -1;
+  endfunction
+
   function automatic void set_host_state(bit active);
+    if (!active && host_is_active && !block_active_seen) unseen_activation = host_activation;
+    if (active && !host_is_active && unseen_activation >= 0) drop_unseen_activation();
     if (active && !host_is_active) begin
+      block_active_seen = 1'b0;
       host_activation++;
       activation_started = 1'b0;
 
@@ -307,6 +348,7 @@ module fer_ref_model
     end
     entry = expect_req.pop_front();
     in_queue[entry.slot.cls]--;
+    if (entry.activation == unseen_activation) unseen_activation = -1;
     if (entry.slot !== slot) begin
       fail($sformatf(
            "request stream slot %0d is %s, expected %s (host flit %0d)",
@@ -349,7 +391,14 @@ module fer_ref_model
     int index;
     index = fence_index(seq);
     if (index < 0) begin
-      fail($sformatf("fence %s at sequence %0d, which the host never sent", when, seq));
+      fail($sformatf("fence %s at sequence %0d, which the host never sent up to activation %0d",
+                     when, seq, cut_activation));
+      for (int i = host_flits.size() - 1; i >= 0; i--)
+        if (host_flits[i].seq == seq) begin
+          $display("model: host flit %0d has that sequence, in activation %0d", i,
+                   host_flits[i].activation);
+          break;
+        end
       return;
     end
     foreach (expect_req[i]) begin
@@ -366,8 +415,10 @@ module fer_ref_model
     end
     if (max_delivered_index > index && host_flits[max_delivered_index].activation <= cut_activation)
       fail($sformatf(
-           "fence at %0d but a slot of host flit %0d (seq %0d) was delivered",
+           "fence at %0d (host flit %0d of %0d) but a slot of host flit %0d (seq %0d) was delivered",
            seq,
+           index,
+           host_flits.size(),
            max_delivered_index,
            host_flits[max_delivered_index].seq
            ));
@@ -379,6 +430,18 @@ module fer_ref_model
            trigger_first,
            trigger_last
            ));
+  endfunction
+
+  // A second fence while viral has stayed high is a restart in sync. When
+  // the control flit the block missed was lost in the channel, the model
+  // has not predicted it, and the host's activation since then is cut.
+  function automatic void restart_seen();
+    if (!fence_done || viral_fell_since_fence) return;
+    restarts++;
+    unpredicted_restarts++;
+    episode_flits = host_flits.size();
+    cut_activation = host_activation;
+    fence_done = 1'b0;
   endfunction
 
   function automatic void purge_cut();
@@ -405,6 +468,7 @@ module fer_ref_model
     last_fence_seq   = seq;
     purge_cut();
     fence_done = 1'b1;
+    viral_fell_since_fence = 1'b0;
     trigger_expected = 1'b0;
   endfunction
 
@@ -491,15 +555,15 @@ module fer_ref_model
     switch_host_from = host_from;
     switch_to = to;
     switch_module_moved = 1'b0;
-    switch_host_moved = 1'b0;
     window_request.delete();
   endfunction
 
   function automatic bit in_window();
-    return switch_open && switch_module_moved && !switch_host_moved;
+    return switch_open && switch_module_moved;
   endfunction
 
-  // the host's first flit on the new map settles which requests were inside
+  // The host's first flit on the new map settles which requests were
+  // inside, and ends the switch as far as the model goes.
   function automatic void window_close(int index);
     foreach (window_request[number]) begin
       int expected;
@@ -519,6 +583,13 @@ module fer_ref_model
       if (expected == 0) window_ignored[number] = 1'b1;
     end
     window_request.delete();
+    switch_open = 1'b0;
+  endfunction
+
+  // a recovery remap ended the switch
+  function automatic void switch_abandon();
+    switch_open = 1'b0;
+    window_request.delete();
   endfunction
 
   // host flits as sent, with the map they were sent on
@@ -530,13 +601,13 @@ module fer_ref_model
     index  = host_flits.size() - 1;
     if (fields.opcode == 4'd2) switch_begin(module_map, map, fields.lane_map);
     if (!switch_open) return;
-    if (!switch_host_moved && map == switch_to && map != switch_host_from) begin
-      switch_host_moved = 1'b1;
+    if (map == switch_to && map != switch_host_from) begin
       window_close(index);
-    end else if (map != switch_to && map != switch_host_from) begin
-      // a recovery remap ended the switch
-      switch_open = 1'b0;
-      window_request.delete();
+      return;
+    end
+    if (map != switch_to && map != switch_host_from) begin
+      switch_abandon();
+      return;
     end
     if (fields.opcode == 4'd1 && in_window()) begin
       seq_t number;
@@ -554,6 +625,7 @@ module fer_ref_model
     fields = decode_flit(flit);
     number = fields.switch_seq;
     if (fields.opcode == 4'd2) switch_begin(map, host_map, fields.lane_map);
+    if (switch_open && map != switch_to && map != switch_module_from) switch_abandon();
     if (switch_open && map == switch_to && map != switch_module_from) switch_module_moved = 1'b1;
     if (in_window() && fields.opcode == 4'd1)
       fail($sformatf("module asked for %b while its switch to %b was in progress", fields.lane_map,
@@ -732,6 +804,7 @@ module fer_ref_model
           fail("commit token has unknown bits");
         if (commit_cold && !cold_expected) fail("cold fence presented without a reset");
         if (commit_fence && !commit_cold && !viral) fail("fence presented outside an episode");
+        if (commit_fence && !commit_cold) restart_seen();
         if (commit_fence && !commit_cold) check_fence(commit_seq, "presented");
         if (!commit_fence && !commit_cold) begin
           if (delivered_before == delivered_at_token)
@@ -746,6 +819,7 @@ module fer_ref_model
         token_fence = 1'b1;
         token_seq   = commit_seq;
         if (!viral) fail("commit token became a fence outside an episode");
+        restart_seen();
         check_fence(commit_seq, "presented");
       end else if (commit_seq != token_seq || commit_fence != token_fence
                    || commit_cold != token_cold) begin
@@ -779,6 +853,8 @@ module fer_ref_model
     // the cold fence before it raises viral, so that rise is no episode.
     viral_q <= viral;
     if (rst_n && !viral && viral_q && !cold_expected) bring_up = 1'b0;
+    if (rst_n && !viral && viral_q) viral_fell_since_fence = 1'b1;
+    if (rst_n && !viral && host_is_active) block_active_seen = 1'b1;
     if (rst_n && viral && !viral_q && !bring_up) begin
       episodes++;
       episode_flits = host_flits.size();
@@ -800,6 +876,7 @@ module fer_ref_model
     bring_up = 1'b1;
     cut_activation = host_activation;
     fence_done = 1'b1;
+    viral_fell_since_fence = 1'b0;
     token_open = 1'b0;
     delivered_at_token = delivered;
     trigger_expected = 1'b0;

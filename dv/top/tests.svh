@@ -452,14 +452,16 @@ task automatic finish_test();
            u_model.credit_checks);
   $display("summary: %0d response slots discarded, %0d lost at episode edges",
            u_model.discarded_rsp, u_model.lost_rsp);
-  if (errors == 0 && u_model.errors == 0 && u_apb.errors == 0) $display("TEST PASSED");
+  if (errors == 0 && u_model.errors == 0 && u_apb.errors == 0 && u_invariant.errors == 0)
+    $display("TEST PASSED");
   else
     $error(
-        "test %s failed: %0d testbench, %0d model, %0d apb errors",
+        "test %s failed: %0d testbench, %0d model, %0d apb, %0d invariant errors",
         test_name,
         errors,
         u_model.errors,
-        u_apb.errors
+        u_apb.errors,
+        u_invariant.errors
     );
   $finish;
 endtask
@@ -518,6 +520,19 @@ task automatic test_traffic(int slots);
     apb_check(RegCountRxSlots + 12'(4 * c), u_model.delivered_class[c]);
     apb_check(RegCountTxSlots + 12'(4 * c), u_model.received_class[c]);
   end
+endtask
+
+// Reset is released from unknown state, and every control output must stay
+// known from then on through bring-up, a register access and a short burst
+// of traffic.
+task automatic test_reset_known();
+  check_known = 1'b1;
+  wait_link_up("reset known");
+  apb_check(RegId, IdValue);
+  host_traffic_on = 1'b1;
+  host_rate_percent = 50;
+  u_media.originate = 1'b1;
+  while (host_sent_slots < 30) cycles(10);
 endtask
 
 // Sparse traffic in which every other round corrects a burst in the second
@@ -1107,6 +1122,7 @@ endtask
 `include "tests_credit.svh"
 `include "tests_resync.svh"
 `include "tests_lane.svh"
+`include "tests_random.svh"
 
 // test selection and watchdog
 
@@ -1168,7 +1184,7 @@ initial begin
   if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = DefaultWatchdog;
   $display("test %s, %0d lanes, %0d slots", test_name, NUM_LANES, SLOT_DEPTH);
 
-  if (test_name == "skew" || test_name == "burst") random_skew();
+  if (test_name == "skew" || test_name == "burst" || test_name == "random_mix") random_skew();
   // The host's own buffer is split for the block's mix, which is mostly
   // responses, so that its credits limit neither direction.
   if (test_name == "throughput") begin
@@ -1228,6 +1244,8 @@ initial begin
     "valid_stuck_standby": test_valid_stuck_standby();
     "switch_window": test_switch_window();
     "valid_stuck_adopt": test_valid_stuck_adopt();
+    "random_mix": test_random_mix();
+    "reset_known": test_reset_known();
     default: run_protocol_test();
   endcase
   finish_test();

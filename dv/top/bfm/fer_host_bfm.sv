@@ -96,6 +96,7 @@ module fer_host_bfm
   bit corrupt_ack;
   bit [15:0] corrupt_tx_opcode;
   int lose_rx_flits;
+  int drop_rx_flits;
   bit [15:0] lose_rx_opcode;
 
   // counted faults, -1 for every such flit: sent flits of the kinds in a mask
@@ -121,8 +122,8 @@ module fer_host_bfm
   bit stop_valid;
   seq_t stop_seq;
   bit held;
+  bit resolved;
   bit ack_sent;
-  bit completed;
   seq_t partner_next;
   seq_t partner_clean;
   bit partner_cold;
@@ -144,6 +145,7 @@ module fer_host_bfm
   bit partner_heard;
   bit [7:0] rx_map_at_grant;
   bit stray_request_next;
+  bit stray_request_again;
   bit [7:0] stray_request_map;
   seq_t stray_request_number;
   int unsigned switches;
@@ -231,8 +233,15 @@ module fer_host_bfm
   // sequence, whatever the switch state. It stands for a late or stray copy
   // of a request, which the partner answers by its own rules.
   task automatic send_stray_request(input bit [7:0] map);
-    stray_request_next = 1'b1;
-    stray_request_map  = map;
+    stray_request_next  = 1'b1;
+    stray_request_again = 1'b0;
+    stray_request_map   = map;
+  endtask
+
+  // the same stray request again, under its first number
+  task automatic repeat_stray_request();
+    stray_request_next  = 1'b1;
+    stray_request_again = 1'b1;
   endtask
 
   // ask the partner, through the markers, to send on this map
@@ -284,8 +293,8 @@ module fer_host_bfm
     episode = next_episode;
     episodes++;
     held = 1'b0;
+    resolved = 1'b0;
     ack_sent = 1'b0;
-    completed = 1'b0;
   endtask
 
   task automatic trigger(input string reason);
@@ -481,8 +490,8 @@ module fer_host_bfm
     if (stray_request_next) begin
       control.opcode = OP_REQUEST;
       control.lane_map = stray_request_map;
-      control.switch_seq = tx_seq;
-      stray_request_number = tx_seq;
+      if (!stray_request_again) stray_request_number = tx_seq;
+      control.switch_seq = stray_request_number;
       stray_request_next = 1'b0;
       return;
     end
@@ -586,10 +595,13 @@ module fer_host_bfm
     end
   endtask
 
-  // the transmit map changes only at a marker, which carries the new map
+  // The transmit map changes only at a marker, which carries the new map.
+  // The marker is the first at or past the switch sequence, because a
+  // skipped sequence number moves the sequence but not the position.
   task automatic marker_map_step();
     if ((switch_state == SWITCH_GRANTING || switch_state == SWITCH_ANNOUNCING) &&
-        switch_seq_valid && !own_switched && tx_seq == switch_seq) begin
+        switch_seq_valid && !own_switched &&
+        seq_distance(switch_seq, tx_seq) < seq_t'(OldSlotDistance)) begin
       tx_map = switch_map;
       own_switched = 1'b1;
     end
@@ -837,6 +849,16 @@ module fer_host_bfm
         return;
       end
 
+      // A lane whose markers have left it out of the map queues no more
+      // words, so a read inside a period that still needs one would wait
+      // for good.
+      if (align_index != 0)
+        for (int lane = 0; lane < NUM_LANES; lane++)
+        if (rx_map[lane] && !lane_map[lane][lane] && lane_q[lane].size() == 0) begin
+          lose_alignment();
+          return;
+        end
+
       // the map of an epoch comes from the words of its first step
       if (align_index == 0) begin
         int lane_with_epoch = -1;
@@ -845,7 +867,15 @@ module fer_host_bfm
           lane_with_epoch = lane;
           break;
         end
-        if (lane_with_epoch < 0) return;
+        // words of a later period only, after a period that queued none
+        if (lane_with_epoch < 0) begin
+          for (int lane = 0; lane < NUM_LANES; lane++)
+          if (lane_q[lane].size() != 0 && lane_q[lane][0].epoch > align_epoch) begin
+            lose_alignment();
+            break;
+          end
+          return;
+        end
         map = lane_q[lane_with_epoch][0].map;
         for (int lane = 0; lane < NUM_LANES; lane++)
         if (map[lane] && !lane_locked[lane]) begin
@@ -945,9 +975,9 @@ module fer_host_bfm
 
     // outstanding work is completed on the first message of the episode, so a
     // restart before leaving cannot move the lost range
-    if (!completed) begin
+    if (!resolved) begin
       resolve_outstanding();
-      completed = 1'b1;
+      resolved = 1'b1;
     end
     if (message.ack && ack_sent) leave_sync();
   endtask
@@ -961,6 +991,19 @@ module fer_host_bfm
     verdict_e verdict;
     bit accepted = 1'b0;
     bit is_control = header.kind == KIND_CONTROL;
+
+    // a flit dropped whole leaves a sequence gap, and is recorded as lost
+    if (drop_rx_flits > 0) begin
+      drop_rx_flits--;
+      record.flit = flit;
+      record.verdict = VERDICT_UNCORRECTABLE;
+      record.corrected = decoded.corrected;
+      record.corrected_lanes = decoded.corrected_lanes;
+      record.accepted = 1'b0;
+      record.cycle = arrival;
+      recv_flit_q.push_back(record);
+      return;
+    end
 
     if (lose_rx_flits > 0 || (lose_rx_opcode[control.opcode] && !decoded.uncorrectable)) begin
       decoded.uncorrectable = 1'b1;
@@ -1004,8 +1047,8 @@ module fer_host_bfm
           if (newer_episode(theirs) || (cold && theirs != episode)) begin
             episode = theirs;
             held = 1'b0;
+            resolved = 1'b0;
             ack_sent = 1'b0;
-            completed = 1'b0;
           end
           if (theirs == episode) hold_message(flit);
         end else if (verdict == VERDICT_CLEAN && held && !header.viral) begin
@@ -1069,8 +1112,8 @@ module fer_host_bfm
     stop_valid = 1'b0;
     stop_seq = '0;
     held = 1'b0;
+    resolved = 1'b0;
     ack_sent = 1'b0;
-    completed = 1'b0;
     partner_next = '0;
     partner_clean = '0;
     partner_cold = 1'b0;
@@ -1096,6 +1139,7 @@ module fer_host_bfm
     corrupt_ack = 1'b0;
     corrupt_tx_opcode = '0;
     lose_rx_flits = 0;
+    drop_rx_flits = 0;
     lose_rx_opcode = '0;
     corrupt_tx_kinds = '0;
     corrupt_tx_count = 0;
@@ -1117,6 +1161,7 @@ module fer_host_bfm
     partner_heard = 1'b0;
     rx_map_at_grant = '0;
     stray_request_next = 1'b0;
+    stray_request_again = 1'b0;
     stray_request_map = '0;
     stray_request_number = '0;
     recovery_req = 1'b0;
