@@ -353,11 +353,13 @@ A marker carries:
      - pattern 0x4F1DB7A2
 
 A lane map changes only at a marker, and the marker already carries the new
-map. Enabled lanes outside the map (standby lanes) carry the markers and an
-all-zero idle word otherwise, so the partner keeps them locked. Lanes
-disabled in the registers drive ``phy_tx_elec_idle_o`` high and zero data.
-The receiver accepts up to 128 UI (two words) of lane-to-lane skew and a
-``phy_rx_valid_i`` pattern on each lane that keeps two limits:
+map. A single bad marker on a lane (one hit by a burst, for example) costs no
+flit, also when it is the marker that carries a new map. Enabled lanes outside
+the map (standby lanes) carry the markers and an all-zero idle word otherwise,
+so the partner keeps them locked. Lanes disabled in the registers drive
+``phy_tx_elec_idle_o`` high and zero data. The receiver accepts up to 128 UI
+(two words) of lane-to-lane skew and a ``phy_rx_valid_i`` pattern on each lane
+that keeps two limits:
 
 * no lane holds ``phy_rx_valid_i`` low for more than 4 cycles in a row;
 * the words sent in one transmit word time reach every enabled lane within 4

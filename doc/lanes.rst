@@ -156,9 +156,19 @@ is high, the lane is disabled, the deskew logic drops the lane, or the lane
 has been silent for ``SilenceLimit`` cycles (see *Loss of lock by silence*). A
 locked lane writes every data word into its FIFO and skips the word in each
 marker slot. The first word after a marker slot is flagged as a start word,
-whether the marker was good or not, and a bad marker keeps the map and the
-spacing of the last good one. The recovery fields of the last good marker are
-kept while the lane is locked.
+whether the marker was good or not. The recovery fields of the last good
+marker are kept while the lane is locked.
+
+A bad marker keeps the map and the spacing of the last good one. After a
+single bad marker (the previous one was good) the lane is marked stale,
+because a burst may have hidden a new map there. A stale lane agrees with any
+candidate map but offers none of its own, and when the reader takes its start
+word it takes the map that the reader uses for that period, its width
+included, and is no longer stale. A burst on the marker that carries a new
+map, or on any other marker, therefore costs neither a flit nor the lane. A
+second bad marker in a row more likely means a lane out of step, so such a
+lane is not stale and holds back any map that names it until it has lost its
+lock and relocked.
 
 Deskew and map adoption
 -----------------------
@@ -168,9 +178,9 @@ each holds one word (x8) or two words (x4), with start flags that agree with
 its position, so a beat is loaded into the beat register in the cycle after
 the last of its words was written. The read map is the active map within a
 period, and the candidate map at a marker boundary. The candidate is the map
-carried by a locked lane whose map names only locked lanes that carry the same
-map, the lowest such lane winning, and it is registered one cycle after the
-lane maps change. It can therefore differ from the active map only at a
+carried by a locked lane that is not stale and whose map names only locked
+lanes that carry the same map or are stale, the lowest such lane winning, and
+it is registered one cycle after the lane maps change. It can therefore differ from the active map only at a
 boundary, and a switch takes effect for the words after the marker that
 carries it. ``beat_idx_o`` counts 0 to 3 from each boundary, and a period
 holds exactly 256 beats at either width.
@@ -322,6 +332,10 @@ markers take, because a random burst on one of those markers delays it.
    * - ``lanes_narrow``
      - the 4-lane build, with bad markers, a dropout, and an active lane
        silent from its marker that relocks when its words return
+   * - ``lanes_marker_switch``
+     - 16 switches between random x8 and x4 maps, each with one bad marker on
+       a random lane, on the marker that carries the new map or one period
+       before it, with no beat and no lane lost
    * - ``lanes_silence``
      - x8 with an active lane silent from its marker (dropped by the silence
        limit, recovered by an x4 map without it, relocked as a standby
@@ -333,5 +347,5 @@ markers take, because a random burst on one of those markers delays it.
 The first six tests were run with the lane modules alone, on seeds 1 to 3, in
 the simulator and in Verilator. Every run passed, with a latency of exactly 2
 cycles on every beat (between 1,790 and 8,953 beats per run). ``make test``
-runs all seven with the full RTL list in the simulator, ``lanes_silence`` on
+runs all eight with the full RTL list in the simulator, ``lanes_silence`` on
 seeds 1 to 6, and every run passed with a latency of exactly 2 cycles.

@@ -43,6 +43,8 @@ module fer_lane_rx
   logic        [   MaxLanes-1:0][             1:0]                   head_start;
   logic        [   MaxLanes-1:0][             1:0][LaneWordBits-1:0] head_data;
   logic        [   MaxLanes-1:0]                                     skew_fault;
+  logic        [   MaxLanes-1:0]                                     stale;
+  lane_map_t                                                         repair_map;
   logic        [  NUM_LANES-1:0]                                     drop;
 
   // reader
@@ -114,6 +116,7 @@ module fer_lane_rx
           .behind_i        (behind),
           .ahead_i         (ahead),
           .drop_i          (drop[lane]),
+          .repair_map_i    (repair_map),
           .locked_o        (locked[lane]),
           .map_o           (lane_map[lane]),
           .recovery_req_o  (lane_recovery_req[lane]),
@@ -121,7 +124,8 @@ module fer_lane_rx
           .count_o         (fill[lane]),
           .head_start_o    (head_start[lane]),
           .head_data_o     (head_data[lane]),
-          .skew_fault_o    (skew_fault[lane])
+          .skew_fault_o    (skew_fault[lane]),
+          .stale_o         (stale[lane])
       );
     end else begin : g_absent
       assign locked[lane] = 1'b0;
@@ -132,16 +136,19 @@ module fer_lane_rx
       assign head_start[lane] = '0;
       assign head_data[lane] = '0;
       assign skew_fault[lane] = 1'b0;
+      assign stale[lane] = 1'b0;
     end
   end
 
-  // candidate map, agreed by every lane it names
+  // Candidate map, agreed by every lane it names. A lane whose last marker
+  // was bad agrees with any map but offers none of its own.
   always_comb begin
     cand_map_d = '0;
     for (int lane = int'(MaxLanes) - 1; lane >= 0; lane--) begin
-      agree[lane] = locked[lane] && map_legal(lane_map[lane], NUM_LANES);
+      agree[lane] = locked[lane] && !stale[lane] && map_legal(lane_map[lane], NUM_LANES);
       for (int other = 0; other < int'(MaxLanes); other++) begin
-        if (lane_map[lane][other] && !(locked[other] && (lane_map[other] == lane_map[lane]))) begin
+        if (lane_map[lane][other]
+            && !(locked[other] && (stale[other] || (lane_map[other] == lane_map[lane])))) begin
           agree[lane] = 1'b0;
         end
       end
@@ -180,6 +187,7 @@ module fer_lane_rx
 
   assign read = (!at_boundary || cand_ok_q) && (gate != '0) && (&(~gate | (locked & enough & aligned)));
   assign pass = read && at_boundary;
+  assign repair_map = pass ? cand_map_q : map_q;
   assign period_end = rd_idx_q == WordIdxW'(narrow_q ? PeriodWordsNarrow - 2 : PeriodWordsWide - 1);
 
   // standby window around the boundary just passed or the next one

@@ -27,6 +27,7 @@ module fer_lane_rx_lane
     input logic behind_i,
     input logic ahead_i,
     input logic drop_i,
+    input lane_map_t repair_map_i,
 
     output logic                                           locked_o,
     output lane_map_t                                      map_o,
@@ -35,7 +36,8 @@ module fer_lane_rx_lane
     output logic      [DeskewCountW-1:0]                   count_o,
     output logic      [             1:0]                   head_start_o,
     output logic      [             1:0][LaneWordBits-1:0] head_data_o,
-    output logic                                           skew_fault_o
+    output logic                                           skew_fault_o,
+    output logic                                           stale_o
 );
 
   logic                              block_lock;
@@ -65,6 +67,9 @@ module fer_lane_rx_lane
   lane_map_t                         recovery_map_d;
   logic                              count_last;
   logic                              write;
+  logic                              stale_q;
+  logic                              start_taken;
+  logic                              repair;
 
   // deskew fifo
   deskew_entry_t                     mem_q          [DeskewDepth];
@@ -187,6 +192,31 @@ module fer_lane_rx_lane
         default: state_d = LANE_SEARCH;
       endcase
     end
+
+    if (repair && (state_d == LANE_LOCKED) && !(phy_valid_i && at_marker_q)) begin
+      map_d = repair_map_i;
+      narrow_d = map_narrow(repair_map_i);
+    end
+  end
+
+  // A single bad marker may have carried a new map. The lane keeps the old
+  // map and spacing until the reader takes its start word, and then takes the
+  // map that the reader uses for that period. A second bad marker in a row
+  // more likely means a lane out of step, which must not join a new map.
+  assign start_taken = head0_start && ((gate_i && read_i && align_i)
+      || (!gate_i && run_i && (pass_i || behind_i)));
+  assign repair = stale_q && start_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= 1'b0;
+    end else if (state_d != LANE_LOCKED) begin
+      stale_q <= 1'b0;
+    end else if ((state_q == LANE_LOCKED) && phy_valid_i && at_marker_q) begin
+      stale_q <= !marker_hit && (miss_q == '0);
+    end else if (repair) begin
+      stale_q <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -274,6 +304,7 @@ module fer_lane_rx_lane
   assign head_start_o = {head1_start, head0_start};
   assign head_data_o = {head1.data, head0.data};
   assign skew_fault_o = skew_fault;
+  assign stale_o = stale_q;
 
   // assertions
 `ifndef FER_NO_ASSERT
@@ -314,7 +345,9 @@ module fer_lane_rx_lane
       data_words_q == (WordIdxW + 1)'(narrow_q ? PeriodWordsNarrow : PeriodWordsWide))
   `FER_ASSERT_IMPLY(lane_silence_unlocked_a, quiet_q >= SilenceLimit, state_q == LANE_SEARCH)
   `FER_COVER(lane_silence_lost_c, silence && (state_q == LANE_LOCKED))
-  `FER_ASSERT_IMPLY(lane_map_at_marker_a, (state_q == LANE_LOCKED) && !(phy_valid_i && at_marker_q),
+  `FER_ASSERT_IMPLY(lane_repair_legal_a, repair, map_legal(repair_map_i, NUM_LANES))
+  `FER_ASSERT_IMPLY(lane_map_at_marker_a,
+                    (state_q == LANE_LOCKED) && !(phy_valid_i && at_marker_q) && !repair,
                     ##1 ((state_q != LANE_LOCKED) || $stable(map_q)))
 
 endmodule

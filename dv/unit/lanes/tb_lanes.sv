@@ -819,6 +819,39 @@ module tb_lanes
     wait_markers(2);
   endtask
 
+  // one bad marker on a random lane, on the marker that carries a new map or
+  // one period before it, with and without a change of width
+  task automatic scenario_marker_switch;
+    lane_map_t map_a;
+    lane_map_t map_b;
+    int lane;
+    int syncs;
+    bit on_switch;
+    wait_map_locked(FullMap, 1500);
+    burst_every = 0;
+    map_a = FullMap;
+    for (int round = 0; round < 16; round++) begin
+      if ($urandom_range(0, 1) && map_a != FullMap) map_b = FullMap;
+      else map_b = narrow_map($urandom_range(0, 7), 1'b1, map_a);
+      lane = $urandom_range(0, NUM_LANES - 1);
+      on_switch = $urandom_range(0, 1);
+      syncs = sb_syncs;
+      if (on_switch) begin
+        next_map = map_b;
+        corrupt_next_marker(lane);
+      end else begin
+        corrupt_next_marker(lane);
+        next_map = map_b;
+      end
+      wait_map_locked(map_b, 3000);
+      wait_markers(2);
+      $display("%h to %h, bad marker on lane %0d %s", map_a, map_b, lane,
+               on_switch ? "at the switch" : "one period before");
+      check(sb_syncs == syncs && lock_drops == 0, "a bad marker at a switch cost beats or a lane");
+      map_a = map_b;
+    end
+  endtask
+
   task automatic scenario_reset;
     lane_map_t map_a;
     wait_map_locked(FullMap, 1500);
@@ -912,6 +945,7 @@ module tb_lanes
       "reset": scenario_reset();
       "narrow_build": scenario_narrow_build();
       "silence": scenario_silence();
+      "marker_switch": scenario_marker_switch();
       default: begin
         errors++;
         $error("unknown scenario %s", scenario);

@@ -40,3 +40,9 @@ lanes_silence.files := dv/unit/lanes/tb.f
 lanes_silence.top := tb_lanes
 lanes_silence.seeds := 1 2 3 4 5 6
 lanes_silence.args := +scenario=silence
+
+TESTS += lanes_marker_switch
+lanes_marker_switch.files := dv/unit/lanes/tb.f
+lanes_marker_switch.top := tb_lanes
+lanes_marker_switch.seeds := 1 2 3
+lanes_marker_switch.args := +scenario=marker_switch
