@@ -32,6 +32,14 @@ module fer_lane_rx_lane_props
 
   assign head_position = position_q[rd_ptr_q];
 
+  // lock in the cycle before, for the flush one cycle out of lock
+  logic locked_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) locked_before_q <= 1'b0;
+    else locked_before_q <= state_q == LANE_LOCKED;
+  end
+
   // cycles in a row without a valid word, held at the limit
   logic [SilenceCountW:0] quiet_q;
 
@@ -50,7 +58,7 @@ module fer_lane_rx_lane_props
       deskew_no_underflow : assert (DeskewCountW'(pop) <= fill_q);
       deskew_fill_bound : assert (fill_q <= DeskewCountW'(DeskewDepth));
       deskew_pointers : assert (DeskewPtrW'(wr_ptr_q - rd_ptr_q) == DeskewPtrW'(fill_q));
-      deskew_only_locked : assert (fill_q == '0 || state_q == LANE_LOCKED);
+      deskew_only_locked : assert (fill_q == '0 || state_q == LANE_LOCKED || locked_before_q);
       // a 4-lane build only ever sees x4 markers
       narrow_only : assert (NUM_LANES != 4 || state_q == LANE_SEARCH || narrow_q);
       // the 512-word count wraps to 0 as the marker falls due
@@ -64,7 +72,7 @@ module fer_lane_rx_lane_props
     logic [DeskewPtrW-1:0] index;
     assign index = rd_ptr_q + DeskewPtrW'(offset);
     always_comb begin
-      if (rst_ni && DeskewCountW'(offset) < fill_q) begin
+      if (rst_ni && state_q == LANE_LOCKED && DeskewCountW'(offset) < fill_q) begin
         deskew_in_order :
         assert (position_q[index] == word_count_q - WordIdxW'(fill_q) + WordIdxW'(offset));
         deskew_start_flag : assert (mem_q[index].start == (position_q[index] == '0));

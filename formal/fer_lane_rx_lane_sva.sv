@@ -62,7 +62,7 @@ module fer_lane_rx_lane_sva
     $error("%m");
   end
   deskew_only_locked :
-  assert property (fill_q != '0 |-> state_q == LANE_LOCKED)
+  assert property (fill_q != '0 |-> state_q == LANE_LOCKED || $past(state_q) == LANE_LOCKED)
   else begin
     failures++;
     $error("%m");

@@ -15,9 +15,10 @@ package fer_lane_pkg;
   localparam int unsigned MarkerMissLimit = 3;
   localparam int unsigned MissCountW = 2;
 
-  // cycles without a valid word that cost a lane its lock
-  localparam int unsigned SilenceLimit = 16;
-  localparam int unsigned SilenceCountW = 4;
+  // cycles without a valid word that cost a lane its lock, one more than the
+  // longest gap of the PHY
+  localparam int unsigned SilenceLimit = 5;
+  localparam int unsigned SilenceCountW = 3;
 
   typedef enum logic [1:0] {
     LANE_SEARCH  = 2'd0,

@@ -199,7 +199,7 @@ module fer_lane_rx
   assign lost = run && ((map_q & ~locked) != '0);
   assign misaligned = run && !at_boundary && (&(~gate | (locked & enough)))
       && !(&(~gate | aligned));
-  assign stall = run && !at_boundary && !read && ((gate & full) != '0);
+  assign stall = run && !at_boundary && !read && ((gate & locked & full) != '0);
   assign stuck = run && at_boundary && !read && ((locked & full) != '0);
   assign drop = stall ? (gate[NUM_LANES-1:0] & ~enough[NUM_LANES-1:0]) : '0;
 

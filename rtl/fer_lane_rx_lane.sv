@@ -193,7 +193,7 @@ module fer_lane_rx_lane
       endcase
     end
 
-    if (repair && (state_d == LANE_LOCKED) && !(phy_valid_i && at_marker_q)) begin
+    if (repair && !(phy_valid_i && at_marker_q)) begin
       map_d = repair_map_i;
       narrow_d = map_narrow(repair_map_i);
     end
@@ -210,7 +210,7 @@ module fer_lane_rx_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_q <= 1'b0;
-    end else if (state_d != LANE_LOCKED) begin
+    end else if (state_q != LANE_LOCKED) begin
       stale_q <= 1'b0;
     end else if ((state_q == LANE_LOCKED) && phy_valid_i && at_marker_q) begin
       stale_q <= !marker_hit && (miss_q == '0);
@@ -268,8 +268,10 @@ module fer_lane_rx_lane
   assign skew_fault = standby_start
       && (!ahead_i || (!align_i && (fill_q == DeskewCountW'(DeskewDepth))));
 
-  // fifo pointers
-  assign flush = state_d != LANE_LOCKED;
+  // The pointers clear in the first cycle out of lock, not in the cycle the
+  // lock is lost, to keep the marker check of the incoming word off them. No
+  // word is written in that cycle, and the reader masks a lane out of lock.
+  assign flush = state_q != LANE_LOCKED;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
