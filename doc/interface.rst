@@ -370,19 +370,20 @@ low in one cycle of 16 on each lane, at a phase of its own, and stays inside
 both limits with the full skew. Within them every word is delivered and the
 receive latency is as stated under *Performance*.
 
-A lane that delivers no valid word in 16 consecutive cycles (the silence
-limit) loses its lock. If ``phy_rx_valid_i`` of a lane that is locked, or
-confirming its lock, is low in cycles t to t+15, the lane is out of lock from
-cycle t+16 at the latest (``MAP_STATUS.LOCKED``), and it relocks on two
-markers once valid words return. Block lock low and electrical idle high drop
-the lock at once. On a lane of the active receive map, or of a map that the
-markers of the active lanes announce, the loss of lock triggers containment
-and, past the recovery delay, the recovery remap. On any other standby lane it
-causes no containment episode, leaves the receive latency unchanged, and
-removes the lane from the maps that the block requests until it relocks. An
-active lane whose valid stops can also be dropped earlier, when the deskew
-FIFO of another active lane fills. The details of lock, deskew and map
-adoption are in *Lane framing*.
+A lane that delivers no valid word in 5 consecutive cycles (the silence limit,
+one more than the longest gap allowed) loses its lock. If ``phy_rx_valid_i``
+of a lane that is locked, or confirming its lock, is low in cycles t to t+4,
+the lane is out of lock from cycle t+5 at the latest (``MAP_STATUS.LOCKED``),
+and it relocks on two markers once valid words return. Block lock low and
+electrical idle high drop the lock at once. On a lane of the active receive
+map, or of a map that the markers of the active lanes announce, the loss of
+lock triggers containment and, past the recovery delay, the recovery remap. On
+any other standby lane it causes no containment episode, leaves the receive
+latency unchanged, and removes the lane from the maps that the block requests
+until it relocks. An active lane whose valid stops can also be dropped by the
+deskew logic at about the same time, when the FIFO of another active lane
+fills, and a standby lane that stops close to its marker by the skew window
+check. The details of lock, deskew and map adoption are in *Lane framing*.
 
 PHY transmit
 ------------

@@ -232,13 +232,15 @@ Loss of lock by silence
 The lock states move only on valid words, so each lane also counts the cycles
 in a row with ``phy_valid_i`` low while it is in ``LANE_CONFIRM`` or
 ``LANE_LOCKED``. A valid word or ``LANE_SEARCH`` clears the count. At the end
-of the ``SilenceLimit``-th such cycle (16, the silence limit of *Interface
+of the ``SilenceLimit``-th such cycle (5, the silence limit of *Interface
 specification*) the lane returns to ``LANE_SEARCH`` as on any other loss of
-lock: its FIFO pointers and fill count are cleared, the marker count and miss
-count start again on the next marker, and the recovery fields of its last
-marker are dropped. ``lane_locked_o`` falls in the next cycle. The limit is
-four times the longest valid gap that *Interface specification* allows, so a
-lane inside those limits never reaches it.
+lock: the marker count and miss count start again on the next marker, and the
+recovery fields of its last marker are dropped. ``lane_locked_o`` falls in the
+next cycle, and the FIFO pointers and fill count are cleared at the end of
+that cycle, as after every loss of lock. The limit is one cycle more than the
+longest gap that *Interface specification* allows. A lane inside those limits
+therefore never reaches it, and a lane that lost words in a longer gap cannot
+stay locked out of step with the others.
 
 A lane out of lock takes no part in the candidate map, so no map that names it
 can be adopted until it relocks. If it is a lane of the active map,
@@ -256,12 +258,14 @@ lane out of lock, and it falls once the announced map names only locked lanes
 again, for example after a recovery remap.
 
 A standby lane that falls silent while no switch to it is announced gates
-nothing, so the active lanes, their beats and the latency are not affected and
-no fault is raised. In every case the lane relocks as from reset, on two good
-markers one period apart, once valid words return.
+nothing, so the active lanes, their beats and the latency are not affected. No
+fault is raised, except that a standby lane that stops within a few words of
+its marker can fail the skew window check first, which drops it with a
+``skew_error_o`` pulse. In every case the lane relocks as from reset, on two
+good markers one period apart, once valid words return.
 
 While the read waits on a silent active lane, the other active lanes keep
-writing their FIFOs, and one of them can fill before the limit:
+writing their FIFOs, and one of them can fill about when the limit is reached:
 
 * Inside a period, the first active FIFO to fill triggers the stall rule of
   *Deskew and map adoption*. The silent lane, which lacks a word, is dropped
@@ -270,15 +274,23 @@ writing their FIFOs, and one of them can fill before the limit:
   lock before the silence limit.
 * At a boundary, or while no map is adopted, a full FIFO sends the reader
   (or keeps it) waiting for the next boundary, and no lane is dropped. Each
-  full FIFO then discards its oldest word, so it never holds more than 8. The
-  silence limit drops the silent lane.
+  full FIFO, on an active or a standby lane, then discards its oldest word,
+  so it never holds more than 8, and its lane stays locked. The silence
+  limit drops the silent lane.
 
 No FIFO is written while it is full without a read or a discard in the same
 cycle. A discarded word never reaches a beat, because after either event the
 reader starts again only at a boundary where every lane of the candidate map
 holds a start word at its head. Flits lost meanwhile never reach the flit
-check. If the silent lane returns before the limit, the beat stream resumes at
-a later boundary and the flit check sees the missing flits as a sequence gap.
+check.
+
+Limitations
+-----------
+
+Before the first map is adopted there is no active map, so ``active_lost_o``
+stays low. A lane that is silent or dead from reset never locks, no map that
+names it can be agreed, and the link stays in the locking state although the
+other lanes are good.
 
 Latency
 -------
@@ -297,18 +309,18 @@ Verification
 ``tb_lanes_channel``. The channel delays each lane by 3 cycles plus a skew of
 0 to 2 words (the largest on one lane chosen at random), gives each lane its
 own 15-in-16 valid phase with the transmit ready 15 in 16 (one cycle ahead of
-the take), flips bursts of up
-to 57 bits in data and marker words, and models a stuck lane, block lock low,
-electrical idle, dropouts that lose words, silent lanes that lose words with
-block lock high, and larger skews. A reference of the lane format, written
-from this chapter, predicts every word on the transmit pins and the handshake
-outputs in every cycle, and checks every received beat against the flit sent,
-with the bursts the channel logged, the beat index, the map and a latency of
-exactly 2 cycles. A monitor fails the test when a lane is locked after 16
-cycles in a row without a valid word. Random bursts pause while a test
-corrupts chosen markers or checks the recovery fields, so that no other marker
-is bad. A relock is awaited for up to three marker periods longer than two
-markers take, because a random burst on one of those markers delays it.
+the take), flips bursts of up to 57 bits in data and marker words, and models
+a stuck lane, block lock low, electrical idle, dropouts that lose words,
+silent lanes that lose words with block lock high, and larger skews. A
+reference of the lane format, written from this chapter, predicts every word
+on the transmit pins and the handshake outputs in every cycle, and checks
+every received beat against the flit sent, with the bursts the channel logged,
+the beat index, the map and a latency of exactly 2 cycles. A monitor fails the
+test when a lane is locked after 5 cycles in a row without a valid word.
+Random bursts pause while a test corrupts chosen markers or checks the
+recovery fields, so that no other marker is bad. A relock is awaited for up to
+three marker periods longer than two markers take, because a random burst on
+one of those markers delays it.
 
 .. list-table::
    :header-rows: 1

@@ -899,7 +899,7 @@ left.
      - A word is read only when every lane of the active map holds one, and
        all words of a beat come from the same position in the marker period.
        No deskew FIFO overflows or underflows, and its pointers and fill
-       count agree. A lane that has seen no valid word in 16 cycles in a row
+       count agree. A lane that has seen no valid word in 5 cycles in a row
        is not locked.
 
 Each proof assumes only what the neighbouring units guarantee:

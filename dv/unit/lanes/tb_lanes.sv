@@ -457,8 +457,8 @@ module tb_lanes
     end
   end
 
-  // silence limit: no lane stays locked after 16 cycles without a valid word
-  localparam int SilenceLimit = 16;
+  // silence limit: no lane stays locked after 5 cycles without a valid word
+  localparam int SilenceLimit = 5;
 
   int quiet[NUM_LANES];
   int silence_losses;
