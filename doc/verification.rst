@@ -732,7 +732,9 @@ accesses of concurrent events take turns on the APB model.
    * - ``MixReset``
      - ``rst_ni`` low for 3 to 20 cycles, then an APB read, a response slot,
        request and commit ready in the first cycle, which must complete with
-       no wait state; the test's settings are written again
+       no wait state; the test's settings are written again, and the host
+       abandons a switch it was granting or announcing, which the block
+       forgot
      - no
 
 The 4-lane build draws no switch, health or recovery event, because it runs
@@ -833,6 +835,15 @@ and is listed in ``dv/known_failing.txt`` until it is fixed.
        marker before it, costs a flit one period after the switch, and the
        block raises viral with a sequence error. *Lane framing* (Lane lock)
        keeps the map and spacing of the last good marker across a bad one.
+   * - ``top_random_window_reject``
+     - seed 30, every event
+     - The reference model's switch-window check finds a host request for
+       x8 rejected five times inside the window of a switch. Whether the
+       model or the block is wrong has not been decided.
+   * - ``top_random_window_request``
+     - seed 34, every event
+     - The same checks find a request of the block sent while its own
+       switch to x8 was in progress. Not yet decided either.
 
 Found and fixed in the testbench while the test was brought up, each
 reproduced on its seed before and after the fix: a held-back valid that

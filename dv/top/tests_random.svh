@@ -676,9 +676,11 @@ task automatic mix_reset();
   mix_deferred_on = 1'b0;
   mix_last_commit = -1;
 
-  // A switch the host was granting is abandoned, because the block forgot
-  // it and the host would wait for its announcement.
-  if (u_host.switch_state == fer_tb_pkg::SWITCH_GRANTING) u_host.switch_state = fer_tb_pkg::SWITCH_IDLE;
+  // A switch the host was granting or announcing is abandoned, because the
+  // block forgot it and the host would wait for its part for good.
+  if (u_host.switch_state == fer_tb_pkg::SWITCH_GRANTING
+      || u_host.switch_state == fer_tb_pkg::SWITCH_ANNOUNCING)
+    u_host.switch_state = fer_tb_pkg::SWITCH_IDLE;
 
   // events that ran during the reset may have slowed the streams
   u_media.set_request_pace(PaceAlways);
