@@ -57,7 +57,6 @@ localparam logic [11:0] RegIrqEnable = 12'h0C4;
 bit mix_on;
 int mix_weight[MixEventCount];
 int mix_hits[MixEventCount][MixStateCount][2];
-int mix_applied[MixEventCount];
 int mix_running;
 bit mix_apb_busy;
 longint mix_quiet_since;
@@ -137,7 +136,6 @@ function automatic void mix_record(int kind);
   $display("mix: cycle %0d, %s in %s at x%0d", u_timing.cycle, mix_event_name(kind),
            mix_state_name(state), wide ? 8 : 4);
   mix_hits[kind][state][wide]++;
-  mix_applied[kind]++;
   mix_cover.sample(kind, state, wide);
 endfunction
 
@@ -1008,5 +1006,4 @@ initial begin
     mix_frozen[c] = default_limit(SLOT_DEPTH, c);
   end
   foreach (mix_hits[kind, state, wide]) mix_hits[kind][state][wide] = 0;
-  foreach (mix_applied[kind]) mix_applied[kind] = 0;
 end
