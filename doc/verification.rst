@@ -519,6 +519,13 @@ checks run in every test. The list below gives what each test adds.
        first cycle after reset; the read has no wait state, uncommitted writes
        are dropped by the second cold fence, and the host poisons every slot
        lost with the reset
+   * - ``reset_known``
+     - reset is released from unknown state, then bring-up, an APB read and
+       30 host slots; every control output (valid and ready of both media
+       streams, the commit port, ``viral_o``, ``irq_o``, ``pready_o``,
+       ``pslverr_o`` and ``phy_tx_elec_idle_o``) must be known, neither X nor
+       Z, at every falling edge after reset. Other tests turn the same check
+       on with ``+check_known``
    * - ``flush_stall``
      - the media model stalls behind each flush until it is committed
        (finding R5) with no deadlock
@@ -613,10 +620,12 @@ checks run in every test. The list below gives what each test adds.
        and relocks once its valid returns
    * - ``valid_stuck_adopt``
      - a lane of the map the host is switching to stops after the block's
-       grant: at x8 to x4 (the lane also active) one episode and a recovery
-       remap that ends the switch at both sides, at x4 to x4 (the lane on
-       standby before) no adoption of the new map until the lane relocks,
-       then the switch completes
+       grant, at x8 to x4 (the lane also active) and at x4 to x4 and x4 to
+       x8 (the lane on standby until the active lanes announce the new map);
+       the lane is out of lock within the silence limit, one episode with the
+       loss of lock as its cause, and a recovery remap without the lane that
+       ends the switch at both sides with no switch counted, then traffic
+       resumes
    * - ``switch_window``
      - with the host's switch margin at 128 flits, a request arrives after
        the block's transmitter has switched and before its receive map
@@ -630,7 +639,7 @@ test runs on the default build (8 lanes, 128 slots). ``traffic`` also runs at
 64, 192 and 256 slots, and ``bringup``, ``traffic``, ``burst``, ``latency``,
 ``contain_crc``, ``viral_sweep``, ``shrink_full``, ``resync_order``,
 ``ack_lost`` and ``valid_stuck_active`` on the 4-lane build.
-``switch_window`` runs on seeds 1 and 2. ``throughput`` also runs at 64
+``switch_window`` and ``valid_stuck_active`` run on seeds 1 and 2. ``throughput`` also runs at 64
 slots, where the specification expects occupancy near 76% and the test
 reports the figure without a limit on the receive direction.
 
@@ -897,6 +906,19 @@ Cover points
    * - requests of both sides on the link at once
      - ``both_request``, which fails unless one round had both
 
+Gate-level runs
+---------------
+
+``make gls`` runs ``traffic`` and ``reset_known``, both seeds of each, on the
+netlist that ``make synth`` wrote for the default build, outside CI. The
+netlist is simulated with the platform's standard-cell models and the
+register-file models of ``rtl/macros``, every register starting unknown, with
+delays and timing checks off and ``+check_known`` set. The testbench is
+compiled with ``FER_GATE_LEVEL``, which only leaves the parameters off the
+instance of the block, because it never refers into the block's hierarchy.
+A run is judged as in ``make test``. A missing or stale netlist, or a missing
+cell model, fails the target.
+
 Formal proofs
 -------------
 
@@ -959,7 +981,8 @@ left.
      - A word is read only when every lane of the active map holds one, and
        all words of a beat come from the same position in the marker period.
        No deskew FIFO overflows or underflows, and its pointers and fill
-       count agree.
+       count agree. A lane that has seen no valid word in 16 cycles in a row
+       is not locked.
 
 Each proof assumes only what the neighbouring units guarantee:
 
