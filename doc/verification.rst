@@ -825,7 +825,10 @@ simulator can fail in the other. ``make regress`` runs seeds 1 to
 ``REGRESS_SEEDS`` (200) of the build ``REGRESS_BUILD`` (8x128) outside CI,
 prints each failing seed and the count, and fails if any seed fails. A
 failing seed is kept in the suite as a test of its own that runs that seed
-and is listed in ``dv/known_failing.txt`` until it is fixed.
+and is listed in ``dv/known_failing.txt`` until it is fixed. Seeds 1
+(``top_random_switch_busy``) and 30 (``top_random_window_reject``) failed in
+the same way before the fixes of the receive lanes and of the recovery answer
+were merged, and now pass.
 
 .. list-table::
    :header-rows: 1
@@ -833,12 +836,13 @@ and is listed in ``dv/known_failing.txt`` until it is fixed.
    * - test
      - seed and events
      - failure
-   * - ``top_random_switch_busy``
-     - seed 1, every event
-     - After recovery remaps, ``LINK_STATUS.SWITCH`` stays set once both
-       maps have settled and both directions are idle, so every later switch
-       request is rejected. *Reconfiguration and lane health* (Recovery
-       remap) ends the recovery request once the receive map equals its map.
+   * - ``top_random_switch_stuck``
+     - seed 12, every event
+     - ``LINK_STATUS.SWITCH`` stays set once both maps have settled and both
+       directions are idle, so every later switch request is rejected. Seen
+       after recovery remaps, switches requested by both sides and
+       lane-health degrades. *Link protocol* (Lane switch) rejects a request
+       only while a switch or a recovery is in progress.
    * - ``top_random_marker_burst``
      - seed 6, switches and lane-health bursts only, bursts allowed on
        markers
@@ -846,15 +850,11 @@ and is listed in ``dv/known_failing.txt`` until it is fixed.
        marker before it, costs a flit one period after the switch, and the
        block raises viral with a sequence error. *Lane framing* (Lane lock)
        keeps the map and spacing of the last good marker across a bad one.
-   * - ``top_random_window_reject``
-     - seed 30, every event
-     - The reference model's switch-window check finds a host request for
-       x8 rejected five times inside the window of a switch. Whether the
-       model or the block is wrong has not been decided.
    * - ``top_random_window_request``
      - seed 34, every event
-     - The same checks find a request of the block sent while its own
-       switch to x8 was in progress. Not yet decided either.
+     - The reference model's switch-window check finds a request of the
+       block sent while its own switch to x8 was in progress. Whether the
+       model or the block is wrong has not been decided.
    * - ``top_random_module_seq``
      - seed 2, every event, fails in Verilator only
      - About one marker period after a switch and an episode at x4, the host
