@@ -125,10 +125,16 @@ until the module's announcement arrives or its markers carry the granted map,
 also past the host's own switch. The host stays in the switch until its own
 transmitter has switched and its receive map is the new map. A recovery
 request in the module's markers moves the host's transmitter to its map at
-the next marker and ends any switch in progress, and a met recovery request
-of the host ends a granted switch. With ``recovery_delay`` set, the host asks
-for recovery itself when a lane of its receive map has been unlocked for that
-many cycles, naming the four lowest-numbered locked lanes.
+the next marker and ends any switch in progress. It is answered once, and
+again only after a marker without it or with another map. A met recovery
+request of the host ends a granted switch. A clean control flit with the
+cold-start flag ends any switch in progress, and a switch of the host's
+transmitter that is already planned still lands. A request for the map that
+is both the host's transmit and receive map is rejected. With
+``recovery_delay`` set, the host asks for recovery itself when a lane of its
+receive map has been unlocked for that many cycles, naming the four
+lowest-numbered locked lanes, and names them again when a lane of the
+requested map loses lock.
 ``send_stray_request(map)`` puts a request for a map, numbered with its own
 sequence, into the next flit whatever the switch state, as a late copy of a
 request would arrive, and ``repeat_stray_request()`` sends it again under the

@@ -146,6 +146,9 @@ module fer_host_bfm
   bit [7:0] recovery_map;
   bit partner_recovery;
   bit [7:0] partner_recovery_map;
+  bit recovery_answered;
+  bit [7:0] recovery_answered_map;
+  bit land_planned;
   int recovery_delay;
   longint unsigned lane_lost_cycle[NUM_LANES];
   int unsigned recoveries;
@@ -525,6 +528,11 @@ module fer_host_bfm
         if ((switch_state == SWITCH_GRANTING || switch_state == SWITCH_ANNOUNCING)
             && control.lane_map == switch_map)
           return;
+        if ((switch_state == SWITCH_IDLE || switch_state == SWITCH_REQUESTED)
+            && control.lane_map == tx_map && control.lane_map == rx_map) begin
+          reject_request(control.switch_seq);
+          return;
+        end
 
         // the module yields when both sides ask at once
         if (switch_state == SWITCH_REQUESTED) return;
@@ -582,18 +590,34 @@ module fer_host_bfm
   // The transmit map changes only at a marker, which carries the new map.
   // The marker is the first at or past the switch sequence, because a
   // skipped sequence number moves the sequence but not the position.
+  // A recovery request is answered once, and again only after a marker
+  // without it or with another map, because the markers still show it for a
+  // period after it was met.
   task automatic marker_map_step();
-    if ((switch_state == SWITCH_GRANTING || switch_state == SWITCH_ANNOUNCING) &&
+    if ((switch_state == SWITCH_GRANTING || switch_state == SWITCH_ANNOUNCING || land_planned) &&
         switch_seq_valid && !own_switched &&
         seq_distance(switch_seq, tx_seq) < seq_t'(OldSlotDistance)) begin
       tx_map = switch_map;
       own_switched = 1'b1;
+      land_planned = 1'b0;
     end
-    if (partner_recovery && partner_recovery_map != tx_map) begin
+    if (partner_recovery && !recovery_answered && partner_recovery_map != tx_map) begin
       tx_map = partner_recovery_map;
       switch_state = SWITCH_IDLE;
+      land_planned = 1'b0;
+      recovery_answered = 1'b1;
+      recovery_answered_map = partner_recovery_map;
       recoveries++;
     end
+  endtask
+
+  // The partner came out of reset and dropped the switch. A switch of the
+  // own transmitter that is already planned still lands.
+  task automatic partner_cold_start();
+    if (switch_state == SWITCH_IDLE) return;
+    land_planned = (switch_state == SWITCH_GRANTING || switch_state == SWITCH_ANNOUNCING)
+        && switch_seq_valid && !own_switched;
+    switch_state = SWITCH_IDLE;
   endtask
 
   // The partner has given up a granted switch when it took the recovery map,
@@ -615,7 +639,11 @@ module fer_host_bfm
       else if (rx_map[lane] && cycle - lane_lost_cycle[lane] > longint'(recovery_delay))
         overdue = 1'b1;
     end
-    if (recovery_delay == 0 || NUM_LANES < 8 || recovery_req || !overdue) return;
+    if (recovery_delay == 0 || NUM_LANES < 8) return;
+
+    // a lane of the requested map that loses lock makes the host choose again
+    if (recovery_req && map_locked(recovery_map)) return;
+    if (!recovery_req && !overdue) return;
     for (int lane = 0; lane < NUM_LANES && lane_count(map) < 4; lane++)
       if (lane_locked[lane]) map[lane] = 1'b1;
     if (lane_count(map) == 4) request_recovery(map);
@@ -752,6 +780,8 @@ module fer_host_bfm
         lane_map[lane] = map;
         partner_recovery = fields.recovery_req && map_allowed(fields.recovery_map);
         partner_recovery_map = fields.recovery_map;
+        if (!partner_recovery || partner_recovery_map != recovery_answered_map)
+          recovery_answered = 1'b0;
         if (recovery_req && map == recovery_map) recovery_met();
       end else begin
         lane_bad[lane]++;
@@ -1000,7 +1030,10 @@ module fer_host_bfm
     else verdict = VERDICT_CLEAN;
     rx_flits++;
     rx_verdicts[verdict]++;
-    if (!decoded.uncorrectable && crc32(flit) == flit[8*CrcByte+:32]) reconfig_receive(control);
+    if (!decoded.uncorrectable && crc32(flit) == flit[8*CrcByte+:32]) begin
+      reconfig_receive(control);
+      if (is_control && get_resync(flit).cold_start) partner_cold_start();
+    end
     rx_corrected_symbols += decoded.corrected;
     for (int logical = 0; logical < lanes; logical++)
       if (decoded.corrected_lanes[logical]) rx_corrected_per_lane[physical_lane(rx_map, logical)]++;
@@ -1139,6 +1172,9 @@ module fer_host_bfm
     recovery_map = '0;
     partner_recovery = 1'b0;
     partner_recovery_map = '0;
+    recovery_answered = 1'b0;
+    recovery_answered_map = '0;
+    land_planned = 1'b0;
     protocol_error_next = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_locked[lane] = 1'b0;
