@@ -620,7 +620,12 @@ module fer_ref_model
     number = fields.switch_seq;
     if (fields.opcode == 4'd2) switch_begin(map, host_map, fields.lane_map);
     if (switch_open && map != switch_to && map != switch_module_from) switch_abandon();
-    if (switch_open && map == switch_to && map != switch_module_from) switch_module_moved = 1'b1;
+    if (switch_open && map == switch_to && map != switch_module_from) begin
+      switch_module_moved = 1'b1;
+
+      // the host already sent on the new map, so the block has no window
+      if (switch_host_from == switch_to) switch_open = 1'b0;
+    end
     if (in_window() && fields.opcode == 4'd1)
       fail($sformatf("module asked for %b while its switch to %b was in progress", fields.lane_map,
                      switch_to));
