@@ -394,7 +394,9 @@ Lane switch
    answer to one for the new map, and no request or other grant from the
    block while the window is open. Requests closer to the host's switch are
    not predicted, because the window closes a few cycles after the host's
-   switch marker arrives.
+   switch marker arrives. A switch to the map the host already sends on has
+   no window, and a recovery remap that moves either transmitter to a third
+   map ends the switch for the model.
 
 Restart
    When the first NOP or payload flit that the host sends after leaving sync
