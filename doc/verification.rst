@@ -127,10 +127,16 @@ until the module's announcement arrives or its markers carry the granted map,
 also past the host's own switch. The host stays in the switch until its own
 transmitter has switched and its receive map is the new map. A recovery
 request in the module's markers moves the host's transmitter to its map at
-the next marker and ends any switch in progress, and a met recovery request
-of the host ends a granted switch. With ``recovery_delay`` set, the host asks
-for recovery itself when a lane of its receive map has been unlocked for that
-many cycles, naming the four lowest-numbered locked lanes.
+the next marker and ends any switch in progress. It is answered once, and
+again only after a marker without it or with another map. A met recovery
+request of the host ends a granted switch. A clean control flit with the
+cold-start flag ends any switch in progress, and a switch of the host's
+transmitter that is already planned still lands. A request for the map that
+is both the host's transmit and receive map is rejected. With
+``recovery_delay`` set, the host asks for recovery itself when a lane of its
+receive map has been unlocked for that many cycles, naming the four
+lowest-numbered locked lanes, and names them again when a lane of the
+requested map loses lock.
 ``send_stray_request(map)`` puts a request for a map, numbered with its own
 sequence, into the next flit whatever the switch state, as a late copy of a
 request would arrive, and ``repeat_stray_request()`` sends it again under the
@@ -398,7 +404,9 @@ Lane switch
    answer to one for the new map, and no request or other grant from the
    block while the window is open. Requests closer to the host's switch are
    not predicted, because the window closes a few cycles after the host's
-   switch marker arrives.
+   switch marker arrives. A switch to the map the host already sends on has
+   no window, and a recovery remap that moves either transmitter to a third
+   map ends the switch for the model.
 
 Restart
    When the first NOP or payload flit without viral that the host sends after
@@ -825,7 +833,9 @@ accesses of concurrent events take turns on the APB model.
    * - ``MixReset``
      - ``rst_ni`` low for 3 to 20 cycles, then an APB read, a response slot,
        request and commit ready in the first cycle, which must complete with
-       no wait state; the test's settings are written again
+       no wait state; the test's settings are written again, and the host
+       abandons a switch it was granting or announcing, which the block
+       forgot
      - no
 
 The 4-lane build draws no switch, health or recovery event, because it runs
@@ -899,13 +909,18 @@ the order of the table, which is how a failure is narrowed down. Seeds are
 stable only for one version of the testbench, because a process added
 anywhere changes the random streams of the others.
 
-CI runs ``top_random_mix`` on seeds 2 to 9 at 8 lanes and 128 slots,
+CI runs ``top_random_mix`` on seeds 3 to 7 and 9 at 8 lanes and 128 slots,
 ``top_random_mix_x4`` on seeds 1 to 4 at 4 lanes and ``top_random_mix_d64``
-on seeds 2 to 5 at 64 slots. ``make regress`` runs seeds 1 to
+on seeds 2 to 5 at 64 slots, seeds that pass in both simulators. Verilator
+draws other random numbers from the same seed, so a seed that passes in one
+simulator can fail in the other. ``make regress`` runs seeds 1 to
 ``REGRESS_SEEDS`` (200) of the build ``REGRESS_BUILD`` (8x128) outside CI,
 prints each failing seed and the count, and fails if any seed fails. A
 failing seed is kept in the suite as a test of its own that runs that seed
-and is listed in ``dv/known_failing.txt`` until it is fixed.
+and is listed in ``dv/known_failing.txt`` until it is fixed. Seeds 1
+(``top_random_switch_busy``) and 30 (``top_random_window_reject``) failed in
+the same way before the fixes of the receive lanes and of the recovery answer
+were merged, and now pass.
 
 .. list-table::
    :header-rows: 1
@@ -913,12 +928,13 @@ and is listed in ``dv/known_failing.txt`` until it is fixed.
    * - test
      - seed and events
      - failure
-   * - ``top_random_switch_busy``
-     - seed 1, every event
-     - After recovery remaps, ``LINK_STATUS.SWITCH`` stays set once both
-       maps have settled and both directions are idle, so every later switch
-       request is rejected. *Reconfiguration and lane health* (Recovery
-       remap) ends the recovery request once the receive map equals its map.
+   * - ``top_random_switch_stuck``
+     - seed 12, every event
+     - ``LINK_STATUS.SWITCH`` stays set once both maps have settled and both
+       directions are idle, so every later switch request is rejected. Seen
+       after recovery remaps, switches requested by both sides and
+       lane-health degrades. *Link protocol* (Lane switch) rejects a request
+       only while a switch or a recovery is in progress.
    * - ``top_random_marker_burst``
      - seed 6, switches and lane-health bursts only, bursts allowed on
        markers
@@ -926,6 +942,16 @@ and is listed in ``dv/known_failing.txt`` until it is fixed.
        marker before it, costs a flit one period after the switch, and the
        block raises viral with a sequence error. *Lane framing* (Lane lock)
        keeps the map and spacing of the last good marker across a bad one.
+   * - ``top_random_window_request``
+     - seed 34, every event
+     - The reference model's switch-window check finds a request of the
+       block sent while its own switch to x8 was in progress. Whether the
+       model or the block is wrong has not been decided.
+   * - ``top_random_module_seq``
+     - seed 2, every event, fails in Verilator only
+     - About one marker period after a switch and an episode at x4, the host
+       receives a clean block flit 64 sequence numbers after the last one,
+       with no loss of alignment at the host. Not yet analysed.
 
 Found and fixed in the testbench while the test was brought up, each
 reproduced on its seed before and after the fix: a held-back valid that

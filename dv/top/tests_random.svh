@@ -57,7 +57,6 @@ localparam logic [11:0] RegIrqEnable = 12'h0C4;
 bit mix_on;
 int mix_weight[MixEventCount];
 int mix_hits[MixEventCount][MixStateCount][2];
-int mix_applied[MixEventCount];
 int mix_running;
 bit mix_apb_busy;
 longint mix_quiet_since;
@@ -137,7 +136,6 @@ function automatic void mix_record(int kind);
   $display("mix: cycle %0d, %s in %s at x%0d", u_timing.cycle, mix_event_name(kind),
            mix_state_name(state), wide ? 8 : 4);
   mix_hits[kind][state][wide]++;
-  mix_applied[kind]++;
   mix_cover.sample(kind, state, wide);
 endfunction
 
@@ -676,9 +674,11 @@ task automatic mix_reset();
   mix_deferred_on = 1'b0;
   mix_last_commit = -1;
 
-  // A switch the host was granting is abandoned, because the block forgot
-  // it and the host would wait for its announcement.
-  if (u_host.switch_state == fer_tb_pkg::SWITCH_GRANTING) u_host.switch_state = fer_tb_pkg::SWITCH_IDLE;
+  // A switch the host was granting or announcing is abandoned, because the
+  // block forgot it and the host would wait for its part for good.
+  if (u_host.switch_state == fer_tb_pkg::SWITCH_GRANTING
+      || u_host.switch_state == fer_tb_pkg::SWITCH_ANNOUNCING)
+    u_host.switch_state = fer_tb_pkg::SWITCH_IDLE;
 
   // events that ran during the reset may have slowed the streams
   u_media.set_request_pace(PaceAlways);
@@ -1006,5 +1006,4 @@ initial begin
     mix_frozen[c] = default_limit(SLOT_DEPTH, c);
   end
   foreach (mix_hits[kind, state, wide]) mix_hits[kind][state][wide] = 0;
-  foreach (mix_applied[kind]) mix_applied[kind] = 0;
 end
