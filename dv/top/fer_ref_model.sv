@@ -4,7 +4,10 @@ module fer_ref_model
     parameter int SLOT_DEPTH = 128,
     // cycles before viral or reset in which an accepted slot can miss its flit
     parameter int ViralLossWindow = 6,
-    parameter int ResetLossWindow = 12
+    parameter int ResetLossWindow = 12,
+    // cycles after a reset in which the host may still leave sync on a
+    // message the block sent before it
+    parameter int StaleHandshakeWindow = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,6 +56,7 @@ module fer_ref_model
   localparam int MaxErrors = 20;
 
   longint cycle;
+  longint reset_cycle;
   int errors;
 
   // host to media
@@ -319,7 +323,9 @@ module fer_ref_model
       block_active_seen = 1'b0;
       host_activation++;
       activation_started = 1'b0;
-      if (cold_expected) fail("link active before the cold fence was accepted");
+      // a handshake finished just before a reset of the block is no fault
+      if (cold_expected && cycle - reset_cycle > StaleHandshakeWindow)
+        fail("link active before the cold fence was accepted");
       credits_tracked = 1'b0;
     end
     if (!active && host_is_active) begin
@@ -861,6 +867,7 @@ module fer_ref_model
 
   // a reset of the block loses its buffer and whatever was being framed
   always @(negedge rst_n) begin
+    reset_cycle = cycle;
     if (cycle > 0) begin
       purge_cut_all();
       foreach (expect_host[i])

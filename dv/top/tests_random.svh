@@ -48,6 +48,9 @@ localparam int MixQuietCycles = MixEpisodeBound + 1000;
 localparam int MixExplainWindow = 3000;
 localparam int MixRecoveryHold = 4000;
 localparam int MixBurstSpacing = 40;
+// A lane that loses a few words stays locked, and its reader waits, until
+// the third bad marker, which comes up to three x4 marker periods later.
+localparam int MixLaneFaultReach = 2000;
 localparam int MixRepartitionWindow = 1500;
 localparam int MixIrqTimeouts = 32'h0000_000C;
 localparam logic [11:0] RegFenceTimeout = 12'h028;
@@ -507,7 +510,7 @@ task automatic mix_lane_fault(int kind);
       MixElecIdle: u_to_module.elec_idle(lane, length);
       default: u_to_module.valid_low(lane, length);
     endcase
-    mix_fault_in(u_timing.cycle + length + 300);
+    mix_fault_in(u_timing.cycle + length + MixLaneFaultReach);
   end
   if (direction != 0) begin
     case (kind)
@@ -516,7 +519,7 @@ task automatic mix_lane_fault(int kind);
       default: u_to_host.valid_low(lane, length);
     endcase
   end
-  mix_disturb(u_timing.cycle + length + 300);
+  mix_disturb(u_timing.cycle + length + MixLaneFaultReach);
 endtask
 
 // Skew within the specification's 128 UI is no fault.
