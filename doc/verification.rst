@@ -851,15 +851,52 @@ were merged, and now pass.
        block raises viral with a sequence error. *Lane framing* (Lane lock)
        keeps the map and spacing of the last good marker across a bad one.
    * - ``top_random_window_request``
-     - seed 34, every event
+     - seed 107, every event
      - The reference model's switch-window check finds a request of the
-       block sent while its own switch to x8 was in progress. Whether the
-       model or the block is wrong has not been decided.
+       block for 0x55 sent while its own switch to 0xE1 was in progress.
+       Whether the model or the block is wrong has not been decided.
    * - ``top_random_module_seq``
      - seed 2, every event, fails in Verilator only
      - About one marker period after a switch and an episode at x4, the host
        receives a clean block flit 64 sequence numbers after the last one,
        with no loss of alignment at the host. Not yet analysed.
+
+``make -j4 regress`` ran seeds 1 to 200 of the default build in 13 minutes
+48 seconds (26 minutes of processor time). 23 seeds failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - failure
+     - seeds
+     - decided
+   * - ``LINK_STATUS.SWITCH`` still set once idle, with both maps settled
+     - 12, 34, 41, 65, 67, 70, 102, 122, 124, 143, 150, 191
+     - block (reconfiguration), ``top_random_switch_stuck``
+   * - a host switch request neither granted nor rejected for 8,000 cycles
+     - 51, 99, 114
+     - block, same end state as the row above
+   * - the reference model's switch-window check
+     - 43, 48, 107, 177, 183, 185
+     - open, ``top_random_window_request``
+   * - the host left sync on a message sent just before a reset of the block
+     - 97
+     - testbench, fixed, the seed passes
+   * - a lane fault found by the block after the model's early-trigger window
+     - 173
+     - testbench, fixed, the seed passes
+
+The fixes of the last two rows changed the scheduler's timing, so the seeds
+of the other rows are not all the same runs any more. Every bin of
+``mix_cg`` was hit at least once over the 200 seeds. An earlier run of 40
+seeds left seven bins empty, the rarest meetings: a gap, a CRC error and a
+valid-low fault during a switch at x8, a host limit change in bring-up at x8,
+and a reset in contain or in a switch at x8. On the 4-lane build, 30 seeds
+passed and 207 of the 312 bins stayed empty, all of them the x8 bins, the
+switch, health and recovery events and the switching state, which that
+build never reaches. On 64 slots, 4 of 30 seeds failed with the switch
+faults above. These two runs were made before the fixes of the receive lanes
+and the recovery answer were merged.
 
 Found and fixed in the testbench while the test was brought up, each
 reproduced on its seed before and after the fix: a held-back valid that
