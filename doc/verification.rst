@@ -99,10 +99,11 @@ episode enters contain with that number. Contain ends when the host's buffer
 is empty, and sync then grants the limits as they stand. The host leaves sync
 when it holds the partner's message of its episode with the acknowledge set
 and has sent a control flit with its own acknowledge, or on a clean NOP or
-payload flit with viral clear at the partner's next sequence. On leaving, each
-slot sent after the partner's last clean sequence and before the host's own
-trigger is moved to ``poisoned_q``, as is every outstanding slot when the
-partner's message carries the cold-start flag. While the host's own cold-start
+payload flit with viral clear at the partner's next sequence. On the first
+message of the partner that it holds in an episode, each slot sent after the
+partner's last clean sequence and before the host's own trigger is moved to
+``poisoned_q``, as is every outstanding slot when the partner's message
+carries the cold-start flag. While the host's own cold-start
 flag is set it adopts the episode of the partner's control flits, so that a
 reset of either side alone can complete its handshake.
 
@@ -118,7 +119,8 @@ with a number rejected before is rejected again, and every request is
 ignored while the host's own request is up, because the module yields. Both
 the grant and the announcement name the first flit after a marker at least
 ``switch_margin`` (default 8) flits ahead, and the transmitter switches at
-that marker. The announcement repeats up to the switch. The grant repeats
+the first marker at or past that sequence, so a skipped sequence number does
+not lose the switch. The announcement repeats up to the switch. The grant repeats
 until the module's announcement arrives or its markers carry the granted map,
 also past the host's own switch. The host stays in the switch until its own
 transmitter has switched and its receive map is the new map. A recovery
@@ -162,6 +164,8 @@ request would arrive.
    * - ``lose_rx_flits``, ``lose_rx_opcode``
      - the next flits received, or every received flit carrying one of the
        opcodes of the mask, are taken as uncorrectable
+   * - ``drop_rx_flits``
+     - the next flits received are dropped whole, which leaves a sequence gap
    * - ``fence_delay``, ``ignore_reject``
      - cycles the host's fence waits after contain is entered, and rejects
        left unanswered
@@ -245,9 +249,21 @@ toward the host sets ``EARLY_READY``, and the one from the host does not.
        lost, undone by ``release_lane``
    * - ``next_word(lane)``
      - the next word the lane will deliver
+   * - ``lock_drop(lane, cycles)``, ``elec_idle(lane, cycles)``
+     - block lock low alone, or electrical idle high alone, words lost
+   * - ``valid_low(lane, cycles)``
+     - valid low with block lock high and electrical idle low, words lost
+   * - ``spare_markers``
+     - bursts that would touch an alignment marker word are not applied;
+       ``markers_hit`` counts the bursts that touched one
 
-``word_count``, ``words_in``, ``bursts_applied`` and ``random_bursts`` count
-words delivered and taken per lane and bursts applied.
+``word_count``, ``words_in``, ``words_lost``, ``bursts_applied`` and
+``random_bursts`` count words delivered, taken and lost per lane and bursts
+applied. A burst position counts delivered words only, so a test that aims at
+a word by the host's word index subtracts the words the lane has lost. Lost
+words never come back as skew: a fault that held them would add a delay that
+the channel, delivering at most one word a cycle at the rate it takes them,
+never drains.
 
 The self-test ``bfm_loop`` (and ``bfm_loop_x4`` with ``NUM_LANES`` of 4)
 connects two host models back to back through two channels with random skew
@@ -377,7 +393,20 @@ Restart
    When the first NOP or payload flit that the host sends after leaving sync
    follows a control flit of its own that failed the CRC, the block is still
    in sync and sees an unannounced sequence, so the model expects the block to
-   restart containment and drop every slot of that activation.
+   restart containment and drop every slot of that activation. Where the
+   control flits were lost in the channel instead, the model cannot predict
+   the restart. A second fence presented while ``viral_o`` has stayed high
+   since the last accepted one is then taken as the restart, and the host's
+   current activation is cut. An activation of the host that ends while
+   ``viral_o`` has been high throughout was never taken by the block, unless
+   the block leaves sync on one of its flits. If no slot of it has been
+   delivered when the host next becomes active, its slots are dropped.
+
+Unplaced faults
+   A test that opens a fault whose first bad flit the model cannot name (a
+   lane fault toward the block or a software containment request) calls
+   ``allow_early_trigger(1)``. While it is open, a named bad flit still bounds
+   the fence from above, and the fence may lie at any earlier flit.
 
 Flits from the block
    Clean flits from the block must carry consecutive sequence numbers, NOP
@@ -490,6 +519,13 @@ checks run in every test. The list below gives what each test adds.
        first cycle after reset; the read has no wait state, uncommitted writes
        are dropped by the second cold fence, and the host poisons every slot
        lost with the reset
+   * - ``reset_known``
+     - reset is released from unknown state, then bring-up, an APB read and
+       30 host slots; every control output (valid and ready of both media
+       streams, the commit port, ``viral_o``, ``irq_o``, ``pready_o``,
+       ``pslverr_o`` and ``phy_tx_elec_idle_o``) must be known, neither X nor
+       Z, at every falling edge after reset. Other tests turn the same check
+       on with ``+check_known``
    * - ``flush_stall``
      - the media model stalls behind each flush until it is committed
        (finding R5) with no deadlock
@@ -584,10 +620,12 @@ checks run in every test. The list below gives what each test adds.
        and relocks once its valid returns
    * - ``valid_stuck_adopt``
      - a lane of the map the host is switching to stops after the block's
-       grant: at x8 to x4 (the lane also active) one episode and a recovery
-       remap that ends the switch at both sides, at x4 to x4 (the lane on
-       standby before) no adoption of the new map until the lane relocks,
-       then the switch completes
+       grant, at x8 to x4 (the lane also active) and at x4 to x4 and x4 to
+       x8 (the lane on standby until the active lanes announce the new map);
+       the lane is out of lock within the silence limit, one episode with the
+       loss of lock as its cause, and a recovery remap without the lane that
+       ends the switch at both sides with no switch counted, then traffic
+       resumes
    * - ``switch_window``
      - with the host's switch margin at 128 flits, a request arrives after
        the block's transmitter has switched and before its receive map
@@ -601,7 +639,7 @@ test runs on the default build (8 lanes, 128 slots). ``traffic`` also runs at
 64, 192 and 256 slots, and ``bringup``, ``traffic``, ``burst``, ``latency``,
 ``contain_crc``, ``viral_sweep``, ``shrink_full``, ``resync_order``,
 ``ack_lost`` and ``valid_stuck_active`` on the 4-lane build.
-``switch_window`` runs on seeds 1 and 2. ``throughput`` also runs at 64
+``switch_window`` and ``valid_stuck_active`` run on seeds 1 and 2. ``throughput`` also runs at 64
 slots, where the specification expects occupancy near 76% and the test
 reports the figure without a limit on the receive direction.
 
@@ -612,6 +650,264 @@ way, which closes the loop in 117 to 122 cycles, and splits the host's own
 so that the host's buffer does not limit the block's transmit direction. The
 host keeps 16 slots of each class queued and sends with ``class_bypass``, so
 every class can use all of its credits.
+
+Random mixed events
+-------------------
+
+The test ``random_mix`` lets faults, switches, repartitions and resets meet at
+random under saturated traffic in both directions. The host keeps 16 slots
+queued and the media model keeps the response stream full, both over random
+back-pressure. After bring-up the test programs a fence time-out of 2,000
+cycles, a resync time-out of 4,000 cycles, the interrupt for both time-outs, a
+health threshold of 16 or 32 and a bucket of 16 to 64 flits. The host asks for
+recovery after 512 cycles, as the block does. Every lane starts with a random
+skew of up to 128 UI and a random valid gap phase in both directions.
+
+A scheduler draws, per seed, a mean gap of 40 to 400 cycles and a weight of
+0 to 4 for each event (4 more for the two kinds of burst, 0 or 1 for a
+reset). It then alternates storm phases of 1,000 to 8,000 cycles, in which it
+draws from every event, with quiet phases, in which it draws only the events
+marked benign below. A quiet phase lasts until 7,000 cycles have passed since
+the last fault ended, so every episode must end inside it. The run lasts
+40,000 cycles of events (``+mix_cycles=``), then waits for the running events,
+releases every lane, opens the streams, drains both directions and checks
+that each side holds exactly its partner's limits as credits. Events that
+take time run beside the scheduler, so later events meet them. Register
+accesses of concurrent events take turns on the APB model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - what is applied
+     - benign
+   * - ``MixBurstIn``, ``MixBurstOut``
+     - a correctable burst of 1 to 57 bits on a lane of the map, at a random
+       bit 4 to 7 words ahead, or toward the block across the end of a host
+       flit; at least 40 cycles apart in each direction, so no flit gets two
+     - yes
+   * - ``MixUncorrectableIn``, ``MixUncorrectableOut``
+     - 8-bit bursts on two lanes in one word of a flit; toward the block the
+       flit is named to the model when nothing else can have triggered first
+     - no
+   * - ``MixCrcIn``, ``MixCrcOut``
+     - a host flit with a bad CRC and a valid code, or a block flit taken as
+       uncorrectable at the host
+     - no
+   * - ``MixGapIn``, ``MixGapOut``
+     - a skipped host sequence number, or a block flit dropped whole at the
+       host
+     - no
+   * - ``MixLockLoss``, ``MixElecIdle``, ``MixValidLow``
+     - block lock low, electrical idle high (1 to 600 cycles), or valid low
+       (1 to 24 cycles) on a random lane, toward the block, the host or both
+     - no
+   * - ``MixSkew``
+     - a new skew of 0 to 128 UI on one lane of one direction
+     - yes
+   * - ``MixSwitchHost``, ``MixSwitchSoftware``, ``MixSwitchBoth``
+     - a host request, a software request through ``RCFG_MAP``, or both within
+       4 cycles, each for x8 or a random map of four lanes
+     - yes
+   * - ``MixHealth``
+     - 40 bursts of 17 to 57 bits on one lane of the map toward the block,
+       which take its window count over the threshold
+     - yes
+   * - ``MixRecovery``
+     - a lane of the map stuck in both directions for 4,000 to 8,000 cycles
+     - no
+   * - ``MixLimits``, ``MixGrow``
+     - new random limits, or one class grown into entries no class owns,
+       committed through the shadow registers
+     - yes
+   * - ``MixShrinkFull``
+     - the media side takes nothing until the host holds no request credit
+       (up to 1,500 cycles), then the request class is cut to a third
+     - yes
+   * - ``MixHostLimits``
+     - a new partition of the host's own 128 entries
+     - yes
+   * - ``MixSoftContain``, ``MixHostViral``
+     - a containment request through ``COMMAND``, or ``force_viral()``
+     - no
+   * - ``MixBackPressure``
+     - new pacing of both media streams, of the host's drain and of the
+       commit port (acceptance after 0 to 4, 20 to 80 or 100 to 300 cycles)
+     - yes
+   * - ``MixApbRead``
+     - reads of the status, maps, credits, logs and counters, and a clear of
+       ``IRQ_STATUS``; the episode counter must not fall between resets
+     - yes
+   * - ``MixReset``
+     - ``rst_ni`` low for 3 to 20 cycles, then an APB read, a response slot,
+       request and commit ready in the first cycle, which must complete with
+       no wait state; the test's settings are written again, and the host
+       abandons a switch it was granting or announcing, which the block
+       forgot
+     - no
+
+The 4-lane build draws no switch, health or recovery event, because it runs
+x4 on its only map.
+
+The reference model checks every slot, flit and token as in every test. The
+limits the model expects at each resync follow the commits: a commit in the
+active state is a repartition, and the grant frozen at each fence acceptance
+holds the limits committed before it. Limits committed in sync follow as a
+repartition once both ends are active. A commit within 16 cycles of a fence
+acceptance, or during bring-up, leaves the next grant unchecked, because
+*Interface specification* (Credits) puts the freeze in the cycle after the
+cold fence is accepted while *Link protocol* (Bring-up) enters sync only once
+the lanes are locked, and the block follows the latter.
+
+Three invariants are checked in every cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - what is compared
+   * - every slot of a class delivered once and in order, or poisoned within
+       the bound
+     - The model compares every slot on the media request stream with the
+       next slot the host sent in a clean flit. At each activation of the
+       host, the slots it has poisoned since the last activation must equal
+       the slots the model dropped over the same time, or include them after
+       a cold start. ``viral_o`` must fall, and the host must be active again,
+       within the fence time-out plus the resync time-out (6,000 cycles) of
+       the later of the episode's start and the end of the last fault. The
+       time-out interrupt may rise only within that time of a fault.
+   * - credits conserved
+     - Toward the block the model checks, per class, the host's credits plus
+       the slots in flight or held minus those delivered and not yet
+       returned against the credits the class owns. Toward the host the
+       invariant monitor deduces the block's credits as the host's grant,
+       taken when ``viral_o`` falls, plus every return in a NOP or payload
+       flit the host has sent since it became active, minus every slot taken
+       on the media response stream with ``viral_o`` low since then, and
+       requires it never to fall below zero. The host's own protocol check
+       refuses any flit with more slots of a class than it has room for.
+   * - no write after the last clean sequence committed
+     - The invariant monitor keeps the sequence of every slot delivered and
+       every commit token presented from the rise of ``viral_o``. When the
+       episode's fence is presented, each must lie at or before its sequence
+       ``L`` (modulo 4,096). No slot may be delivered and no commit token
+       presented from the fence until ``viral_o`` falls, except a new fence
+       of a restart. The model adds that ``L`` is the flit before a named bad
+       flit.
+
+Further checks catch what no invariant names. Every episode of either side
+must start within 3,000 cycles of a fault or of the end of the last episode.
+Every switch at the host must end within 8,000 cycles of its start or of the
+last fault. Once idle, ``LINK_STATUS`` must show no switch or repartition.
+
+The covergroup ``mix_cg`` samples each applied event with the link state and
+width: bring-up (from reset until ``viral_o`` first falls), active,
+switching (the host's switch state is not idle), repartition (within 1,500
+cycles of a limit commit), contain (``viral_o`` high, fence not accepted) and
+sync (fence accepted), at x4 or x8 of the host's transmit map. In Verilator
+the covergroup goes into the coverage data. Each run also prints its counts
+as ``COVER`` lines, which ``make regress`` sums over the seeds into
+``holes.txt`` in its run folder.
+
+Bursts are kept off alignment marker words unless ``+mix_marker_bursts`` is
+given, because a bad marker next to a lane switch costs a flit (see the
+failing tests below), which would hide every other fault of a run.
+``+mix_events=<mask>`` limits the draw to the events whose bits are set, in
+the order of the table, which is how a failure is narrowed down. Seeds are
+stable only for one version of the testbench, because a process added
+anywhere changes the random streams of the others.
+
+CI runs ``top_random_mix`` on seeds 3 to 7 and 9 at 8 lanes and 128 slots,
+``top_random_mix_x4`` on seeds 1 to 4 at 4 lanes and ``top_random_mix_d64``
+on seeds 2 to 5 at 64 slots, seeds that pass in both simulators. Verilator
+draws other random numbers from the same seed, so a seed that passes in one
+simulator can fail in the other. ``make regress`` runs seeds 1 to
+``REGRESS_SEEDS`` (200) of the build ``REGRESS_BUILD`` (8x128) outside CI,
+prints each failing seed and the count, and fails if any seed fails. A
+failing seed is kept in the suite as a test of its own that runs that seed
+and is listed in ``dv/known_failing.txt`` until it is fixed. Seeds 1
+(``top_random_switch_busy``) and 30 (``top_random_window_reject``) failed in
+the same way before the fixes of the receive lanes and of the recovery answer
+were merged, and now pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed and events
+     - failure
+   * - ``top_random_switch_stuck``
+     - seed 12, every event
+     - ``LINK_STATUS.SWITCH`` stays set once both maps have settled and both
+       directions are idle, so every later switch request is rejected. Seen
+       after recovery remaps, switches requested by both sides and
+       lane-health degrades. *Link protocol* (Lane switch) rejects a request
+       only while a switch or a recovery is in progress.
+   * - ``top_random_marker_burst``
+     - seed 6, switches and lane-health bursts only, bursts allowed on
+       markers
+     - A correctable burst on the marker that carries a new map, or on the
+       marker before it, costs a flit one period after the switch, and the
+       block raises viral with a sequence error. *Lane framing* (Lane lock)
+       keeps the map and spacing of the last good marker across a bad one.
+   * - ``top_random_window_request``
+     - seed 107, every event
+     - The reference model's switch-window check finds a request of the
+       block for 0x55 sent while its own switch to 0xE1 was in progress.
+       Whether the model or the block is wrong has not been decided.
+   * - ``top_random_module_seq``
+     - seed 2, every event, fails in Verilator only
+     - About one marker period after a switch and an episode at x4, the host
+       receives a clean block flit 64 sequence numbers after the last one,
+       with no loss of alignment at the host. Not yet analysed.
+
+``make -j4 regress`` ran seeds 1 to 200 of the default build in 13 minutes
+48 seconds (26 minutes of processor time). 23 seeds failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - failure
+     - seeds
+     - decided
+   * - ``LINK_STATUS.SWITCH`` still set once idle, with both maps settled
+     - 12, 34, 41, 65, 67, 70, 102, 122, 124, 143, 150, 191
+     - block (reconfiguration), ``top_random_switch_stuck``
+   * - a host switch request neither granted nor rejected for 8,000 cycles
+     - 51, 99, 114
+     - block, same end state as the row above
+   * - the reference model's switch-window check
+     - 43, 48, 107, 177, 183, 185
+     - open, ``top_random_window_request``
+   * - the host left sync on a message sent just before a reset of the block
+     - 97
+     - testbench, fixed, the seed passes
+   * - a lane fault found by the block after the model's early-trigger window
+     - 173
+     - testbench, fixed, the seed passes
+
+The fixes of the last two rows changed the scheduler's timing, so the seeds
+of the other rows are not all the same runs any more. Every bin of
+``mix_cg`` was hit at least once over the 200 seeds. An earlier run of 40
+seeds left seven bins empty, the rarest meetings: a gap, a CRC error and a
+valid-low fault during a switch at x8, a host limit change in bring-up at x8,
+and a reset in contain or in a switch at x8. On the 4-lane build, 30 seeds
+passed and 207 of the 312 bins stayed empty, all of them the x8 bins, the
+switch, health and recovery events and the switching state, which that
+build never reaches. On 64 slots, 4 of 30 seeds failed with the switch
+faults above. These two runs were made before the fixes of the receive lanes
+and the recovery answer were merged.
+
+Found and fixed in the testbench while the test was brought up, each
+reproduced on its seed before and after the fix: a held-back valid that
+left a lasting skew beyond the specification's 128 UI, bursts aimed by the
+host's word index after the lane had lost words, the host model resolving its
+outstanding slots on leaving sync instead of on the first message of an
+episode and poisoning past a last clean sequence at or beyond its stop, the
+host's transmitter missing its switch when a sequence number was skipped,
+two ways in which the host's receiver could wait for good after a map change,
+and the reference model's view of limit commits, restarts and activations
+that the block never left sync on.
 
 Cover points
 ------------
@@ -646,6 +942,19 @@ Cover points
      - ``resync_order``, which fails unless all four were seen
    * - requests of both sides on the link at once
      - ``both_request``, which fails unless one round had both
+
+Gate-level runs
+---------------
+
+``make gls`` runs ``traffic`` and ``reset_known``, both seeds of each, on the
+netlist that ``make synth`` wrote for the default build, outside CI. The
+netlist is simulated with the platform's standard-cell models and the
+register-file models of ``rtl/macros``, every register starting unknown, with
+delays and timing checks off and ``+check_known`` set. The testbench is
+compiled with ``FER_GATE_LEVEL``, which only leaves the parameters off the
+instance of the block, because it never refers into the block's hierarchy.
+A run is judged as in ``make test``. A missing or stale netlist, or a missing
+cell model, fails the target.
 
 Formal proofs
 -------------
@@ -709,7 +1018,8 @@ left.
      - A word is read only when every lane of the active map holds one, and
        all words of a beat come from the same position in the marker period.
        No deskew FIFO overflows or underflows, and its pointers and fill
-       count agree.
+       count agree. A lane that has seen no valid word in 16 cycles in a row
+       is not locked.
 
 Each proof assumes only what the neighbouring units guarantee:
 

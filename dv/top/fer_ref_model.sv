@@ -4,7 +4,10 @@ module fer_ref_model
     parameter int SLOT_DEPTH = 128,
     // cycles before viral or reset in which an accepted slot can miss its flit
     parameter int ViralLossWindow = 6,
-    parameter int ResetLossWindow = 12
+    parameter int ResetLossWindow = 12,
+    // cycles after a reset in which the host may still leave sync on a
+    // message the block sent before it
+    parameter int StaleHandshakeWindow = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,6 +56,7 @@ module fer_ref_model
   localparam int MaxErrors = 20;
 
   longint cycle;
+  longint reset_cycle;
   int errors;
 
   // host to media
@@ -140,7 +144,6 @@ module fer_ref_model
   logic [7:0] switch_host_from;
   logic [7:0] switch_to;
   bit switch_module_moved;
-  bit switch_host_moved;
   window_request_t window_request[seq_t];
   int window_rejects_owed[seq_t];
   bit window_ignored[seq_t];
@@ -320,7 +323,9 @@ module fer_ref_model
       block_active_seen = 1'b0;
       host_activation++;
       activation_started = 1'b0;
-      if (cold_expected) fail("link active before the cold fence was accepted");
+      // a handshake finished just before a reset of the block is no fault
+      if (cold_expected && cycle - reset_cycle > StaleHandshakeWindow)
+        fail("link active before the cold fence was accepted");
       credits_tracked = 1'b0;
     end
     if (!active && host_is_active) begin
@@ -386,7 +391,14 @@ module fer_ref_model
     int index;
     index = fence_index(seq);
     if (index < 0) begin
-      fail($sformatf("fence %s at sequence %0d, which the host never sent", when, seq));
+      fail($sformatf("fence %s at sequence %0d, which the host never sent up to activation %0d",
+                     when, seq, cut_activation));
+      for (int i = host_flits.size() - 1; i >= 0; i--)
+        if (host_flits[i].seq == seq) begin
+          $display("model: host flit %0d has that sequence, in activation %0d", i,
+                   host_flits[i].activation);
+          break;
+        end
       return;
     end
     foreach (expect_req[i]) begin
@@ -403,8 +415,10 @@ module fer_ref_model
     end
     if (max_delivered_index > index && host_flits[max_delivered_index].activation <= cut_activation)
       fail($sformatf(
-           "fence at %0d but a slot of host flit %0d (seq %0d) was delivered",
+           "fence at %0d (host flit %0d of %0d) but a slot of host flit %0d (seq %0d) was delivered",
            seq,
+           index,
+           host_flits.size(),
            max_delivered_index,
            host_flits[max_delivered_index].seq
            ));
@@ -425,6 +439,7 @@ module fer_ref_model
     if (!fence_done || viral_fell_since_fence) return;
     restarts++;
     unpredicted_restarts++;
+    episode_flits = host_flits.size();
     cut_activation = host_activation;
     fence_done = 1'b0;
   endfunction
@@ -540,15 +555,15 @@ module fer_ref_model
     switch_host_from = host_from;
     switch_to = to;
     switch_module_moved = 1'b0;
-    switch_host_moved = 1'b0;
     window_request.delete();
   endfunction
 
   function automatic bit in_window();
-    return switch_open && switch_module_moved && !switch_host_moved;
+    return switch_open && switch_module_moved;
   endfunction
 
-  // the host's first flit on the new map settles which requests were inside
+  // The host's first flit on the new map settles which requests were
+  // inside, and ends the switch as far as the model goes.
   function automatic void window_close(int index);
     foreach (window_request[number]) begin
       int expected;
@@ -568,6 +583,13 @@ module fer_ref_model
       if (expected == 0) window_ignored[number] = 1'b1;
     end
     window_request.delete();
+    switch_open = 1'b0;
+  endfunction
+
+  // a recovery remap ended the switch
+  function automatic void switch_abandon();
+    switch_open = 1'b0;
+    window_request.delete();
   endfunction
 
   // host flits as sent, with the map they were sent on
@@ -579,13 +601,13 @@ module fer_ref_model
     index  = host_flits.size() - 1;
     if (fields.opcode == 4'd2) switch_begin(module_map, map, fields.lane_map);
     if (!switch_open) return;
-    if (!switch_host_moved && map == switch_to && map != switch_host_from) begin
-      switch_host_moved = 1'b1;
+    if (map == switch_to && map != switch_host_from) begin
       window_close(index);
-    end else if (map != switch_to && map != switch_host_from) begin
-      // a recovery remap ended the switch
-      switch_open = 1'b0;
-      window_request.delete();
+      return;
+    end
+    if (map != switch_to && map != switch_host_from) begin
+      switch_abandon();
+      return;
     end
     if (fields.opcode == 4'd1 && in_window()) begin
       seq_t number;
@@ -603,6 +625,7 @@ module fer_ref_model
     fields = decode_flit(flit);
     number = fields.switch_seq;
     if (fields.opcode == 4'd2) switch_begin(map, host_map, fields.lane_map);
+    if (switch_open && map != switch_to && map != switch_module_from) switch_abandon();
     if (switch_open && map == switch_to && map != switch_module_from) switch_module_moved = 1'b1;
     if (in_window() && fields.opcode == 4'd1)
       fail($sformatf("module asked for %b while its switch to %b was in progress", fields.lane_map,
@@ -844,6 +867,7 @@ module fer_ref_model
 
   // a reset of the block loses its buffer and whatever was being framed
   always @(negedge rst_n) begin
+    reset_cycle = cycle;
     if (cycle > 0) begin
       purge_cut_all();
       foreach (expect_host[i])
@@ -853,7 +877,7 @@ module fer_ref_model
     bring_up = 1'b1;
     cut_activation = host_activation;
     fence_done = 1'b1;
-    viral_fell_since_fence = 1'b1;
+    viral_fell_since_fence = 1'b0;
     token_open = 1'b0;
     delivered_at_token = delivered;
     trigger_expected = 1'b0;

@@ -62,9 +62,43 @@ $(eval $(call top_test,top_random_start,traffic,1 2,8,128))
 top_random_start.random_start := fer_link
 $(eval $(call top_test,top_order_long_stall,order_long_stall,1,8,128))
 $(eval $(call top_test,top_fence_long_wait,fence_long_wait,1,8,128))
-$(eval $(call top_test,top_valid_stuck_active,valid_stuck_active,1,8,128))
+$(eval $(call top_test,top_valid_stuck_active,valid_stuck_active,1 2,8,128))
 $(eval $(call top_test,top_valid_stuck_active_x4,valid_stuck_active,1,4,128))
 $(eval $(call top_test,top_valid_stuck_standby,valid_stuck_standby,1,8,128))
 $(eval $(call top_test,top_switch_window,switch_window,1 2,8,128))
 $(eval $(call top_test,top_valid_stuck_adopt,valid_stuck_adopt,1,8,128))
-$(eval $(call top_test,top_random_mix,random_mix,1 2 3,8,128))
+$(eval $(call top_test,top_random_mix,random_mix,3 4 5 6 7 9,8,128))
+$(eval $(call top_test,top_random_mix_x4,random_mix,1 2 3 4,4,128))
+$(eval $(call top_test,top_random_mix_d64,random_mix,2 3 4 5,8,64))
+# failing seeds of the random mix, each kept as a test of its own
+$(eval $(call top_test,top_random_switch_busy,random_mix,1,8,128))
+$(eval $(call top_test,top_random_switch_stuck,random_mix,12,8,128))
+$(eval $(call top_test,top_random_window_reject,random_mix,30,8,128))
+$(eval $(call top_test,top_random_window_request,random_mix,107,8,128))
+$(eval $(call top_test,top_random_module_seq,random_mix,2,8,128))
+# switches and lane-health bursts, with bursts allowed on alignment markers
+$(eval $(call top_test,top_random_marker_burst,random_mix,6,8,128))
+top_random_marker_burst.args += +mix_events=100f000 +mix_cycles=30000 +mix_marker_bursts
+
+# The random mix over many seeds, outside CI, lists every failing seed:
+# make regress REGRESS_SEEDS=200 REGRESS_BUILD=8x128
+REGRESS_SEEDS ?= 200
+REGRESS_BUILD ?= 8x128
+ifneq ($(filter regress,$(MAKECMDGOALS)),)
+$(eval $(call top_test,top_random_sweep_$(REGRESS_BUILD),random_mix,$(shell seq 1 $(REGRESS_SEEDS)),$(call lanes_of,$(REGRESS_BUILD)),$(call slots_of,$(REGRESS_BUILD))))
+endif
+
+.PHONY: regress
+regress: $$(foreach s,$$(top_random_sweep_$(REGRESS_BUILD).seeds),$$(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/$$(s)/status)
+	@failed=0; \
+	for seed in $(top_random_sweep_$(REGRESS_BUILD).seeds); do \
+	  result=$$(cat $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/$$seed/status 2>/dev/null || echo missing); \
+	  if [ "$$result" != pass ]; then failed=$$((failed + 1)); \
+	    echo "FAIL seed $$seed ($$result), see $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/$$seed"; fi; \
+	done; \
+	echo "$$failed of $(words $(top_random_sweep_$(REGRESS_BUILD).seeds)) seeds failed on $(REGRESS_BUILD)"; \
+	cat $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/*/sim.log | awk '/^COVER / { bin = $$2 " " $$3 " " $$4; \
+	  hits[bin] += $$5 } END { for (bin in hits) if (hits[bin] == 0) { print "HOLE " bin; holes++ } \
+	  print holes + 0 " of " length(hits) " event, state and width bins never hit" }' \
+	  > $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/holes.txt; tail -1 $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/holes.txt; \
+	[ $$failed -eq 0 ]
