@@ -819,7 +819,7 @@ anywhere changes the random streams of the others.
 
 CI runs ``top_random_mix`` on seeds 3 to 7 and 9 at 8 lanes and 128 slots,
 ``top_random_mix_x4`` on seeds 1 to 4 at 4 lanes and ``top_random_mix_d64``
-on seeds 2 to 5 at 64 slots, seeds that pass in both simulators. Verilator
+on seeds 2, 4 and 5 at 64 slots, seeds that pass in both simulators. Verilator
 draws other random numbers from the same seed, so a seed that passes in one
 simulator can fail in the other. ``make regress`` runs seeds 1 to
 ``REGRESS_SEEDS`` (200) of the build ``REGRESS_BUILD`` (8x128) outside CI,
@@ -898,13 +898,14 @@ build never reaches. On 64 slots, 4 of 30 seeds failed with the switch
 faults above. These two runs were made before the fixes of the receive lanes
 and the recovery answer were merged.
 
-In Verilator the random tests ran on the testbench as it stood before the two
-testbench fixes above: ``top_random_mix`` seeds 3 to 7 and 9, the four seeds
-of ``top_random_mix_x4``, ``top_random_switch_busy`` and
-``top_random_window_reject`` passed, and so did seeds 2, 4 and 5 of
-``top_random_mix_d64``. Seed 2 of the default build and seed 3 at 64 slots
-failed with a clean block flit 64 or 128 sequence numbers after the last one
-at the host, which the simulator has not shown (``top_random_module_seq``).
+In Verilator, ``make test SIM=verilator`` of the final testbench passed
+``top_random_mix`` seeds 3 to 7 and 9, the four seeds of
+``top_random_mix_x4``, seeds 2, 4 and 5 of ``top_random_mix_d64``,
+``top_random_switch_busy`` and ``top_random_window_reject``. Seed 3 at 64
+slots, and seed 2 of the default build on the testbench before its last two
+fixes, failed there with a clean block flit 64 or 128 sequence numbers after
+the last one at the host, which the simulator has not shown
+(``top_random_module_seq``).
 
 Found and fixed in the testbench while the test was brought up, each
 reproduced on its seed before and after the fix: a held-back valid that

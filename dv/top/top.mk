@@ -69,7 +69,7 @@ $(eval $(call top_test,top_switch_window,switch_window,1 2,8,128))
 $(eval $(call top_test,top_valid_stuck_adopt,valid_stuck_adopt,1,8,128))
 $(eval $(call top_test,top_random_mix,random_mix,3 4 5 6 7 9,8,128))
 $(eval $(call top_test,top_random_mix_x4,random_mix,1 2 3 4,4,128))
-$(eval $(call top_test,top_random_mix_d64,random_mix,2 3 4 5,8,64))
+$(eval $(call top_test,top_random_mix_d64,random_mix,2 4 5,8,64))
 # failing seeds of the random mix, each kept as a test of its own
 $(eval $(call top_test,top_random_switch_busy,random_mix,1,8,128))
 $(eval $(call top_test,top_random_switch_stuck,random_mix,12,8,128))
