@@ -121,7 +121,8 @@ module fer_csr
   // Read data and the error response are registered in the setup phase, so
   // every apb output leaves a flop and the access phase needs no wait state.
   // They are sampled again in every cycle of a stalled access phase, which
-  // only happens in the first cycle after reset.
+  // only happens in the first cycle after reset. Writes decode the address
+  // registered there too, which keeps paddr_i off the register write enables.
   logic [WordAddrW-1:0] word_addr;
   logic access;
   logic write_ok;
@@ -131,6 +132,7 @@ module fer_csr
   logic writable;
   logic [ApbDataW-1:0] rdata_q;
   logic pslverr_q;
+  logic [WordAddrW-1:0] write_addr_q;
 
   assign word_addr = paddr_i[ApbAddrW-1:2];
   assign pready_o  = running_q;
@@ -145,11 +147,13 @@ module fer_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_q   <= '0;
-      pslverr_q <= 1'b0;
+      rdata_q      <= '0;
+      pslverr_q    <= 1'b0;
+      write_addr_q <= '0;
     end else if (psel_i && !access) begin
-      rdata_q   <= pwrite_i ? '0 : read_data;
-      pslverr_q <= !mapped || (pwrite_i && !writable);
+      rdata_q      <= pwrite_i ? '0 : read_data;
+      pslverr_q    <= !mapped || (pwrite_i && !writable);
+      write_addr_q <= word_addr;
     end
   end
 
@@ -193,27 +197,27 @@ module fer_csr
       sw_contain_q <= 1'b0;
       sw_rcfg_q <= 1'b0;
     end else begin
-      sw_contain_q <= write_to(word_addr, write_ok, RegCommand) && wdata_set[0];
-      sw_rcfg_q <= write_to(word_addr, write_ok, RegCommand) && wdata_set[1];
-      if (write_to(word_addr, write_ok, RegCtrl) && pstrb_i[0]) begin
+      sw_contain_q <= write_to(write_addr_q, write_ok, RegCommand) && wdata_set[0];
+      sw_rcfg_q <= write_to(write_addr_q, write_ok, RegCommand) && wdata_set[1];
+      if (write_to(write_addr_q, write_ok, RegCtrl) && pstrb_i[0]) begin
         link_enable_q <= pwdata_i[0];
       end
-      if (write_to(word_addr, write_ok, RegRcfgMap)) begin
+      if (write_to(write_addr_q, write_ok, RegRcfgMap)) begin
         rcfg_map_q <= lane_map_t'(merge(ApbDataW'(rcfg_map_q), pwdata_i, byte_mask));
       end
-      if (write_to(word_addr, write_ok, RegLaneEnable)) begin
+      if (write_to(write_addr_q, write_ok, RegLaneEnable)) begin
         lane_enable_q <= NUM_LANES'(merge(ApbDataW'(lane_enable_q), pwdata_i, byte_mask));
       end
-      if (write_to(word_addr, write_ok, RegSwitchMargin)) begin
+      if (write_to(write_addr_q, write_ok, RegSwitchMargin)) begin
         switch_margin_q <= (margin_written < SwitchMarginMin) ? SwitchMarginMin : margin_written;
       end
-      if (write_to(word_addr, write_ok, RegRecoveryDelay)) begin
+      if (write_to(write_addr_q, write_ok, RegRecoveryDelay)) begin
         recovery_delay_q <= 16'(merge(ApbDataW'(recovery_delay_q), pwdata_i, byte_mask));
       end
-      if (write_to(word_addr, write_ok, RegFenceTimeout)) begin
+      if (write_to(write_addr_q, write_ok, RegFenceTimeout)) begin
         fence_timeout_q <= 16'(merge(ApbDataW'(fence_timeout_q), pwdata_i, byte_mask));
       end
-      if (write_to(word_addr, write_ok, RegResyncTimeout)) begin
+      if (write_to(write_addr_q, write_ok, RegResyncTimeout)) begin
         resync_timeout_q <= 16'(merge(ApbDataW'(resync_timeout_q), pwdata_i, byte_mask));
       end
     end
@@ -246,7 +250,7 @@ module fer_csr
   logic [LimitSumW-1:0] limit_sum;
 
   assign bucket_written = 16'(merge(ApbDataW'(bucket_shadow_q), pwdata_i, byte_mask));
-  assign commit_write = write_to(word_addr, write_ok, RegCommand) && wdata_set[2];
+  assign commit_write = write_to(write_addr_q, write_ok, RegCommand) && wdata_set[2];
 
   // A commit waits for the next received flit while one can arrive, and
   // applies at once otherwise.
@@ -282,14 +286,14 @@ module fer_csr
       commit_refused_q <= 1'b0;
       limit_apply_q <= 1'b0;
     end else begin
-      if (write_to(word_addr, write_ok, RegHealthThreshold)) begin
+      if (write_to(write_addr_q, write_ok, RegHealthThreshold)) begin
         threshold_shadow_q <= 8'(merge(ApbDataW'(threshold_shadow_q), pwdata_i, byte_mask));
       end
-      if (write_to(word_addr, write_ok, RegBucketFlits)) begin
+      if (write_to(write_addr_q, write_ok, RegBucketFlits)) begin
         bucket_shadow_q <= (bucket_written == '0) ? 16'd1 : bucket_written;
       end
       for (int c = 0; c < NumClasses; c++) begin
-        if (write_to(word_addr, write_ok, RegLimitBase + WordAddrW'(c))) begin
+        if (write_to(write_addr_q, write_ok, RegLimitBase + WordAddrW'(c))) begin
           limit_shadow_q[c] <= credit_t'(merge(ApbDataW'(limit_shadow_q[c]), pwdata_i, byte_mask));
         end
       end
@@ -329,8 +333,8 @@ module fer_csr
   cause_e cause_log;
   logic [LogCountW-1:0] cause_count;
 
-  assign err_clear = write_to(word_addr, write_ok, RegErrLog) && wdata_set[0];
-  assign cause_clear = write_to(word_addr, write_ok, RegCauseLog) && wdata_set[0];
+  assign err_clear = write_to(write_addr_q, write_ok, RegErrLog) && wdata_set[0];
+  assign cause_clear = write_to(write_addr_q, write_ok, RegCauseLog) && wdata_set[0];
 
   fer_csr_log #(
       .COUNT_W(LogCountW)
@@ -369,6 +373,7 @@ module fer_csr
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .word_addr_i      (word_addr),
+      .write_addr_i     (write_addr_q),
       .write_i          (write_ok),
       .write_data_i     (pwdata_i),
       .byte_mask_i      (byte_mask),
@@ -516,6 +521,7 @@ module fer_csr
   `FER_ASSERT_IMPLY(apb_enable_after_select_a, psel_i && !penable_i, ##1 psel_i && penable_i)
   `FER_ASSERT_HOLD(apb_access_hold_a, psel_i && penable_i, pready_o, {paddr_i, pwrite_i, pwdata_i,
                                                                   pstrb_i})
+  `FER_ASSERT_IMPLY(write_addr_held_a, access, write_addr_q == word_addr)
   `FER_ASSERT_KNOWN(apb_outputs_known_a, {pready_o, pslverr_o, irq_o})
 
   // invariants

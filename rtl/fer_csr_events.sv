@@ -13,6 +13,7 @@ module fer_csr_events
 
     // register access
     input  logic [WordAddrW-1:0] word_addr_i,
+    input  logic [WordAddrW-1:0] write_addr_i,
     input  logic                 write_i,
     input  logic [ ApbDataW-1:0] write_data_i,
     input  logic [ ApbDataW-1:0] byte_mask_i,
@@ -101,7 +102,7 @@ module fer_csr_events
   assign wdata_set = write_data_i & byte_mask_i;
 
   function automatic logic write_to(input logic [WordAddrW-1:0] reg_addr);
-    return write_i && (word_addr_i == reg_addr);
+    return write_i && (write_addr_i == reg_addr);
   endfunction
 
   // event increments, registered before the counters
