@@ -4,7 +4,10 @@ Design review
 The plan was reviewed against the requirements before any design work, by
 working concrete cases through it: operations meeting on the same state, full
 queues, and errors and resets in mid-operation. A second reading added the
-cases S1 to S6. Each row gives the failing case, its severity, the fix or the
+cases S1 to S6. The cases T1 to T16 come from later work: the transmit ready
+taken a cycle ahead, loss of lock by silence and the switch window were
+reviewed in the same way, and the others were found by directed tests, the
+random mixed-event test and the layout. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. Tests are named as the
 make flow names them, and ``make model`` and ``make formal`` are the protocol
 models and the proofs.
@@ -147,3 +150,119 @@ models and the proofs.
        the requester with the new map, is received, and the requester takes a
        grant whose switch sequence has passed.
      - ``top_grant_lost``, ``top_announce_lost``, ``make model`` (``switch.m``)
+   * - T1
+     - ``phy_tx_ready_i`` used in its own cycle enables the output register,
+       the beat handshake and through them the encoder, packer and credit
+       counters, about 300 loads after 30% of the cycle has gone.
+     - medium
+     - The PHY gives its ready one cycle ahead, and the pin lands on one
+       register.
+     - ``make synth`` (both builds), ``lanes_x8``, ``top_latency``,
+       ``top_latency_x4``, ``top_viral_sweep``, ``top_viral_sweep_x4``
+   * - T2
+     - The valid of an active receive lane stops while its block lock stays
+       high. The lane keeps its lock, the shared read waits on it, and no
+       lane is reported lost, so the link hangs in containment.
+     - high
+     - A lane with no valid word for 5 cycles loses its lock.
+     - ``lanes_silence``, ``top_valid_stuck_active`` (8 and 4 lanes),
+       ``top_valid_stuck_standby``
+   * - T3
+     - A lane of a map announced in the markers falls silent before the map
+       is adopted. The map can never be adopted and nothing triggers.
+     - high
+     - A lost lane of a map that the active lanes announce counts as an
+       active lane.
+     - ``lanes_silence``, ``top_valid_stuck_adopt``
+   * - T4
+     - A lane returns after more than 4 silent cycles with words lost. It
+       stays locked out of step for about three marker periods, with no flit
+       and no trigger.
+     - medium
+     - The silence limit is 5 cycles, one more than the longest accepted
+       gap.
+     - ``lanes_silence`` (no directed top-level test)
+   * - T5
+     - A lane of a chosen recovery map fails before the map is adopted. The
+       request's map is fixed until met, so containment lasts while the lane
+       is out, although healthy lanes remain.
+     - high
+     - The recovery map is chosen again when a lane of it loses lock.
+     - ``reconfig``
+   * - T6
+     - Host to module lane silent or dead from reset. It never locks, no map
+       is adopted, and with no active map nothing is reported lost, so the
+       link stays in bring-up.
+     - high
+     - None yet. Listed in the known issues.
+     - none
+   * - T7
+     - The protocol let the granter go idle once its transmitter had
+       switched, while the RTL stayed busy until its receive map followed.
+     - medium
+     - A side stays in the switch until both of its directions use the new
+       map. A request for another map in that window is rejected, one for
+       the new map is ignored, and a software request is dropped.
+     - ``top_switch_window``, ``reconfig``, ``make model`` (``switch.m``)
+   * - T8
+     - The partner is reset inside the switch window and comes back on its
+       reset map. The receive map never follows, so the side is busy for
+       good.
+     - high
+     - A clean control flit with the cold-start flag ends any switch in
+       progress without a switch done.
+     - ``reconfig``
+   * - T9
+     - A stray request for the map already used in both directions is
+       granted. The partner is not requesting and ignores the grant, so the
+       granter waits for good.
+     - medium
+     - Such a request is rejected with its number.
+     - ``reconfig``
+   * - T10
+     - The block's own recovery request is met during a granted switch that
+       can no longer land, and the switch flag stays set.
+     - high
+     - A met recovery request ends a granted switch.
+     - ``reconfig``, ``top_valid_stuck_adopt``
+   * - T11
+     - A recovery request still shown in the markers after it was met is
+       answered a second time and undoes a switch agreed meanwhile.
+     - high
+     - Each recovery request of the partner is answered once, and again
+       only after a marker without it or with another map.
+     - ``reconfig``, ``top_random_switch_stuck``, ``top_random_switch_busy``
+   * - T12
+     - A correctable burst on the alignment marker that carries a new map
+       costs a marker period of flits and a containment episode.
+     - medium
+     - A lane after one bad marker agrees with any candidate map and takes
+       the reader's map and width.
+     - ``lanes_marker_switch``, ``top_random_marker_burst``
+   * - T13
+     - The unpacker's order assertion compared sequences and failed after a
+       stall of more than 2,048 flits on legal traffic.
+     - medium
+     - Order is checked by an arrival number kept beside each entry.
+     - ``rx_unpack_128``, ``top_order_long_stall``
+   * - T14
+     - The reference model matched a fence to the latest host flit of its
+       sequence, which is wrong once a fence is held past a wrap.
+     - low
+     - The model searches only flits sent before the episode.
+     - ``top_fence_long_wait``
+   * - T15
+     - The layout placed the register-file macros mirrored and scattered,
+       and vias dropped onto their narrow M4 pins broke the end-of-line
+       spacing, leaving 592 router violations.
+     - high
+     - A placement script puts the macros in columns with their pins toward
+       the logic and blocks M5 and V4 over the pin columns.
+     - ``make pnr``
+   * - T16
+     - The global route's slack estimate was 36 ps above the extracted one,
+       and the slow corner missed by 25.6 ps.
+     - medium
+     - A setup repair margin of 60 ps in the layout settings. The clock is
+       unchanged.
+     - ``make pnr``
