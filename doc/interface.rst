@@ -493,8 +493,9 @@ each credit freed in it, instead of returning it, until it owns no more than
 its new limit. A class below its new limit receives extra returns only from
 entries that no class owns, so the buffer cannot overflow. A repartition in
 progress is shown in a status register. The grant sent in the resync message
-is frozen at the limits in force when the link enters sync, which is the cycle
-after the media controller accepts the fence (or the cold fence). Limits that
+is frozen at the limits in force when the link enters sync. That is the cycle
+after the media controller accepts the fence, and after reset the cycle in
+which the receive map is adopted once the cold fence has been accepted. Limits that
 take effect while the link is in sync apply as an ordinary repartition after
 resync. Limits that take effect between a trigger and the acceptance of the
 fence are part of the frozen grant.

@@ -32,9 +32,9 @@ and is written in SystemVerilog for the ASAP7 PDK.
 | CRC-32 after correction, sequence check, verdict | `fer_rx_check` | `top_contain_crc`, `top_contain_sequence` |
 | slot buffer in a 1R1W RAM, media request stream, commit port, credit return | `fer_rx_unpack`, `fer_rx_credit` | `top_traffic`, `top_flush_stall`, `top_fence_wrap` |
 | viral containment, fence at the last clean sequence, resync handshake, bring-up drain | `fer_contain` | `top_uncorrectable`, `top_resync_order`, `top_ack_lost`, `top_reset` |
-| lane health windows, degrade, agreed switch, recovery remap through markers | `fer_reconfig` | `top_health_degrade`, `top_degrade`, `top_sw_switch`, `top_recovery` |
+| lane health windows, degrade, agreed switch, recovery remap through markers, loss of lock by silence | `fer_reconfig`, `fer_lane_rx_lane` | `top_health_degrade`, `top_degrade`, `top_sw_switch`, `top_recovery`, `top_switch_window`, `top_valid_stuck_active` |
 | credit repartition by withholding | `fer_rx_credit` | `top_shrink_full`, `top_shrink_grow`, `top_repartition_contain` |
-| APB4 registers, shadow commit, first-error log, counters, interrupt | `fer_csr`, `fer_csr_log`, `include/fer_regs.h` | `top_bringup`, `top_burst` |
+| APB4 registers, shadow commit, first-error log, counters, interrupt | `fer_csr`, `fer_csr_events`, `fer_csr_log`, `include/fer_regs.h` | `top_bringup`, `top_burst` |
 
 The build has one default (`NUM_LANES` 8, `SLOT_DEPTH` 128). The shipped
 builds are 8 lanes with 64, 128, 192 and 256 slots, and 4 lanes with 128
@@ -72,7 +72,9 @@ make lint test elab mutants coverage formal
 | `coverage` | the tests under Verilator with line and branch coverage |
 | `formal` | the proofs in `formal/` |
 | `model` | the Murphi models (needs the Debian package `rumur`), outside CI |
-| `synth` | synthesis of the default build at the slow corner |
+| `synth` | synthesis of the default build at the slow corner; `SYNTH_BUILD=4x128` takes the 4-lane build |
+| `gls` | after `make synth`, `top_traffic` and `top_reset_known` on the synthesized netlist from unknown values, outside CI |
+| `regress` | the random mixed-event test on 200 seeds (`REGRESS_SEEDS`, `REGRESS_BUILD`), listing failing seeds and coverage holes, outside CI |
 | `pnr` | place and route, then equivalence of the routed netlist, outside CI |
 
 `.ci/run` installs what a fresh machine lacks (the PyPI package `galois`,
