@@ -302,10 +302,12 @@ module fer_ref_model
   // is taken by the block only if it leaves sync on one of its flits. If no
   // slot of it has been delivered when the next activation starts, the
   // block never took it and its slots are dropped.
-  function automatic void drop_unseen_activation();
+  // expected slots of one activation, or of every activation up to it
+  function automatic void drop_requests(int activation, bit earlier_too);
     req_entry_t keep[$];
     foreach (expect_req[i]) begin
-      if (expect_req[i].activation == unseen_activation) begin
+      if (expect_req[i].activation == activation
+          || (earlier_too && expect_req[i].activation < activation)) begin
         in_queue[expect_req[i].slot.cls]--;
         dropped_req++;
         dropped_meta.push_back(expect_req[i].slot.meta);
@@ -314,6 +316,10 @@ module fer_ref_model
       end
     end
     expect_req = keep;
+  endfunction
+
+  function automatic void drop_unseen_activation();
+    drop_requests(unseen_activation, 1'b0);
     unseen_activations++;
     unseen_activation = -1;
   endfunction
@@ -452,18 +458,7 @@ module fer_ref_model
   endfunction
 
   function automatic void purge_cut();
-    int kept;
-    req_entry_t keep[$];
-    foreach (expect_req[i]) begin
-      if (expect_req[i].activation <= cut_activation) begin
-        in_queue[expect_req[i].slot.cls]--;
-        dropped_req++;
-        dropped_meta.push_back(expect_req[i].slot.meta);
-      end else begin
-        keep.push_back(expect_req[i]);
-      end
-    end
-    expect_req = keep;
+    drop_requests(cut_activation, 1'b1);
   endfunction
 
   function automatic void fence_accepted(seq_t seq);

@@ -108,42 +108,62 @@ given.
 
 Each line is a weakness that is known and not yet fixed.
 
-- `make pnr` does not pass. Detailed routing leaves 592 DRC violations, almost
-  all on M4 at the pin columns of the register-file macros, and extraction
-  refuses the layout, so there is no timing at the slow and fast corners and
-  no equivalence check of a routed netlist. Global routing estimated +121 ps
-  setup and +20 ps hold slack.
-- No gate-level simulation has been run: the synthesized netlist has not run
-  a top-level test, nor been started from unknown values to check that every
-  control output is known after reset.
-- The 64-slot build measures 73.7% occupancy toward the block against the
-  specification's expectation of about 76%. The difference has not been
-  analysed.
-- The receive-buffer proof runs at 8 entries, below the shipped depths of 64
-  to 256, because the induction did not finish at 64. The lane proof covers
-  the 4-lane build only.
+- A host-to-module lane that is silent or dead from reset blocks the first
+  map adoption, so the link stays in bring-up with seven good lanes. Before
+  the first adoption there is no active map, so no lane is reported lost and
+  no recovery remap is requested (*Design review*, T6). This is a hang and
+  keeps the block from release 1.0.
+- `top_random_module_seq` (seed 2 of the random mix) fails in Verilator,
+  whose random stream differs from the simulator's: the host receives a clean
+  block flit 64 or 128 sequence numbers ahead of the last one. It has not been
+  analysed, so it may be a fault of the block, and it also keeps the block
+  from release 1.0.
+- Two bad markers in a row on a lane of a new map block the adoption of that
+  map until the lane relocks.
+- Apart from the silence limit of 5 cycles, the receiver does not check the
+  accepted `phy_rx_valid_i` pattern.
+- No register shows that a software switch request was dropped because a
+  switch was in progress.
+- The switch rules for recovery and reset (a recovery request is answered
+  once, the partner's cold start ends a switch, the recovery map is chosen
+  again when one of its lanes fails) are not in the Murphi models. They are
+  covered by the reconfiguration unit test and the top-level tests named in
+  *Design review*.
 - The containment model checks liveness only in a reduced configuration (one
   class, no limit change, one flit between trigger and fence). The models
   leave out a reset of one side, the recovery remap and the time-outs.
+- The receive-buffer proof runs at 8 entries, below the shipped depths of 64
+  to 256, because the induction did not finish at 64. The lane proof covers
+  the 4-lane build only.
 - Mutants 12 and 28 are waived as equivalent. Each changes a register that
   only arms an assertion, and the proof shows only that the unit's ports are
   unchanged.
-- `phy_tx_ready_i` reaches about 300 loads without a register. In a scratch
-  synthesis of the 4-lane build its path to the receive credit counters kept
-  only +9.9 ps of slack.
-- At x4 the flit right after an alignment marker has a two-cycle accept window
-  instead of three, and slots already staged when a control flit is forced in
-  the active state wait longer than 6 cycles.
-- A receive lane whose valid stays low for good keeps its lock, and before a
-  map is adopted it can hold back the adoption of any map that includes it.
-- After its own transmitter switches, the block stays busy until its receive
-  map has followed, so a switch request in that window is rejected. *Link
-  protocol* lets the granter go idle once its transmitter has switched.
-- The sync restart rule is exercised only by a lost control flit just before
-  the host's first NOP or payload flit (`top_ack_lost`).
-- Of the counterexamples in *Link protocol*, "restart before leaving", "`L`
-  past the payload stop", "unaligned switch" and "free at a flit boundary"
-  have no directed top-level test of their own. The first two are rules of the
-  host side, which the host model follows. The last two are checked only at
-  unit level, by an assertion of the reconfiguration unit on the landing of
-  each switch and by the credit model of the receive unit test.
+- The 64-slot build measures 74.5% occupancy toward the block against the
+  specification's expectation near 76%. The 120-cycle loop leaves out the
+  time the host holds each returned credit until its next flit, so each
+  credit is away about 122.6 cycles (*Verification*, Results).
+- At x4 the flit right after an alignment marker has a two-cycle accept
+  window instead of three.
+- The random mix draws no switch, lane-health or recovery events on the
+  4-lane build, keeps correctable bursts off alignment markers unless
+  `+mix_marker_bursts` is given, checks the credits toward the host as a
+  lower bound rather than an equality, and enforces the episode bound only in
+  its quiet phases. Its seeds are stable for one version of the testbench
+  only.
+- The reference model does not predict which host flits the block drops when
+  the block triggers after a restart's resync while the host is still in
+  sync, so `top_sync_restart_trigger` makes its software request only until
+  the restart is fenced. The completion rules of "restart before leaving" and
+  "`L` past the payload stop" sit in the host model, and their tests check the
+  block's fences, causes and delivered slots.
+- A host that follows the protocol never sends a request inside the switch
+  window, so `top_switch_window` sends one through a test hook of the host
+  model.
+- The register block was split in two and checked by the tests. An
+  equivalence check of the split proved all but the shadow registers, which
+  were checked only for 12 cycles from reset.
+- The gate-level runs use the typical-corner cell models without delays, on
+  the synthesized (not the routed) netlist of the default build.
+- About a quarter of the routed cells are hold buffers on input paths,
+  because the ports are timed against an ideal external clock while the
+  clock tree inserts 167 to 324 ps.
