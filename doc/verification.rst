@@ -953,24 +953,35 @@ were merged, and now pass.
        receives a clean block flit 64 sequence numbers after the last one,
        with no loss of alignment at the host. Not yet analysed.
 
-``make -j4 regress`` ran seeds 1 to 200 of the default build in 13 minutes
-48 seconds (26 minutes of processor time). 23 seeds failed:
+``make -j3 regress`` on the final design and testbench ran seeds 1 to 200 of
+the default build in 9 minutes 56 seconds (35 minutes of processor time). One
+seed failed, seed 127, which is kept as ``top_random_credit_excess``: after
+the mix the block holds 29 transmit credits of the request class against the
+host's limit of 22. It has not been analysed. One bin of ``mix_cg`` stayed
+empty over the 200 seeds, a CRC error toward the block while a switch is in
+progress at x8.
+
+An earlier sweep, before the fixes of the reconfiguration unit, the receive
+lanes and the host model's switch rules, failed 23 of 200 seeds:
 
 .. list-table::
    :header-rows: 1
 
    * - failure
      - seeds
-     - decided
+     - outcome
    * - ``LINK_STATUS.SWITCH`` still set once idle, with both maps settled
      - 12, 34, 41, 65, 67, 70, 102, 122, 124, 143, 150, 191
-     - block (reconfiguration), ``top_random_switch_stuck``
+     - block (reconfiguration), fixed by answering each recovery request
+       once and ending a granted switch on a met recovery request; pass in
+       the final sweep, seed 12 kept as ``top_random_switch_stuck``
    * - a host switch request neither granted nor rejected for 8,000 cycles
      - 51, 99, 114
-     - block, same end state as the row above
+     - block, same end state as the row above; pass in the final sweep
    * - the reference model's switch-window check
      - 43, 48, 107, 177, 183, 185
-     - open, ``top_random_window_request``
+     - seed 48 was a fault of the model's window check, fixed; all pass in
+       the final sweep, seed 107 kept as ``top_random_window_request``
    * - the host left sync on a message sent just before a reset of the block
      - 97
      - testbench, fixed, the seed passes
@@ -979,8 +990,7 @@ were merged, and now pass.
      - testbench, fixed, the seed passes
 
 The fixes of the last two rows changed the scheduler's timing, so the seeds
-of the other rows are not all the same runs any more. Every bin of
-``mix_cg`` was hit at least once over the 200 seeds. An earlier run of 40
+of the other rows are not all the same runs any more. An earlier run of 40
 seeds left seven bins empty, the rarest meetings: a gap, a CRC error and a
 valid-low fault during a switch at x8, a host limit change in bring-up at x8,
 and a reset in contain or in a switch at x8. On the 4-lane build, 30 seeds

@@ -90,6 +90,7 @@ $(eval $(call top_test,top_random_switch_stuck,random_mix,12,8,128))
 $(eval $(call top_test,top_random_window_reject,random_mix,30,8,128))
 $(eval $(call top_test,top_random_window_request,random_mix,107,8,128))
 $(eval $(call top_test,top_random_module_seq,random_mix,2,8,128))
+$(eval $(call top_test,top_random_credit_excess,random_mix,127,8,128))
 # switches and lane-health bursts, with bursts allowed on alignment markers
 $(eval $(call top_test,top_random_marker_burst,random_mix,6,8,128))
 top_random_marker_burst.args += +mix_events=100f000 +mix_cycles=30000 +mix_marker_bursts
