@@ -104,6 +104,16 @@ given.
 | protocol models, four runs | no error, each within five minutes | no error, 4 to 235 s | `make model` |
 | mutants killed | 30, at most two proved equivalent | 28 killed, 2 proved equivalent at the ports | `make mutants` |
 
+## Release status
+
+The sign-off runs pass on the default build: the layout routes with no
+violation and meets setup and hold at both corners, the routed netlist is
+proved equal to the RTL, and the synthesized netlist passes its gate-level
+runs (`make pnr`, `make gls`). The block is not yet release 1.0, because the
+known issues below still hold a hang (a lane silent from reset) and two
+failing random seeds that have not been analysed and may hide a fault of the
+block (`top_random_credit_excess`, `top_random_module_seq`).
+
 ## Known issues
 
 Each line is a weakness that is known and not yet fixed.
@@ -113,6 +123,10 @@ Each line is a weakness that is known and not yet fixed.
   the first adoption there is no active map, so no lane is reported lost and
   no recovery remap is requested (*Design review*, T6). This is a hang and
   keeps the block from release 1.0.
+- `top_random_credit_excess` (seed 127 of the random mix) fails: after the
+  mix the block holds 29 transmit credits of the request class against the
+  host's limit of 22. It has not been analysed. A credit count above the
+  partner's limit could overflow the host's buffer.
 - `top_random_module_seq` (seed 2 of the random mix) fails in Verilator,
   whose random stream differs from the simulator's: the host receives a clean
   block flit 64 or 128 sequence numbers ahead of the last one. It has not been
