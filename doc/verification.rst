@@ -909,49 +909,64 @@ the order of the table, which is how a failure is narrowed down. Seeds are
 stable only for one version of the testbench, because a process added
 anywhere changes the random streams of the others.
 
-CI runs ``top_random_mix`` on seeds 3 to 7 and 9 at 8 lanes and 128 slots,
-``top_random_mix_x4`` on seeds 1 to 4 at 4 lanes and ``top_random_mix_d64``
-on seeds 2, 4 and 5 at 64 slots, seeds that pass in both simulators. Verilator
-draws other random numbers from the same seed, so a seed that passes in one
-simulator can fail in the other. ``make regress`` runs seeds 1 to
-``REGRESS_SEEDS`` (200) of the build ``REGRESS_BUILD`` (8x128) outside CI,
-prints each failing seed and the count, and fails if any seed fails. A
-failing seed is kept in the suite as a test of its own that runs that seed
-and is listed in ``dv/known_failing.txt`` until it is fixed. Seeds 1
-(``top_random_switch_busy``) and 30 (``top_random_window_reject``) failed in
-the same way before the fixes of the receive lanes and of the recovery answer
-were merged, and now pass.
+CI runs ``top_random_mix`` on seeds 3, 4 and 6 to 9 at 8 lanes and 128
+slots, ``top_random_mix_x4`` on seeds 1 to 4 at 4 lanes and
+``top_random_mix_d64`` on seeds 1 to 5 at 64 slots. Verilator draws other
+random numbers from the same seed, so a seed that passes in one simulator can
+fail in the other. ``make regress`` runs seeds 1 to ``REGRESS_SEEDS`` (200)
+of the build ``REGRESS_BUILD`` (8x128) outside CI, prints each failing seed
+and the count, and fails if any seed fails. A failing seed is kept in the
+suite as a test of its own that runs that seed, and is listed in
+``dv/known_failing.txt`` while it fails in either simulator. The tests below
+each failed in one of the simulators during development. The last column
+gives their state on the final design, in the simulator (``make test``) and
+in Verilator (``make coverage``).
 
 .. list-table::
    :header-rows: 1
 
    * - test
      - seed and events
-     - failure
-   * - ``top_random_switch_stuck``
-     - seed 12, every event
-     - ``LINK_STATUS.SWITCH`` stays set once both maps have settled and both
-       directions are idle, so every later switch request is rejected. Seen
-       after recovery remaps, switches requested by both sides and
-       lane-health degrades. *Link protocol* (Lane switch) rejects a request
-       only while a switch or a recovery is in progress.
+     - failure seen
+     - final state
+   * - ``top_random_switch_busy``, ``top_random_switch_stuck``
+     - seeds 1 and 12, every event
+     - ``LINK_STATUS.SWITCH`` stayed set once both maps had settled and both
+       directions were idle, so every later switch request was rejected.
+     - Fixed in the reconfiguration unit. Seed 1 passes in both. Seed 12
+       passes in the simulator and fails in Verilator, where the host
+       receives a clean block flit 128 sequence numbers after the last one,
+       not yet analysed.
    * - ``top_random_marker_burst``
      - seed 6, switches and lane-health bursts only, bursts allowed on
        markers
      - A correctable burst on the marker that carries a new map, or on the
-       marker before it, costs a flit one period after the switch, and the
-       block raises viral with a sequence error. *Lane framing* (Lane lock)
-       keeps the map and spacing of the last good marker across a bad one.
-   * - ``top_random_window_request``
-     - seed 107, every event
-     - The reference model's switch-window check finds a request of the
-       block for 0x55 sent while its own switch to 0xE1 was in progress.
-       Whether the model or the block is wrong has not been decided.
+       marker before it, cost a flit one period after the switch, and the
+       block raised viral with a sequence error.
+     - Fixed in the receive lanes. Passes in both.
+   * - ``top_random_window_reject``, ``top_random_window_request``
+     - seeds 30 and 107, every event
+     - The reference model's switch-window check fired on a request of the
+       block.
+     - Pass in both.
+   * - ``top_random_window_verilator``
+     - seed 5, every event
+     - In Verilator the reference model's switch-window check finds a
+       request of the block for 0x2B sent while its own switch to 0x1B was
+       in progress.
+     - Passes in the simulator, fails in Verilator. Whether the model or the
+       block is wrong has not been decided.
    * - ``top_random_module_seq``
-     - seed 2, every event, fails in Verilator only
+     - seed 2, every event
      - About one marker period after a switch and an episode at x4, the host
        receives a clean block flit 64 sequence numbers after the last one,
-       with no loss of alignment at the host. Not yet analysed.
+       with no loss of alignment at the host.
+     - Passes in the simulator, fails in Verilator. Not yet analysed.
+   * - ``top_random_credit_excess``
+     - seed 127, every event
+     - After the mix the block holds 29 transmit credits of the request class
+       against the host's limit of 22.
+     - Fails in the simulator. Not yet analysed.
 
 ``make -j3 regress`` on the final design and testbench ran seeds 1 to 200 of
 the default build in 9 minutes 56 seconds (35 minutes of processor time). One
@@ -1000,14 +1015,12 @@ build never reaches. On 64 slots, 4 of 30 seeds failed with the switch
 faults above. These two runs were made before the fixes of the receive lanes
 and the recovery answer were merged.
 
-In Verilator, ``make test SIM=verilator`` of the final testbench passed
-``top_random_mix`` seeds 3 to 7 and 9, the four seeds of
-``top_random_mix_x4``, seeds 2, 4 and 5 of ``top_random_mix_d64``,
-``top_random_switch_busy`` and ``top_random_window_reject``. Seed 3 at 64
-slots, and seed 2 of the default build on the testbench before its last two
-fixes, failed there with a clean block flit 64 or 128 sequence numbers after
-the last one at the host, which the simulator has not shown
-(``top_random_module_seq``).
+In Verilator, ``make coverage`` on the final design passed every seed of
+``top_random_mix`` (3, 4 and 6 to 9), ``top_random_mix_x4`` and
+``top_random_mix_d64``. Seed 3 at 64 slots had failed there on an earlier
+testbench with a clean block flit 64 sequence numbers after the last one at
+the host. The Verilator failures of the final design are those of the table
+above.
 
 Found and fixed in the testbench while the test was brought up, each
 reproduced on its seed before and after the fix: a held-back valid that
@@ -1261,13 +1274,14 @@ the jobs one after another in 2 minutes 42 seconds.
 Results
 -------
 
-``make -j4 test`` and ``make -j4 test SIM=verilator`` ran every test, the 59
-runs of the top-level tests among them, with the PHY transmit ready given one
-cycle ahead of the take as *Interface specification* requires. Every run
-passed in both simulators, and nothing is listed as known failing. The
-figures below come from those runs. They were the same in the two simulators
-except where two are given, the first from the simulator and the second from
-Verilator, because the two draw different random numbers from one seed.
+``make -j4 test`` ran every test on the final design, 173 runs, in the
+simulator, and ``make coverage`` ran them again in Verilator, with the PHY
+transmit ready given one cycle ahead of the take as *Interface
+specification* requires. In the simulator every run passed except
+``top_random_credit_excess``, which is listed as known failing. The runs that
+fail in Verilator are listed as known failing with that reason. The figures
+below come from the simulator's runs, and the latencies were the same in
+Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -1298,7 +1312,7 @@ Verilator, because the two draw different random numbers from one seed.
      - near 76%
    * - degrade x8 to x4 under full load, from the grant
      - ``degrade``, ``health_degrade``
-     - 267 to 294 and 144 to 280 cycles, and 167 to 222 and 218 to 296 cycles
+     - 191 to 263 cycles (host request) and 197 to 235 cycles (lane health)
      - within 1,000
    * - software switches from the grant
      - ``sw_switch``

@@ -81,16 +81,17 @@ $(eval $(call top_test,top_sync_restart_trigger,sync_restart_trigger,1,8,128))
 $(eval $(call top_test,top_sync_restart_trigger_x4,sync_restart_trigger,1,4,128))
 $(eval $(call top_test,top_sync_restart_repeated,sync_restart_repeated,1,8,128))
 $(eval $(call top_test,top_sync_restart_repeated_x4,sync_restart_repeated,1,4,128))
-$(eval $(call top_test,top_random_mix,random_mix,3 4 5 6 7 8 9,8,128))
+$(eval $(call top_test,top_random_mix,random_mix,3 4 6 7 8 9,8,128))
 $(eval $(call top_test,top_random_mix_x4,random_mix,1 2 3 4,4,128))
 $(eval $(call top_test,top_random_mix_d64,random_mix,1 2 3 4 5,8,64))
-# failing seeds of the random mix, each kept as a test of its own
+# seeds of the random mix that failed in one of the simulators, each kept as a test of its own
 $(eval $(call top_test,top_random_switch_busy,random_mix,1,8,128))
 $(eval $(call top_test,top_random_switch_stuck,random_mix,12,8,128))
 $(eval $(call top_test,top_random_window_reject,random_mix,30,8,128))
 $(eval $(call top_test,top_random_window_request,random_mix,107,8,128))
 $(eval $(call top_test,top_random_module_seq,random_mix,2,8,128))
 $(eval $(call top_test,top_random_credit_excess,random_mix,127,8,128))
+$(eval $(call top_test,top_random_window_verilator,random_mix,5,8,128))
 # switches and lane-health bursts, with bursts allowed on alignment markers
 $(eval $(call top_test,top_random_marker_burst,random_mix,6,8,128))
 top_random_marker_burst.args += +mix_events=100f000 +mix_cycles=30000 +mix_marker_bursts

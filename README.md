@@ -85,24 +85,56 @@ tools and the commands behind each target are described in
 ## Measured results
 
 The figures below were measured on the default build unless the row says
-otherwise. The simulator and Verilator give the same latencies. Occupancy and
-switch times differ slightly between them, and the simulator's figures are
-given.
+otherwise, on the design as it stands in this repository. Latencies are the
+same in the simulator and in Verilator. Occupancy and switch times differ
+slightly between them, because the two draw different random numbers from
+one seed, and the simulator's figures are given.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| received flit's last word to its first slot on the media request stream | exactly 10 cycles | 10 in every sample, corrected or not, at x8, at x4 and with the most skewed lane on standby | `make test` (`top_latency`, `top_latency_x4`, `top_standby_skew`) |
-| slot accept to first transmit word | at most 6 cycles | 6 at worst | `make test` (`top_latency`) |
-| uncorrectable flit to viral in an outgoing header | at most 16 cycles | 11 at worst, at x8 and at x4 with a marker and a PHY gap in the window | `make test` (`top_viral_sweep`, `top_viral_sweep_x4`) |
-| slots carrying payload, all classes saturated, x8, 128 slots, credit loop of 117 to 122 cycles | at least 96% | 100% each way | `make test` (`top_throughput`) |
-| the same with 64 slots | near 76% expected | 73.7% toward the block, 99.8% from it | `make test` (`top_throughput_d64`) |
-| x8 to x4 degrade under full load, from the grant | within 1,000 cycles | 273 to 299 (host request), 175 to 231 (lane health) | `make test` (`top_degrade`, `top_health_degrade`) |
-| worst setup slack, 3.0 ns, slow corner, default build, before placement | at least 0 | +118.7 ps | `make synth` |
-| cells and area, default build | | 132,494 cells and 10 register-file macros, 21,808 um2 | `make synth` |
-| line and branch coverage of the RTL | 90% | 99.7% of lines, 91.1% of branches | `make coverage` |
-| proofs by k-induction, five jobs | all proved | all proved | `make formal` |
-| protocol models, four runs | no error, each within five minutes | no error, 4 to 235 s | `make model` |
+| received flit's last word to its first slot on the media request stream | exactly 10 cycles | 10 in every sample, corrected or not, at x8, at x4, with the most skewed lane on standby and with a silent standby lane | `make test` (`top_latency`, `top_latency_x4`, `top_standby_skew`, `top_valid_stuck_standby`) |
+| slot accept to first transmit word | at most 6 cycles | 6 at worst | `make test` (`top_latency`, `top_latency_x4`) |
+| uncorrectable flit to viral in an outgoing header | at most 16 cycles | 12 at worst, at x8 and at x4 with a marker and a PHY gap in the window | `make test` (`top_viral_sweep`, `top_viral_sweep_x4`) |
+| slots carrying payload, all classes saturated, x8, 128 slots, credit loop of 117 to 123 cycles | at least 96% | 100% each way | `make test` (`top_throughput`) |
+| the same with 64 slots | near 76% expected | 74.5% toward the block, 99.8% from it | `make test` (`top_throughput_d64`) |
+| x8 to x4 degrade under full load, from the grant | within 1,000 cycles | 191 to 263 (host request), 197 to 235 (lane health) | `make test` (`top_degrade`, `top_health_degrade`) |
+| silent active lane to the link active on four lanes | | 829 cycles | `make test` (`top_valid_stuck_active`) |
+| random mixed-event test, 200 seeds, default build | every seed passes | 199 pass, seed 127 fails (known issue) | `make regress` |
+| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +23.9 ps (default build), +210.6 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
+| cells and area before placement, default build | | 132,981 cells and 10 register-file macros, 21,851 um2 | `make synth` |
+| layout of the default build: routed nets, router DRC violations | all routed, none | 209,483 of 209,483 nets routed, 0 violations | `make pnr` |
+| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +161.0 ps, hold +35.3 ps; BC setup +744.4 ps, hold +11.5 ps | `make pnr` |
+| cells and area after routing | | 207,118 cells and 10 macros, 27,965 um2 | `make pnr` |
+| routed netlist against the RTL, macros as boxes | proved | proved | `make pnr` |
+| synthesized netlist from unknown values: `top_traffic` (2 seeds) and `top_reset_known` (2 seeds) with every control output known after reset | pass | 4 passed | `make gls` |
+| line and branch coverage of the RTL | 90% | 99.9% of lines, 93.2% of branches | `make coverage` |
+| proofs by k-induction, five jobs | all proved | all five proved | `make formal` |
+| protocol models | no error, each within five minutes | no error; the switch model was rerun after the switch window rule (1,226,618 states), the others were not rerun | `make model` |
 | mutants killed | 30, at most two proved equivalent | 28 killed, 2 proved equivalent at the ports | `make mutants` |
+
+Worst setup slack from each input before placement, in ps, at 3.0 ns on the
+slow corner (`make synth`, `make synth SYNTH_BUILD=4x128`). `rst_ni` is a
+false path before placement and `pprot_i` is unused.
+
+| input | default build | 4-lane build |
+|---|---|---|
+| `commit_ready_i` | +1502.1 | +1415.2 |
+| `media_req_ready_i` | +539.2 | +449.7 |
+| `media_rsp_class_i` | +758.7 | +940.3 |
+| `media_rsp_data_i` | +1953.3 | +1950.4 |
+| `media_rsp_meta_i` | +1953.3 | +1950.4 |
+| `media_rsp_valid_i` | +942.2 | +1204.9 |
+| `paddr_i` | +126.6 | +900.6 |
+| `penable_i` | +801.1 | +985.4 |
+| `phy_rx_block_lock_i` | +2013.9 | +2013.9 |
+| `phy_rx_data_i` | +23.9 | +210.6 |
+| `phy_rx_elec_idle_i` | +2013.9 | +2013.9 |
+| `phy_rx_valid_i` | +1107.6 | +1097.7 |
+| `phy_tx_ready_i` | +2013.9 | +2013.9 |
+| `psel_i` | +800.1 | +1015.7 |
+| `pstrb_i` | +1256.2 | +1142.0 |
+| `pwdata_i` | +1289.8 | +1186.9 |
+| `pwrite_i` | +846.5 | +1014.2 |
 
 ## Release status
 
@@ -110,9 +142,10 @@ The sign-off runs pass on the default build: the layout routes with no
 violation and meets setup and hold at both corners, the routed netlist is
 proved equal to the RTL, and the synthesized netlist passes its gate-level
 runs (`make pnr`, `make gls`). The block is not yet release 1.0, because the
-known issues below still hold a hang (a lane silent from reset) and two
-failing random seeds that have not been analysed and may hide a fault of the
-block (`top_random_credit_excess`, `top_random_module_seq`).
+known issues below still hold a hang (a lane silent from reset) and failing
+random seeds that have not been analysed and may hide a fault of the block
+(`top_random_credit_excess`, and `top_random_module_seq` and
+`top_random_switch_stuck` in Verilator).
 
 ## Known issues
 
@@ -127,13 +160,21 @@ Each line is a weakness that is known and not yet fixed.
   mix the block holds 29 transmit credits of the request class against the
   host's limit of 22. It has not been analysed. A credit count above the
   partner's limit could overflow the host's buffer.
-- `top_random_module_seq` (seed 2 of the random mix) fails in Verilator,
-  whose random stream differs from the simulator's: the host receives a clean
-  block flit 64 or 128 sequence numbers ahead of the last one. It has not been
-  analysed, so it may be a fault of the block, and it also keeps the block
-  from release 1.0.
+- `top_random_module_seq` and `top_random_switch_stuck` (seeds 2 and 12 of
+  the random mix) pass in the simulator and fail in Verilator, whose random
+  stream differs: the host receives a clean block flit 64 or 128 sequence
+  numbers after the last one. This has not been analysed, so it may be a
+  fault of the block, and it also keeps the block from release 1.0.
+- `top_random_window_verilator` (seed 5 of the random mix) passes in the
+  simulator and fails in Verilator: the reference model's switch-window check
+  finds a block request for another map sent while the block's own switch
+  was in progress. Whether the model or the block is wrong has not been
+  decided.
 - Two bad markers in a row on a lane of a new map block the adoption of that
   map until the lane relocks.
+- Before placement the thinnest path starts at `phy_rx_data_i` (+23.9 ps on
+  the default build), because the receive lane's word count, state and map
+  still take the marker check of the input word in the same cycle.
 - Apart from the silence limit of 5 cycles, the receiver does not check the
   accepted `phy_rx_valid_i` pattern.
 - No register shows that a software switch request was dropped because a
