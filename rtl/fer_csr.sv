@@ -62,7 +62,12 @@ module fer_csr
     input cause_e      cause_i,
     input logic        switch_done_i,
     input logic        recovery_remap_i,
-    input logic        degrade_request_i
+    input logic        degrade_request_i,
+
+    // lane faults and dropped requests
+    input logic [NUM_LANES-1:0] lane_lost_i,
+    input logic                 lanes_short_i,
+    input logic                 sw_rcfg_dropped_i
 );
 
   localparam int unsigned WordAddrW = ApbAddrW - 2;
@@ -515,7 +520,7 @@ module fer_csr
 
   // unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0], lane_lost_i, lanes_short_i, sw_rcfg_dropped_i};
 
   // apb
   `FER_ASSERT_IMPLY(apb_enable_after_select_a, psel_i && !penable_i, ##1 psel_i && penable_i)

@@ -159,6 +159,9 @@ module fer_link
   logic                                            switch_done;
   logic                                            recovery_remap;
   logic                                            degrade_request;
+  logic        [ NUM_LANES-1:0]                    lane_lost;
+  logic                                            lanes_short;
+  logic                                            sw_rcfg_dropped;
 
   fer_tx_packer u_tx_packer (
       .clk_i                (clk_i),
@@ -394,7 +397,10 @@ module fer_link
       .switch_busy_o     (switch_busy),
       .switch_done_o     (switch_done),
       .recovery_remap_o  (recovery_remap),
-      .degrade_request_o (degrade_request)
+      .degrade_request_o (degrade_request),
+      .lane_lost_o       (lane_lost),
+      .lanes_short_o     (lanes_short),
+      .sw_rcfg_dropped_o (sw_rcfg_dropped)
   );
 
   fer_csr #(
@@ -447,7 +453,10 @@ module fer_link
       .cause_i           (cause),
       .switch_done_i     (switch_done),
       .recovery_remap_i  (recovery_remap),
-      .degrade_request_i (degrade_request)
+      .degrade_request_i (degrade_request),
+      .lane_lost_i       (lane_lost),
+      .lanes_short_i     (lanes_short),
+      .sw_rcfg_dropped_i (sw_rcfg_dropped)
   );
 
   // A control flit is asked for only while the packer discards, which empties

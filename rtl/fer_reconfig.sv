@@ -53,7 +53,12 @@ module fer_reconfig
     output logic switch_busy_o,
     output logic switch_done_o,
     output logic recovery_remap_o,
-    output logic degrade_request_o
+    output logic degrade_request_o,
+
+    // lane faults and dropped requests
+    output logic [NUM_LANES-1:0] lane_lost_o,
+    output logic                 lanes_short_o,
+    output logic                 sw_rcfg_dropped_o
 );
 
   localparam int unsigned DelayW = 16;
@@ -441,6 +446,10 @@ module fer_reconfig
   assign switch_busy_o = state_q != SWITCH_IDLE;
   assign switch_done_o = done_q;
   assign recovery_remap_o = remap_q;
+
+  assign lane_lost_o = '0;
+  assign lanes_short_o = 1'b0;
+  assign sw_rcfg_dropped_o = 1'b0;
   assign degrade_request_o = health_degrade;
 
   // assertions

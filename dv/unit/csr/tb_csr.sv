@@ -150,6 +150,9 @@ module tb_csr;
   logic switch_done;
   logic recovery_remap;
   logic degrade_request;
+  logic [NUM_LANES-1:0] lane_lost;
+  logic lanes_short;
+  logic sw_rcfg_dropped;
 
   fer_csr #(
       .NUM_LANES (NUM_LANES),
@@ -201,7 +204,10 @@ module tb_csr;
       .cause_i           (cause),
       .switch_done_i     (switch_done),
       .recovery_remap_i  (recovery_remap),
-      .degrade_request_i (degrade_request)
+      .degrade_request_i (degrade_request),
+      .lane_lost_i       (lane_lost),
+      .lanes_short_i     (lanes_short),
+      .sw_rcfg_dropped_i (sw_rcfg_dropped)
   );
 
   // bookkeeping
@@ -1240,6 +1246,9 @@ module tb_csr;
     tx_credit = '0;
     repartition_busy = 1'b0;
     switch_busy = 1'b0;
+    lane_lost = '0;
+    lanes_short = 1'b0;
+    sw_rcfg_dropped = 1'b0;
     drive_event(idle_event());
 
     test_first_cycle_after_reset();

@@ -59,6 +59,9 @@ module tb_reconfig;
   logic switch_done;
   logic recovery_remap;
   logic degrade_request;
+  logic [NUM_LANES-1:0] lane_lost;
+  logic lanes_short;
+  logic sw_rcfg_dropped;
   int gap_period;
   int marker_distance;
 
@@ -112,7 +115,10 @@ module tb_reconfig;
       .switch_busy_o     (switch_busy),
       .switch_done_o     (switch_done),
       .recovery_remap_o  (recovery_remap),
-      .degrade_request_o (degrade_request)
+      .degrade_request_o (degrade_request),
+      .lane_lost_o       (lane_lost),
+      .lanes_short_o     (lanes_short),
+      .sw_rcfg_dropped_o (sw_rcfg_dropped)
   );
 
   int errors;
