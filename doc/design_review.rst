@@ -194,8 +194,13 @@ models and the proofs.
        is adopted, and with no active map nothing is reported lost, so the
        link stays in bring-up.
      - high
-     - None yet. Listed in the known issues.
-     - none
+     - Before the first adoption a lane named in the markers of the locked
+       lanes that stays unlocked for the lock bound counts as lost, and the
+       recovery request goes out in the markers as after an adoption. The
+       partner's request is answered in every link state. Fewer than four
+       usable lanes keep the link in bring-up with a status bit and an
+       interrupt. Listed in the known issues until the tests pass.
+     - none yet
    * - T7
      - The protocol let the granter go idle once its transmitter had
        switched, while the RTL stayed busy until its receive map followed.

@@ -532,6 +532,23 @@ control flits with the cold-start flag, and runs the resync handshake. Fence
 and resync time-outs are set in the registers. When one expires the link
 stays where it is, logs the cause and raises the interrupt.
 
+A host-to-module lane that is dead or silent from reset does not hold the link
+in bring-up. Once the lanes that lock have named it in their markers for the
+lock bound of *Link protocol*, the block counts it as lost, asks the host for
+a map of four locked lanes through its own markers, and adopts that map when
+the host's markers carry it. The block answers a host that asks for a
+recovery map before its own first adoption in the same way as in the active
+state, by switching its transmitter at its next marker. With one lane dead in
+each direction, on different lanes, both remaps run at once.
+
+With fewer than four usable receive lanes the link stays in locking. The
+block reports it in ``LANE_STATUS`` (``SHORT``, and ``LOST`` for the lanes
+counted as lost) and in the interrupt causes ``LANES_SHORT`` and ``LANE_LOST``,
+and the APB port works as usual. When enough lanes lock again, the link comes
+up with no reset. ``LANE_STATUS.NEVER_LOCKED`` shows each lane that has not
+locked since reset. The 4-lane build needs all four lanes and cannot come up
+with one of them dead.
+
 Reconfiguration
 ---------------
 
@@ -597,6 +614,11 @@ Performance
      - at least 96%
    * - degrade from x8 to x4 under full load, from the grant
      - within 1,000 cycles
+   * - end of reset to the link active, with one lane dead from reset in
+       either direction or one in each, both ends leaving reset in the same
+       cycle, PHY ready and valid 15 cycles in 16, and the cold fence
+       accepted within 500 cycles
+     - at most 3,600 cycles
 
 At x8 a flit takes four words of a PHY that is ready 15 cycles in 16, one flit
 every 4.27 cycles, or 15 GB/s of line data per direction. A credit loop of

@@ -222,6 +222,9 @@ beat delivered has index 0.
        the active map, is not locked
    * - ``lane_locked_o``
      - per lane, ``LANE_LOCKED``
+   * - ``missing_o``
+     - per lane, a lane that the receive direction waits for is not locked
+       (see *Lanes that never lock*)
    * - ``recovery_req_o``, ``recovery_map_o``
      - a recovery request in the last good marker of any locked lane, with
        the map of the lowest such lane, one cycle later
@@ -286,13 +289,25 @@ reader starts again only at a boundary where every lane of the candidate map
 holds a start word at its head. Flits lost meanwhile never reach the flit
 check.
 
-Limitations
------------
+Lanes that never lock
+---------------------
 
-Before the first map is adopted there is no active map, so ``active_lost_o``
-stays low. A lane that is silent or dead from reset never locks, no map that
-names it can be agreed, and the link stays in the locking state although the
-other lanes are good.
+Before the first adoption there is no active map, so ``active_lost_o`` stays
+low, and a lane that is dead or silent from reset keeps every map that names
+it from being agreed. ``missing_o`` therefore shows, per lane, the lanes that
+the receive direction waits for and that are not locked:
+
+* before the first adoption, a lane named by the map of the last good marker
+  of any locked lane;
+* after it, a lane of the active map or of a map announced by a locked lane of
+  the active map, the same lanes that raise ``active_lost_o``.
+
+``missing_o`` is registered, so it follows a change of ``lane_locked_o`` one
+cycle later. The reader itself does not change: it keeps waiting at each
+boundary until a map that names only locked lanes is carried by the markers.
+The lock bound, the recovery request and the lane status built on
+``missing_o`` are in *Reconfiguration and lane health*, section *Lanes lost
+before the first adoption*.
 
 Latency
 -------

@@ -191,6 +191,14 @@ Bring-up
 
 After reset a side first enters drain with the cold-start flag set. In drain the commit port presents a cold fence (``commit_fence_o`` and ``commit_cold_o`` both high), so the media side drops its uncommitted work while the lanes lock. When the media side has accepted it, the side waits in locking until its receive map is adopted, then enters sync with episode number zero and sends the cold-start flag in every control flit until it leaves sync. The resync rules are those above. The models start from drain with the lanes locked, so the order of drain and locking is not part of what they check.
 
+Every marker names the lanes of its map, and a map is adopted only once all of them are locked, so a receive lane that never locks would hold a side in bring-up for good. Before its first adoption a side therefore treats a lane as missing when the map in the last good marker of some locked lane names it and it is not locked itself. When a lane has been missing in each of 2,048 consecutive cycles (the lock bound), every missing lane counts as lost. The side then raises its recovery request in its markers, with a map of four locked lanes, as it does for an active lane lost past the recovery delay (see *Lane switch*). The partner switches its transmitter to that map at its next marker, and the side adopts the map from the markers and goes on to sync. A good lane whose first markers were hit by a burst locks two marker periods after the others, which is well inside the bound (a marker period is about 274 cycles at x8 and 548 at x4 with a PHY that takes 15 words in 16).
+
+After the first adoption the rules of *Lane switch* apply in every link state, bring-up included. A lane of the adopted map that is lost before the link is active is therefore remapped after the recovery delay, and the loss triggers no containment, because containment starts only from the active state.
+
+A side with fewer than four usable receive lanes (locked and enabled) cannot name a recovery map. It stays in bring-up and asks for a map as soon as four lanes are usable, with no reset. A side cannot see its own transmit lanes. When the partner loses one of them from reset, the side adopts the partner's map, enters sync and waits there until the partner's recovery request arrives, which it answers as in any other state. If the partner has fewer than four usable receive lanes, the side waits in sync until the partner has four, and its resync time-out reports the wait.
+
+Both ends follow these rules. The host must apply the same lock bound to its own receive lanes, and must answer a recovery request from the module in every link state, before its own first adoption included.
+
 Timeouts
 --------
 
@@ -273,7 +281,7 @@ Any other message has no effect. A request is rejected when the side is not acti
 
 A switch is in progress at a side from the grant or the request until both directions use the new map, that is, until its own transmitter has switched and its receive map is the new map. The granter also waits until the requester is heard. A side whose transmitter switches before the partner's therefore stays busy after its own switch until the partner's switch marker arrives, and a side whose partner switched first has no such window. A request for another map that arrives in this window is rejected as during any switch in progress, in the granter and in the requester role, and its number is remembered. A request for the map being switched to is ignored, because it can be a copy sent before the requester heard a lost grant. The requester goes idle on the reject and may ask again under a new number, which is granted once the window has closed. The window closes when the partner's switch marker arrives, which the switch sequences fix by position once the grant has been received, or when a recovery remap or a reset of the partner ends the switch (see below). The side stays busy until its receive map has followed so that a new request is checked against the map that the partner sends with, and so that at most one switch is in flight in each direction.
 
-When an active lane stays lost past the recovery delay, the recovery request and its map travel in the alignment markers. The partner switches its transmitter to that map at its next marker and the side adopts it from the markers and relocks. Containment runs as for any other trigger, and resync follows the relock.
+When an active lane stays lost past the recovery delay, or before the first adoption a lane stays missing past the lock bound (see *Bring-up*), the recovery request and its map travel in the alignment markers. The partner switches its transmitter to that map at its next marker, whatever its link state, and the side adopts it from the markers and relocks. Containment runs as for any other trigger, and resync follows the relock.
 
 A side answers a recovery request once. It answers again only after it has received a marker without the request or with another map. The request is still shown in the markers until the first marker after it was met, and a switch agreed in that time must not be undone by a second answer, which would end that switch at one side only.
 
@@ -306,7 +314,7 @@ The protocol was model-checked with three Murphi models, run by ``make model`` o
      - 2 classes, 4 slots, 2 slots per flit, a flit every 3 cycles, 2 triggers
      - no slot after ``L`` staged, fence only with nothing left to write, credit conservation cycle by cycle, return to active
 
-The models leave out the following: the locking state and lane lock, mid-traffic reset of one side (bring-up is checked from reset of both), slot payloads and metadata, the module's own writes to the host, responses (a write completes at the host only through resync), writes in the second class, software requests at the host, uncorrectable flits from host to module and lost flits from module to host (the rules are the same at both ends), reads, the third class, recovery remap through the markers, slow fences (the containment model sends at most two viral flits before the fence is accepted), the timeouts and sequence widths above the model sizes. The containment model uses a lost-range and ageing threshold of 7 flits in a sequence space of 8 in place of 2048 in 4096. This is sound because ``L`` is at least one flit behind the payload stop whenever a write is outstanding, and the model finds no misclassified write at that size. Limit changes in the active state are checked only in the pipeline model. The switch model replaces the resync handshake with one step once both sides are in contain.
+The models leave out the following: the locking state and lane lock, lanes that never lock and the lock bound, mid-traffic reset of one side (bring-up is checked from reset of both), slot payloads and metadata, the module's own writes to the host, responses (a write completes at the host only through resync), writes in the second class, software requests at the host, uncorrectable flits from host to module and lost flits from module to host (the rules are the same at both ends), reads, the third class, recovery remap through the markers (before and after the first adoption), slow fences (the containment model sends at most two viral flits before the fence is accepted), the timeouts and sequence widths above the model sizes. The containment model uses a lost-range and ageing threshold of 7 flits in a sequence space of 8 in place of 2048 in 4096. This is sound because ``L`` is at least one flit behind the payload stop whenever a write is outstanding, and the model finds no misclassified write at that size. Limit changes in the active state are checked only in the pipeline model. The switch model replaces the resync handshake with one step once both sides are in contain.
 
 The latest results are below. The switch and pipeline figures were measured by ``make model``. The containment figure comes from the same verifier run with a longer time limit, because its run does not end within five minutes.
 

@@ -290,6 +290,55 @@ request. A request that still waits for its answer goes on. A switch of the
 own transmitter that is already planned still lands at its marker, and no
 local request starts before it has.
 
+Lanes lost before the first adoption
+------------------------------------
+
+While ``rx_map_i`` is zero (no map adopted since reset) the unit counts the
+cycles in a row in which ``rx_missing_i`` names a lane, that is, a lane named
+in the markers of a locked lane that is not locked itself. A cycle with no
+missing lane clears the count, and so does the first adoption. Once the count
+has reached the lock bound of *Link protocol* (section *Bring-up*), every lane
+of ``rx_missing_i`` counts as lost, and in the next cycle the unit raises
+``tx_recovery_req_o`` with the chosen map of lane health. Before any flit is
+decoded every window count is zero, so that map holds the four lowest healthy
+locked lanes (lanes 1 to 4 when lane 0 is dead, for example). From there on
+the request behaves as after an adoption. It stays up until ``rx_map_i``
+equals its map with no active lane lost, ``recovery_remap_o`` then pulses, and
+the map is chosen again while the request is up if one of its lanes loses
+lock. A recovery delay of zero turns this request off as well, and the 4-lane
+build never makes it. If no four healthy lanes exist, no request is made until
+they do.
+
+The partner's recovery request is answered in every link state, as given in
+*Recovery remap*, so a host that lost a lane toward it from reset is answered
+in bring-up.
+
+Lane status
+-----------
+
+``lane_lost_o`` and ``lanes_short_o`` are levels for the registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - high
+   * - ``lane_lost_o[l]``
+     - lane ``l`` is in ``rx_missing_i`` and counts as lost. Before the first
+       adoption that is once the count above has reached the lock bound.
+       After it, a lane of ``rx_missing_i`` counts as lost in the cycles in
+       which the loss of an active lane has lasted more than
+       ``recovery_delay_i`` cycles, or any number of cycles when the delay is
+       zero.
+   * - ``lanes_short_o``
+     - fewer than four lanes have been usable (locked and enabled) in every
+       cycle for at least the lock bound, so no map can be adopted or kept
+
+Both outputs are registered. Each rises at most 2 cycles after its condition
+starts, and falls at most 3 cycles after a lane locks that ends the condition.
+The 4-lane build needs all four lanes, so a lane dead from reset there shows
+in both outputs and the link stays in bring-up.
+
 Limits
 ------
 
@@ -319,6 +368,9 @@ Ports
    * - ``rx_recovery_req_i``, ``rx_recovery_map_i``
      - in
      - the partner's recovery request from its markers
+   * - ``rx_missing_i``
+     - in
+     - per lane, a lane that the receive framer waits for is not locked
    * - ``tx_map_i``, ``tx_marker_i``, ``tx_flit_pos_i``
      - in
      - transmit map, marker built this cycle, position of the flit started
@@ -355,6 +407,12 @@ Ports
    * - ``degrade_request_o``
      - out
      - a lane of the receive map is over the threshold
+   * - ``lane_lost_o``
+     - out
+     - per lane, the lane counts as lost (see *Lane status*)
+   * - ``lanes_short_o``
+     - out
+     - fewer than four usable lanes past the lock bound
 
 Verification
 ------------
