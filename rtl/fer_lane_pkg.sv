@@ -20,6 +20,11 @@ package fer_lane_pkg;
   localparam int unsigned SilenceLimit = 5;
   localparam int unsigned SilenceCountW = 3;
 
+  // cycles a lane named by the locked lanes may stay unlocked before the first
+  // adoption, about seven marker periods at x8 and four at x4
+  localparam int unsigned LockBound = 2048;
+  localparam int unsigned LockWaitW = 12;
+
   typedef enum logic [1:0] {
     LANE_SEARCH  = 2'd0,
     LANE_CONFIRM = 2'd1,

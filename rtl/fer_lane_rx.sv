@@ -27,6 +27,7 @@ module fer_lane_rx
     output logic      [NUM_LANES-1:0] lane_locked_o,
     output logic                      map_locked_o,
     output logic                      active_lost_o,
+    output logic      [NUM_LANES-1:0] missing_o,
     output logic                      recovery_req_o,
     output lane_map_t                 recovery_map_o,
     output logic                      skew_error_o
@@ -81,6 +82,8 @@ module fer_lane_rx
   logic                                                              stall;
   logic                                                              stuck;
   lane_map_t                                                         named;
+  lane_map_t                                                         awaited;
+  lane_map_t                                                         missing_q;
   logic        [   BeatBits-1:0]                                     beat_d;
   logic        [   BeatIdxW-1:0]                                     beat_idx_d;
 
@@ -233,6 +236,25 @@ module fer_lane_rx
     end
   end
 
+  // Before the first adoption every locked lane names the lanes it waits for,
+  // so a lane that never locks still shows as missing.
+  always_comb begin
+    awaited = named;
+    if (map_q == '0) begin
+      for (int lane = 0; lane < int'(MaxLanes); lane++) begin
+        if (locked[lane]) awaited = awaited | lane_map[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      missing_q <= '0;
+    end else begin
+      missing_q <= awaited & ~locked;
+    end
+  end
+
   // remap to logical lanes and gather the beat
   for (genvar slot = 0; slot < MaxLanes; slot++) begin : g_slot
     localparam int unsigned Logical = slot % NarrowLanes;
@@ -278,6 +300,7 @@ module fer_lane_rx
   assign lane_locked_o = locked[NUM_LANES-1:0];
   assign map_locked_o = run && !lost;
   assign active_lost_o = (named & ~locked) != '0;
+  assign missing_o = missing_q[NUM_LANES-1:0];
   assign recovery_req_o = recovery_req_q;
   assign recovery_map_o = recovery_map_q;
   assign skew_error_o = skew_error_q;
@@ -321,5 +344,7 @@ module fer_lane_rx
                     run && !at_boundary && (&(~gate | (locked & enough & aligned))), read)
   `FER_ASSERT_IMPLY(rx_beat_lanes_locked_a, read, (gate & ~locked) == '0)
   `FER_ASSERT_KNOWN(rx_status_known_a, {beat_valid_o, map_locked_o, lane_locked_o, skew_error_o})
+  `FER_ASSERT(rx_missing_unlocked_a, (missing_q & $past(locked)) == '0)
+  `FER_ASSERT_IMPLY(rx_missing_active_a, active_lost_o, ##1 (missing_q != '0))
 
 endmodule

@@ -109,6 +109,7 @@ module fer_link
   logic        [ NUM_LANES-1:0]                    rx_lane_locked;
   logic                                            rx_map_locked;
   logic                                            rx_active_lost;
+  logic        [ NUM_LANES-1:0]                    rx_missing;
   logic                                            rx_recovery_req;
   lane_map_t                                       rx_recovery_map;
   logic                                            rx_skew_error;
@@ -249,6 +250,7 @@ module fer_link
       .lane_locked_o      (rx_lane_locked),
       .map_locked_o       (rx_map_locked),
       .active_lost_o      (rx_active_lost),
+      .missing_o          (rx_missing),
       .recovery_req_o     (rx_recovery_req),
       .recovery_map_o     (rx_recovery_map),
       .skew_error_o       (rx_skew_error)
@@ -373,6 +375,7 @@ module fer_link
       .rx_map_i          (rx_map),
       .rx_lane_locked_i  (rx_lane_locked),
       .rx_active_lost_i  (rx_active_lost),
+      .rx_missing_i      (rx_missing),
       .rx_recovery_req_i (rx_recovery_req),
       .rx_recovery_map_i (rx_recovery_map),
       .tx_map_i          (tx_map),

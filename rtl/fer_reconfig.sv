@@ -3,6 +3,8 @@
 module fer_reconfig
   import fer_pkg::*;
   import fer_reconfig_pkg::*;
+  import fer_lane_pkg::LockBound;
+  import fer_lane_pkg::LockWaitW;
 #(
     parameter int unsigned NUM_LANES = 8
 ) (
@@ -18,6 +20,7 @@ module fer_reconfig
     input lane_map_t                 rx_map_i,
     input logic      [NUM_LANES-1:0] rx_lane_locked_i,
     input logic                      rx_active_lost_i,
+    input logic      [NUM_LANES-1:0] rx_missing_i,
     input logic                      rx_recovery_req_i,
     input lane_map_t                 rx_recovery_map_i,
 
@@ -338,6 +341,25 @@ module fer_reconfig
 
   assign overdue = rx_active_lost_i && (recovery_delay_i != '0)
       && (lost_cycles_q >= recovery_delay_i);
+
+  // Before the first adoption no lane is active, so a lane that the locked
+  // lanes name and that never locks is counted against the lock bound instead.
+  logic [LockWaitW-1:0] lock_wait_q;
+  logic                 unadopted;
+  logic                 lock_late;
+
+  assign unadopted = rx_map_i == '0;
+  assign lock_late = unadopted && (rx_missing_i != '0) && (lock_wait_q == LockWaitW'(LockBound));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_wait_q <= '0;
+    end else if (!unadopted || (rx_missing_i == '0)) begin
+      lock_wait_q <= '0;
+    end else if (lock_wait_q != LockWaitW'(LockBound)) begin
+      lock_wait_q <= lock_wait_q + LockWaitW'(1);
+    end
+  end
   assign own_recovered = recovery_req_q && (rx_map_i == recovery_map_q) && !rx_active_lost_i;
 
   // A lane of the requested map that loses lock before the partner has taken
@@ -359,7 +381,8 @@ module fer_reconfig
       end
       if (own_recovered) begin
         recovery_req_q <= 1'b0;
-      end else if (!recovery_req_q && overdue && (health_map != '0) && (NUM_LANES == 8)) begin
+      end else if (!recovery_req_q && (overdue || (lock_late && (recovery_delay_i != '0)))
+                   && (health_map != '0) && (NUM_LANES == 8)) begin
         recovery_req_q <= 1'b1;
         recovery_map_q <= health_map;
       end else if (recovery_req_q && recovery_lane_lost && (health_map != '0)) begin
@@ -447,8 +470,35 @@ module fer_reconfig
   assign switch_done_o = done_q;
   assign recovery_remap_o = remap_q;
 
-  assign lane_lost_o = '0;
-  assign lanes_short_o = 1'b0;
+  // lane status
+  logic [NUM_LANES-1:0] lane_lost_q;
+  logic                 few_q;
+  logic [LockWaitW-1:0] short_wait_q;
+  logic                 lanes_short_q;
+  logic                 past_delay;
+
+  assign past_delay = rx_active_lost_i && (lost_cycles_q >= recovery_delay_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_lost_q <= '0;
+      few_q <= 1'b0;
+      short_wait_q <= '0;
+      lanes_short_q <= 1'b0;
+    end else begin
+      lane_lost_q <= (lock_late || (!unadopted && past_delay)) ? rx_missing_i : '0;
+      few_q <= map_width(usable_lanes) < 4'd4;
+      if (!few_q) begin
+        short_wait_q <= '0;
+      end else if (short_wait_q != LockWaitW'(LockBound)) begin
+        short_wait_q <= short_wait_q + LockWaitW'(1);
+      end
+      lanes_short_q <= few_q && (short_wait_q == LockWaitW'(LockBound));
+    end
+  end
+
+  assign lane_lost_o = lane_lost_q;
+  assign lanes_short_o = lanes_short_q;
   assign sw_rcfg_dropped_o = 1'b0;
   assign degrade_request_o = health_degrade;
 
@@ -467,5 +517,11 @@ module fer_reconfig
   `FER_COVER(grant_past_switch_c, state_q == SWITCH_GRANT && !sched_armed)
   `FER_COVER(reject_again_c, partner_request && rejected_before)
   `FER_COVER(recovery_answered_c, answer_done)
+  `FER_ASSERT(lost_was_missing_a, (lane_lost_o & ~$past(rx_missing_i)) == '0)
+  `FER_ASSERT_IMPLY(lock_late_requests_a,
+                    lock_late && (recovery_delay_i != '0) && (health_map != '0) && (NUM_LANES == 8),
+                    ##1 tx_recovery_req_o)
+  `FER_COVER(lock_late_c, lock_late)
+  `FER_COVER(lanes_short_c, lanes_short_o)
 
 endmodule
