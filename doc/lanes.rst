@@ -372,9 +372,18 @@ one of those markers delays it.
        with no lost beat and no skew error), an active lane silent at a random
        point, and a lane silent from the marker that announces x8 (the lost
        lane is reported while the old x4 map stays active)
+   * - ``lanes_dead``
+     - a random lane dead (stuck data) or silent from reset: the other lanes
+       lock, ``missing_o`` names the lane alone and no map is adopted, then an
+       x4 map without it is adopted with no lane missing, and x8 once the lane
+       relocks
+   * - ``lanes_dead_narrow``
+     - the same on the 4-lane build, where no map is adopted until the lane
+       returns
 
 The first six tests were run with the lane modules alone, on seeds 1 to 3, in
 the simulator and in Verilator. Every run passed, with a latency of exactly 2
 cycles on every beat (between 1,790 and 8,953 beats per run). ``make test``
-runs all eight with the full RTL list in the simulator, ``lanes_silence`` on
-seeds 1 to 6, and every run passed with a latency of exactly 2 cycles.
+runs all ten with the full RTL list in the simulator, ``lanes_silence`` on
+seeds 1 to 6, ``lanes_dead`` on seeds 1 to 4 and ``lanes_dead_narrow`` on
+seeds 1 and 2, and every run passed with a latency of exactly 2 cycles.

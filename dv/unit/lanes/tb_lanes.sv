@@ -53,6 +53,7 @@ module tb_lanes
   logic      [NUM_LANES-1:0]                   rx_lane_locked;
   logic                                        rx_map_locked;
   logic                                        rx_active_lost;
+  logic      [NUM_LANES-1:0]                   rx_missing;
   logic                                        rx_recovery_req;
   lane_map_t                                   rx_recovery_map;
   logic                                        rx_skew_error;
@@ -120,6 +121,7 @@ module tb_lanes
       .lane_locked_o      (rx_lane_locked),
       .map_locked_o       (rx_map_locked),
       .active_lost_o      (rx_active_lost),
+      .missing_o          (rx_missing),
       .recovery_req_o     (rx_recovery_req),
       .recovery_map_o     (rx_recovery_map),
       .skew_error_o       (rx_skew_error)
@@ -892,6 +894,62 @@ module tb_lanes
     wait_markers(4);
   endtask
 
+  // A lane dead or silent from reset is missing once the other lanes lock,
+  // no map that names it is adopted, and a map without it is.
+  task automatic scenario_dead_from_reset;
+    int lane;
+    int markers;
+    bit silent_lane;
+    lane_map_t dead;
+    lane_map_t map_a;
+    lane = $urandom_range(0, NUM_LANES - 1);
+    silent_lane = $urandom_range(0, 1);
+    dead = '0;
+    dead[lane] = 1'b1;
+    if (silent_lane) u_channel.silent[lane] = 1'b1;
+    else u_channel.stuck[lane] = 1'b1;
+    $display("lane %0d %s from reset", lane, silent_lane ? "silent" : "dead");
+
+    markers = 0;
+    settle(2);
+    while ((lane_map_t'(rx_lane_locked) | dead) != FullMap && markers < 4) begin
+      settle(1);
+      markers++;
+    end
+    check((lane_map_t'(rx_lane_locked) | dead) == FullMap && !rx_lane_locked[lane], $sformatf(
+          "locked lanes %b with lane %0d dead", rx_lane_locked, lane));
+    settle(1);
+    check(rx_map == '0 && !rx_map_locked && !rx_active_lost,
+          "a map naming the dead lane was adopted");
+    check(lane_map_t'(rx_missing) == dead, $sformatf("missing %b, expected %b", rx_missing, dead));
+
+    if (NUM_LANES == 8) begin
+      map_a = narrow_map(lane, 1'b0, '0);
+      next_map = map_a;
+      wait_markers(1);
+      wait_map_locked(map_a, 1500);
+      check(sb_syncs == 1, "the first adoption did not start the beats");
+      wait_cycles(2);
+      check(rx_missing == '0 && !rx_active_lost, "a lane missing after the map without it");
+    end else begin
+      settle(3);
+      check(rx_map == '0 && lane_map_t'(rx_missing) == dead,
+            "the 4-lane build adopted a map with a lane dead");
+    end
+
+    u_channel.stuck[lane]  = 1'b0;
+    u_channel.silent[lane] = 1'b0;
+    if (NUM_LANES == 8) begin
+      wait_relock(lane, "dead lane relocks once its words return");
+      switch_map(FullMap);
+    end else begin
+      wait_map_locked(FullMap, 2500);
+      check(sb_syncs == 1, "the first adoption did not start the beats");
+    end
+    check(rx_missing == '0, "a lane missing at x8 with every lane locked");
+    wait_markers(6);
+  endtask
+
   initial begin
     int max_skew;
     errors = 0;
@@ -946,6 +1004,7 @@ module tb_lanes
       "narrow_build": scenario_narrow_build();
       "silence": scenario_silence();
       "marker_switch": scenario_marker_switch();
+      "dead_from_reset": scenario_dead_from_reset();
       default: begin
         errors++;
         $error("unknown scenario %s", scenario);

@@ -46,3 +46,16 @@ lanes_marker_switch.files := dv/unit/lanes/tb.f
 lanes_marker_switch.top := tb_lanes
 lanes_marker_switch.seeds := 1 2 3
 lanes_marker_switch.args := +scenario=marker_switch
+
+TESTS += lanes_dead
+lanes_dead.files := dv/unit/lanes/tb.f
+lanes_dead.top := tb_lanes
+lanes_dead.seeds := 1 2 3 4
+lanes_dead.args := +scenario=dead_from_reset
+
+TESTS += lanes_dead_narrow
+lanes_dead_narrow.files := dv/unit/lanes/tb.f
+lanes_dead_narrow.top := tb_lanes
+lanes_dead_narrow.seeds := 1 2
+lanes_dead_narrow.params := NUM_LANES=4
+lanes_dead_narrow.args := +scenario=dead_from_reset

@@ -34,6 +34,7 @@ module tb_reconfig;
   lane_map_t rx_map;
   logic [NUM_LANES-1:0] rx_lane_locked;
   logic rx_active_lost;
+  logic [NUM_LANES-1:0] rx_missing;
   logic rx_recovery_req;
   lane_map_t rx_recovery_map;
   lane_map_t tx_map;
@@ -91,6 +92,7 @@ module tb_reconfig;
       .rx_map_i          (rx_map),
       .rx_lane_locked_i  (rx_lane_locked),
       .rx_active_lost_i  (rx_active_lost),
+      .rx_missing_i      (rx_missing),
       .rx_recovery_req_i (rx_recovery_req),
       .rx_recovery_map_i (rx_recovery_map),
       .tx_map_i          (tx_map),
@@ -370,6 +372,7 @@ module tb_reconfig;
     rx_map = FullMap;
     rx_lane_locked = '1;
     rx_active_lost = 1'b0;
+    rx_missing = '0;
     rx_recovery_req = 1'b0;
     rx_recovery_map = '0;
     link_state = LINK_ACTIVE;
@@ -1321,6 +1324,144 @@ module tb_reconfig;
     stream_on = 1'b0;
   endtask
 
+  // Before the first adoption a lane named by the locked lanes that stays
+  // unlocked for the lock bound counts as lost and is remapped away.
+  localparam int LockBoundCycles = 2048;
+
+  task automatic hold_missing(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic test_lock_bound();
+    localparam int DeadLane = NUM_LANES == 8 ? 3 : 2;
+    lane_map_t expected;
+    logic [NUM_LANES-1:0] dead;
+    $display("lock bound: a lane dead from reset, in bring-up");
+    dead = '0;
+    dead[DeadLane] = 1'b1;
+    reset_dut();
+    rx_map = '0;
+    link_state = LINK_LOCKING;
+    recovery_delay = 16'd512;
+    rx_lane_locked = ~dead;
+
+    // a gap in the missing lanes starts the count again
+    @(negedge clk);
+    rx_missing = dead;
+    hold_missing(LockBoundCycles - 10);
+    rx_missing = '0;
+    @(negedge clk);
+    rx_missing = dead;
+    hold_missing(LockBoundCycles);
+    check(!tx_recovery_req && lane_lost == '0, "lock bound: lost before the bound");
+    @(negedge clk);
+    check(lane_lost == dead, $sformatf("lock bound: lost %b, expected %b", lane_lost, dead));
+    if (NUM_LANES == 8) begin
+      expected = model_choice();
+      check(expected == 8'h17, $sformatf("lock bound: model chose %h", expected));
+      check(
+          tx_recovery_req && tx_recovery_map == expected, $sformatf(
+          "lock bound: request %0b for %h, expected %h", tx_recovery_req, tx_recovery_map, expected
+          ));
+
+      // the partner takes the map and it is adopted
+      repeat (50) @(negedge clk);
+      rx_map = tx_recovery_map;
+      rx_missing = '0;
+      repeat (4) @(negedge clk);
+      check(!tx_recovery_req && remap_pulses == 1 && lane_lost == '0,
+            "lock bound: request not closed by the adoption");
+    end else begin
+      hold_missing(200);
+      check(!tx_recovery_req, "lock bound: the 4-lane build asked for a remap");
+      check(lanes_short && lane_lost == dead, "lock bound: 4-lane build not short");
+    end
+
+    // with recovery off the lane is reported and nothing is asked
+    reset_dut();
+    rx_map = '0;
+    link_state = LINK_LOCKING;
+    recovery_delay = '0;
+    rx_lane_locked = ~dead;
+    @(negedge clk);
+    rx_missing = dead;
+    hold_missing(LockBoundCycles + 2);
+    check(lane_lost == dead && !tx_recovery_req, "lock bound: recovery off");
+
+    // fewer than four lanes, then enough of them lock again
+    if (NUM_LANES == 8) begin
+      reset_dut();
+      rx_map = '0;
+      link_state = LINK_LOCKING;
+      recovery_delay = 16'd512;
+      rx_lane_locked = 8'h07;
+      @(negedge clk);
+      rx_missing = 8'hf8;
+      hold_missing(LockBoundCycles);
+      check(!lanes_short && !tx_recovery_req, "lock bound: short or request before the bound");
+      hold_missing(2);
+      check(lanes_short && lane_lost == 8'hf8 && !tx_recovery_req, $sformatf(
+            "lock bound: three lanes gave short %0b lost %b request %0b",
+            lanes_short,
+            lane_lost,
+            tx_recovery_req
+            ));
+      hold_missing(200);
+      check(lanes_short && !tx_recovery_req, "lock bound: a request with three lanes");
+      rx_lane_locked = 8'h27;
+      hold_missing(1);
+      rx_missing = 8'hd8;
+      hold_missing(1);
+      check(!lanes_short, "lock bound: short did not fall");
+      hold_missing(6);
+      expected = model_choice();
+      check(
+          expected == 8'h27 && tx_recovery_req && tx_recovery_map == expected && lane_lost == 8'hd8,
+          $sformatf(
+          "lock bound: after the relock request %0b for %h, lost %b",
+          tx_recovery_req,
+          tx_recovery_map,
+          lane_lost
+          ));
+    end
+
+    // after an adoption a lost active lane is reported past the recovery delay
+    reset_dut();
+    recovery_delay = 16'd100;
+    @(negedge clk);
+    rx_lane_locked = ~dead;
+    rx_active_lost = 1'b1;
+    rx_missing = dead;
+    hold_missing(100);
+    check(lane_lost == '0, "lost: reported within the delay");
+    hold_missing(1);
+    check(lane_lost == dead, "lost: not reported past the delay");
+    rx_lane_locked = '1;
+    rx_active_lost = 1'b0;
+    rx_missing = '0;
+    hold_missing(3);
+    check(lane_lost == '0, "lost: still reported after the relock");
+
+    // the partner's recovery request is answered in bring-up
+    if (NUM_LANES == 8) begin
+      int markers;
+      reset_dut();
+      rx_map = '0;
+      link_state = LINK_LOCKING;
+      remap_pulses = 0;
+      @(negedge clk);
+      rx_recovery_req = 1'b1;
+      rx_recovery_map = 8'hf0;
+      markers = u_framer.markers;
+      while (u_framer.markers == markers) @(negedge clk);
+      check(u_framer.marker_map[markers] == 8'hf0, $sformatf(
+            "lock bound: marker in bring-up carried %h", u_framer.marker_map[markers]));
+      repeat (4) @(negedge clk);
+      check(remap_pulses == 1 && tx_map == 8'hf0, "lock bound: answer in bring-up not reported");
+      rx_recovery_req = 1'b0;
+    end
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -1337,6 +1478,7 @@ module tb_reconfig;
     test_both();
     test_window();
     test_recovery();
+    test_lock_bound();
     $display("x8 to x4 from grant to done: at most %0d cycles", worst_degrade);
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 100) $display("TEST PASSED");
