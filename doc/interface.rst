@@ -615,8 +615,8 @@ Performance
    * - degrade from x8 to x4 under full load, from the grant
      - within 1,000 cycles
    * - end of reset to the link active, with one lane dead from reset in
-       either direction or one in each, both ends leaving reset in the same
-       cycle, PHY ready and valid 15 cycles in 16, and the cold fence
+       either direction or one in each, the host out of reset no later than
+       the block, PHY ready and valid 15 cycles in 16, and the cold fence
        accepted within 500 cycles
      - at most 3,600 cycles
 

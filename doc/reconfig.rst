@@ -334,8 +334,10 @@ Lane status
      - fewer than four lanes have been usable (locked and enabled) in every
        cycle for at least the lock bound, so no map can be adopted or kept
 
-Both outputs are registered. Each rises at most 2 cycles after its condition
-starts, and falls at most 3 cycles after a lane locks that ends the condition.
+Both outputs are registered. ``lane_lost_o[l]`` rises in the cycle after
+lane ``l`` counts as lost, and ``lanes_short_o`` at most 3 cycles after the
+lock bound has passed. Each falls at most 2 cycles after the lock of a lane
+that ends its condition.
 The 4-lane build needs all four lanes, so a lane dead from reset there shows
 in both outputs and the link stays in bring-up.
 
@@ -461,10 +463,18 @@ checks:
   the transmitter away, and answered again after it has dropped;
 * the recovery map chosen again when a lane of it loses lock, a switch ended
   by the partner's cold-start flag, and a reject of a request for the map
-  already used in both directions.
+  already used in both directions;
+* before the first adoption, a lane missing for the lock bound and not one
+  cycle less, the count started again by a cycle with no lane missing, the
+  request and ``lane_lost_o`` in the next cycle with the model's map, the
+  request closed by the adoption of its map, no request with a recovery delay
+  of zero, ``lanes_short_o`` with three usable lanes and no request until a
+  fourth lane locks, ``lane_lost_o`` after an adoption past the recovery
+  delay and not at it, and the partner's request answered in bring-up.
 
 The 4-lane build runs the same tests and checks that nothing is requested or
-granted. For an x8 to x4 switch requested by this side, the test checks that
+granted, and that a lane dead from reset shows in ``lane_lost_o`` and
+``lanes_short_o``. For an x8 to x4 switch requested by this side, the test checks that
 ``switch_done_o`` follows the partner's grant within the specification's
 1,000 cycles, with a partner whose transmitter switches at most 40 cycles
 after the module's. The degrade under full load with the partner's real loop
