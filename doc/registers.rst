@@ -143,6 +143,14 @@ Register map
      - ``TX_CREDIT``
      - RO
      - transmit credits per class
+   * - 0x08C
+     - ``LANE_STATUS``
+     - RO
+     - lanes never locked, lanes lost, too few lanes
+   * - 0x090
+     - ``EVENT_STATUS``
+     - W1C
+     - sticky event flags
    * - 0x0A0
      - ``ERR_LOG``
      - W1C, RO
@@ -481,6 +489,65 @@ Status
      - 0
      - persistent flush class
 
+.. list-table:: ``LANE_STATUS``, 0x08C
+   :header-rows: 1
+
+   * - field
+     - bits
+     - type
+     - reset
+     - description
+   * - ``NEVER_LOCKED``
+     - ``NUM_LANES`` - 1 to 0
+     - RO
+     - all ones
+     - the lane has not been marker-locked since reset
+   * - ``LOST``
+     - 7 + ``NUM_LANES`` to 8
+     - RO
+     - 0
+     - the lane is counted lost past the specification's bound
+       (``lane_lost_i``)
+   * - ``SHORT``
+     - 16
+     - RO
+     - 0
+     - the receive direction has fewer than four usable lanes past that bound
+       (``lanes_short_i``)
+
+A ``NEVER_LOCKED`` bit reads 1 from reset until the first cycle in which
+``rx_lane_locked_i`` is high for its lane, and 0 from that cycle until the
+next reset, whatever the lock does later. It is kept by the register block
+itself, and a lane disabled in ``LANE_EN`` still reports. ``LOST`` and
+``SHORT`` show their inputs as they are in the setup phase of the read, like
+the other status fields. A ``LOST`` bit names a physical lane of the active
+receive map, or before the first map adoption a lane of the map announced in
+the markers of the locked lanes. While ``SHORT`` is set the link stays in
+bring-up.
+
+.. list-table:: ``EVENT_STATUS``, 0x090
+   :header-rows: 1
+
+   * - field
+     - bits
+     - type
+     - reset
+     - description
+   * - ``SWITCH_DROPPED``
+     - 0
+     - W1C
+     - 0
+     - a software reconfiguration request was dropped because a switch was in
+       progress
+
+``SWITCH_DROPPED`` is set by a pulse on ``sw_rcfg_dropped_i`` and stays set
+until software writes 1 to it. It is set in the second cycle after the pulse,
+with the same timing as an interrupt cause. A write of 1 clears it at the end
+of the access phase, and no pulse is lost to a clear. A pulse in the cycle
+before the access phase keeps the bit set through the clear, and a pulse in
+the access phase sets it again one cycle later, in the second cycle after the
+pulse as usual. ``SWITCH_DROPPED`` raises no interrupt.
+
 Error log
 ---------
 
@@ -642,6 +709,12 @@ cause set. Both registers have the fields below, with reset value 0.
    * - ``LINK_UP``
      - 10
      - the link state entering active
+   * - ``LANE_LOST``
+     - 11
+     - a lane newly counted lost, a rising edge of any bit of ``lane_lost_i``
+   * - ``LANES_SHORT``
+     - 12
+     - rising edge of ``lanes_short_i``
 
 Counters
 --------
