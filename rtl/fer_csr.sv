@@ -168,9 +168,8 @@ module fer_csr
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  function automatic logic write_to(input logic [WordAddrW-1:0] addr, input logic ok,
-                                    input logic [WordAddrW-1:0] reg_addr);
-    return ok && (addr == reg_addr);
+  function automatic logic write_to(input logic [WordAddrW-1:0] reg_addr);
+    return write_ok && (write_addr_q == reg_addr);
   endfunction
 
   logic [2:0] wdata_set;
@@ -202,27 +201,27 @@ module fer_csr
       sw_contain_q <= 1'b0;
       sw_rcfg_q <= 1'b0;
     end else begin
-      sw_contain_q <= write_to(write_addr_q, write_ok, RegCommand) && wdata_set[0];
-      sw_rcfg_q <= write_to(write_addr_q, write_ok, RegCommand) && wdata_set[1];
-      if (write_to(write_addr_q, write_ok, RegCtrl) && pstrb_i[0]) begin
+      sw_contain_q <= write_to(RegCommand) && wdata_set[0];
+      sw_rcfg_q <= write_to(RegCommand) && wdata_set[1];
+      if (write_to(RegCtrl) && pstrb_i[0]) begin
         link_enable_q <= pwdata_i[0];
       end
-      if (write_to(write_addr_q, write_ok, RegRcfgMap)) begin
+      if (write_to(RegRcfgMap)) begin
         rcfg_map_q <= lane_map_t'(merge(ApbDataW'(rcfg_map_q), pwdata_i, byte_mask));
       end
-      if (write_to(write_addr_q, write_ok, RegLaneEnable)) begin
+      if (write_to(RegLaneEnable)) begin
         lane_enable_q <= NUM_LANES'(merge(ApbDataW'(lane_enable_q), pwdata_i, byte_mask));
       end
-      if (write_to(write_addr_q, write_ok, RegSwitchMargin)) begin
+      if (write_to(RegSwitchMargin)) begin
         switch_margin_q <= (margin_written < SwitchMarginMin) ? SwitchMarginMin : margin_written;
       end
-      if (write_to(write_addr_q, write_ok, RegRecoveryDelay)) begin
+      if (write_to(RegRecoveryDelay)) begin
         recovery_delay_q <= 16'(merge(ApbDataW'(recovery_delay_q), pwdata_i, byte_mask));
       end
-      if (write_to(write_addr_q, write_ok, RegFenceTimeout)) begin
+      if (write_to(RegFenceTimeout)) begin
         fence_timeout_q <= 16'(merge(ApbDataW'(fence_timeout_q), pwdata_i, byte_mask));
       end
-      if (write_to(write_addr_q, write_ok, RegResyncTimeout)) begin
+      if (write_to(RegResyncTimeout)) begin
         resync_timeout_q <= 16'(merge(ApbDataW'(resync_timeout_q), pwdata_i, byte_mask));
       end
     end
@@ -255,7 +254,8 @@ module fer_csr
   logic [LimitSumW-1:0] limit_sum;
 
   assign bucket_written = 16'(merge(ApbDataW'(bucket_shadow_q), pwdata_i, byte_mask));
-  assign commit_write = write_to(write_addr_q, write_ok, RegCommand) && wdata_set[2];
+
+  always_comb commit_write = write_to(RegCommand) && wdata_set[2];
 
   // A commit waits for the next received flit while one can arrive, and
   // applies at once otherwise.
@@ -291,14 +291,14 @@ module fer_csr
       commit_refused_q <= 1'b0;
       limit_apply_q <= 1'b0;
     end else begin
-      if (write_to(write_addr_q, write_ok, RegHealthThreshold)) begin
+      if (write_to(RegHealthThreshold)) begin
         threshold_shadow_q <= 8'(merge(ApbDataW'(threshold_shadow_q), pwdata_i, byte_mask));
       end
-      if (write_to(write_addr_q, write_ok, RegBucketFlits)) begin
+      if (write_to(RegBucketFlits)) begin
         bucket_shadow_q <= (bucket_written == '0) ? 16'd1 : bucket_written;
       end
       for (int c = 0; c < NumClasses; c++) begin
-        if (write_to(write_addr_q, write_ok, RegLimitBase + WordAddrW'(c))) begin
+        if (write_to(RegLimitBase + WordAddrW'(c))) begin
           limit_shadow_q[c] <= credit_t'(merge(ApbDataW'(limit_shadow_q[c]), pwdata_i, byte_mask));
         end
       end
@@ -338,8 +338,10 @@ module fer_csr
   cause_e cause_log;
   logic [LogCountW-1:0] cause_count;
 
-  assign err_clear = write_to(write_addr_q, write_ok, RegErrLog) && wdata_set[0];
-  assign cause_clear = write_to(write_addr_q, write_ok, RegCauseLog) && wdata_set[0];
+  always_comb begin
+    err_clear   = write_to(RegErrLog) && wdata_set[0];
+    cause_clear = write_to(RegCauseLog) && wdata_set[0];
+  end
 
   fer_csr_log #(
       .COUNT_W(LogCountW)
@@ -525,7 +527,7 @@ module fer_csr
   // apb
   `FER_ASSERT_IMPLY(apb_enable_after_select_a, psel_i && !penable_i, ##1 psel_i && penable_i)
   `FER_ASSERT_HOLD(apb_access_hold_a, psel_i && penable_i, pready_o, {paddr_i, pwrite_i, pwdata_i,
-                                                                  pstrb_i})
+                                                                      pstrb_i})
   `FER_ASSERT_IMPLY(write_addr_held_a, access, write_addr_q == word_addr)
   `FER_ASSERT_KNOWN(apb_outputs_known_a, {pready_o, pslverr_o, irq_o})
 
