@@ -94,6 +94,7 @@ module fer_csr
   localparam logic [WordAddrW-1:0] RegLinkStatus = WordAddrW'('h080 >> 2);
   localparam logic [WordAddrW-1:0] RegMapStatus = WordAddrW'('h084 >> 2);
   localparam logic [WordAddrW-1:0] RegTxCredit = WordAddrW'('h088 >> 2);
+  localparam logic [WordAddrW-1:0] RegLaneStatus = WordAddrW'('h08c >> 2);
   localparam logic [WordAddrW-1:0] RegErrLog = WordAddrW'('h0a0 >> 2);
   localparam logic [WordAddrW-1:0] RegErrSyndrome = WordAddrW'('h0a4 >> 2);
   localparam logic [WordAddrW-1:0] RegErrCount = WordAddrW'('h0a8 >> 2);
@@ -321,6 +322,20 @@ module fer_csr
   assign class_limit_o = limit_q;
   assign limit_apply_o = limit_apply_q;
 
+  // lanes never locked since reset
+  logic [NUM_LANES-1:0] never_locked_q;
+  logic [NUM_LANES-1:0] never_locked;
+
+  assign never_locked = never_locked_q & ~rx_lane_locked_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      never_locked_q <= '1;
+    end else begin
+      never_locked_q <= never_locked;
+    end
+  end
+
   // error and cause log
   logic err_clear;
   logic cause_clear;
@@ -401,7 +416,10 @@ module fer_csr
       .recovery_remap_i (recovery_remap_i),
       .degrade_request_i(degrade_request_i),
       .rx_skew_error_i  (rx_skew_error_i),
-      .link_state_i     (link_state_i)
+      .link_state_i     (link_state_i),
+      .lane_lost_i      (lane_lost_i),
+      .lanes_short_i    (lanes_short_i),
+      .sw_rcfg_dropped_i(sw_rcfg_dropped_i)
   );
 
   // read mux and decode
@@ -489,6 +507,11 @@ module fer_csr
         read_data[10+:CreditW] = tx_credit_i[CLASS_RSP];
         read_data[20+:CreditW] = tx_credit_i[CLASS_FLUSH];
       end
+      RegLaneStatus: begin
+        read_data[0+:NUM_LANES] = never_locked;
+        read_data[8+:NUM_LANES] = lane_lost_i;
+        read_data[16] = lanes_short_i;
+      end
       RegErrLog: begin
         writable = 1'b1;
         if (err_valid) begin
@@ -522,7 +545,7 @@ module fer_csr
 
   // unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, paddr_i[1:0], lane_lost_i, lanes_short_i, sw_rcfg_dropped_i};
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
 
   // apb
   `FER_ASSERT_IMPLY(apb_enable_after_select_a, psel_i && !penable_i, ##1 psel_i && penable_i)
@@ -538,5 +561,9 @@ module fer_csr
   `FER_ASSERT_IMPLY(commit_waits_for_flit_a, limit_apply_q && $past(link_state_i == LINK_ACTIVE),
                     $past(verdict_valid_i))
 
+  `FER_ASSERT(never_locked_only_clears_a, (never_locked_q & ~$past(never_locked_q)) == '0)
+  `FER_ASSERT(locked_lane_not_never_locked_a, (never_locked & rx_lane_locked_i) == '0)
+
   `FER_COVER(commit_refused_c, commit_due && !commit_ok)
+  `FER_COVER(lane_locked_first_c, never_locked_q != never_locked)
 endmodule

@@ -22,27 +22,31 @@ module fer_csr_events
     output logic                 irq_o,
 
     // events
-    input logic        tx_flit_sent_i,
-    input flit_hdr_t   tx_flit_hdr_i,
-    input logic        tx_discard_i,
-    input logic        verdict_valid_i,
-    input rx_verdict_t verdict_i,
-    input dec_report_t report_i,
-    input logic        cause_valid_i,
-    input cause_e      cause_i,
-    input logic        commit_done_i,
-    input logic        commit_refused_i,
-    input logic        switch_done_i,
-    input logic        recovery_remap_i,
-    input logic        degrade_request_i,
-    input logic        rx_skew_error_i,
-    input link_state_e link_state_i
+    input logic                        tx_flit_sent_i,
+    input flit_hdr_t                   tx_flit_hdr_i,
+    input logic                        tx_discard_i,
+    input logic                        verdict_valid_i,
+    input rx_verdict_t                 verdict_i,
+    input dec_report_t                 report_i,
+    input logic                        cause_valid_i,
+    input cause_e                      cause_i,
+    input logic                        commit_done_i,
+    input logic                        commit_refused_i,
+    input logic                        switch_done_i,
+    input logic                        recovery_remap_i,
+    input logic                        degrade_request_i,
+    input logic                        rx_skew_error_i,
+    input link_state_e                 link_state_i,
+    input logic        [NUM_LANES-1:0] lane_lost_i,
+    input logic                        lanes_short_i,
+    input logic                        sw_rcfg_dropped_i
 );
 
   localparam int unsigned CountW = 32;
   localparam int unsigned IncW = 4;
 
   // register offsets, in words
+  localparam logic [WordAddrW-1:0] RegEventStatus = WordAddrW'('h090 >> 2);
   localparam logic [WordAddrW-1:0] RegIrqStatus = WordAddrW'('h0c0 >> 2);
   localparam logic [WordAddrW-1:0] RegIrqEnable = WordAddrW'('h0c4 >> 2);
   localparam logic [WordAddrW-1:0] RegEventCountBase = WordAddrW'('h100 >> 2);
@@ -91,6 +95,8 @@ module fer_csr_events
     IRQ_RECOVERY,
     IRQ_SKEW_ERROR,
     IRQ_LINK_UP,
+    IRQ_LANE_LOST,
+    IRQ_LANES_SHORT,
     NUM_IRQ_CAUSES
   } irq_cause_e;
 
@@ -112,6 +118,9 @@ module fer_csr_events
   logic degrade_request_q;
   logic skew_error_q;
   logic link_active_q;
+  logic [NUM_LANES-1:0] lane_lost_q;
+  logic lanes_short_q;
+  logic switch_dropped_event_q;
   logic episode;
   logic [NumCounters-1:0][IncW-1:0] inc_d;
   logic [NumCounters-1:0][IncW-1:0] inc_q;
@@ -174,6 +183,8 @@ module fer_csr_events
     irq_event_d[IRQ_RECOVERY] = recovery_remap_i && !recovery_remap_q;
     irq_event_d[IRQ_SKEW_ERROR] = rx_skew_error_i && !skew_error_q;
     irq_event_d[IRQ_LINK_UP] = (link_state_i == LINK_ACTIVE) && !link_active_q;
+    irq_event_d[IRQ_LANE_LOST] = (lane_lost_i & ~lane_lost_q) != '0;
+    irq_event_d[IRQ_LANES_SHORT] = lanes_short_i && !lanes_short_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,6 +194,9 @@ module fer_csr_events
       degrade_request_q <= 1'b0;
       skew_error_q <= 1'b0;
       link_active_q <= 1'b0;
+      lane_lost_q <= '0;
+      lanes_short_q <= 1'b0;
+      switch_dropped_event_q <= 1'b0;
       inc_q <= '0;
       irq_event_q <= '0;
     end else begin
@@ -191,6 +205,9 @@ module fer_csr_events
       degrade_request_q <= degrade_request_i;
       skew_error_q <= rx_skew_error_i;
       link_active_q <= link_state_i == LINK_ACTIVE;
+      lane_lost_q <= lane_lost_i;
+      lanes_short_q <= lanes_short_i;
+      switch_dropped_event_q <= sw_rcfg_dropped_i;
       inc_q <= inc_d;
       irq_event_q <= irq_event_d;
     end
@@ -255,13 +272,31 @@ module fer_csr_events
 
   assign irq_o = irq_q;
 
+  // sticky events
+  // A registered pulse in the cycle of a clear keeps the flag set.
+  logic switch_dropped_q;
+  logic switch_dropped_clear;
+
+  always_comb switch_dropped_clear = write_to(RegEventStatus) && wdata_set[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_dropped_q <= 1'b0;
+    end else if (switch_dropped_clear) begin
+      switch_dropped_q <= switch_dropped_event_q;
+    end else begin
+      switch_dropped_q <= switch_dropped_q || switch_dropped_event_q;
+    end
+  end
+
   // read data
   always_comb begin
     read_data_o = '0;
     read_hit_o  = 1'b1;
     case (word_addr_i)
-      RegIrqStatus: read_data_o[NumIrqCauses-1:0] = irq_status_q;
-      RegIrqEnable: read_data_o[NumIrqCauses-1:0] = irq_enable_q;
+      RegIrqStatus:   read_data_o[NumIrqCauses-1:0] = irq_status_q;
+      RegIrqEnable:   read_data_o[NumIrqCauses-1:0] = irq_enable_q;
+      RegEventStatus: read_data_o[0] = switch_dropped_q;
       default: begin
         read_hit_o = 1'b0;
         for (int i = 0; i < NumCounters; i++) begin
@@ -281,6 +316,15 @@ module fer_csr_events
                            tx_flit_hdr_i.viral, tx_flit_hdr_i.reserved, report_i.position,
                            report_i.syndrome};
 
+  `FER_ASSERT_IMPLY(switch_dropped_kept_a, switch_dropped_event_q, ##1 switch_dropped_q)
+  `FER_ASSERT_IMPLY(switch_dropped_cleared_only_by_write_a, $fell(switch_dropped_q),
+                    $past(switch_dropped_clear))
+  `FER_ASSERT_IMPLY(irq_status_set_by_event_a, irq_event_q != '0,
+                    ##1 ((irq_status_q & $past(irq_event_q)) == $past(irq_event_q)))
+
   `FER_COVER(counter_write_with_event_c, write_i && (inc_q != '0))
+  `FER_COVER(switch_dropped_clear_with_event_c, switch_dropped_clear && switch_dropped_event_q)
+  `FER_COVER(lane_lost_while_another_lost_c,
+             (lane_lost_i & ~lane_lost_q) != '0 && lane_lost_q != '0)
 
 endmodule

@@ -7,7 +7,7 @@ module tb_csr;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned NumEventCounters = 22;
   localparam int unsigned NumCounters = NumEventCounters + NUM_LANES;
-  localparam int unsigned NumIrqCauses = 11;
+  localparam int unsigned NumIrqCauses = 13;
   localparam int unsigned MaxWaits = 4;
 
   // registers as specified, byte offsets
@@ -30,6 +30,8 @@ module tb_csr;
   localparam logic [11:0] AddrLinkStatus = 12'h080;
   localparam logic [11:0] AddrMapStatus = 12'h084;
   localparam logic [11:0] AddrTxCredit = 12'h088;
+  localparam logic [11:0] AddrLaneStatus = 12'h08c;
+  localparam logic [11:0] AddrEventStatus = 12'h090;
   localparam logic [11:0] AddrErrLog = 12'h0a0;
   localparam logic [11:0] AddrErrSyndrome = 12'h0a4;
   localparam logic [11:0] AddrErrCount = 12'h0a8;
@@ -67,6 +69,8 @@ module tb_csr;
   localparam int IrqRecovery = 8;
   localparam int IrqSkewError = 9;
   localparam int IrqLinkUp = 10;
+  localparam int IrqLaneLost = 11;
+  localparam int IrqLanesShort = 12;
 
   typedef enum int {
     ACCESS_NONE,
@@ -90,6 +94,12 @@ module tb_csr;
   import "DPI-C" function int fer_regs_offset(input int index);
   import "DPI-C" function int fer_regs_reset(input int index);
   import "DPI-C" function int fer_regs_rw_mask(input int index);
+  import "DPI-C" function int fer_regs_w1c_mask(input int index);
+  import "DPI-C" function int fer_regs_irq_mask(input int cause);
+  import "DPI-C" function int fer_regs_lane_status_mask(
+    input int lanes,
+    input int field
+  );
 
   // clock and reset
   logic clk;
@@ -268,11 +278,13 @@ module tb_csr;
       AddrActiveLimit + 12'h4: spec = '{ACCESS_RO, 32'(SLOT_DEPTH * 3 / 8), '0};
       AddrActiveLimit + 12'h8: spec = '{ACCESS_RO, 32'(SLOT_DEPTH / 4), '0};
       AddrLinkStatus, AddrMapStatus, AddrTxCredit: spec = '{ACCESS_RO, '0, '0};
+      AddrLaneStatus: spec = '{ACCESS_RO, lane_bits(), '0};
+      AddrEventStatus: spec = '{ACCESS_W1C, '0, 32'h1};
       AddrErrLog: spec = '{ACCESS_W1C, '0, 32'h1};
       AddrErrSyndrome, AddrErrCount: spec = '{ACCESS_RO, '0, '0};
       AddrCauseLog: spec = '{ACCESS_W1C, '0, 32'h1};
-      AddrIrqStatus: spec = '{ACCESS_W1C, '0, 32'h7ff};
-      AddrIrqEnable: spec = '{ACCESS_RW, '0, 32'h7ff};
+      AddrIrqStatus: spec = '{ACCESS_W1C, '0, 32'h1fff};
+      AddrIrqEnable: spec = '{ACCESS_RW, '0, 32'h1fff};
       default: begin
         for (int i = 0; i < NumCounters; i++) begin
           if (word == counter_addr(i)) spec = '{ACCESS_W1C, '0, '1};
@@ -352,28 +364,35 @@ module tb_csr;
 
   // event driver and its model
   typedef struct {
-    bit          tx_sent;
-    flit_hdr_t   tx_hdr;
-    bit          discard;
-    bit          verdict_valid;
-    rx_verdict_t verdict;
-    dec_report_t report;
-    bit          cause_valid;
-    cause_e      cause;
-    bit          switch_done;
-    bit          recovery;
-    bit          degrade;
-    bit          skew;
+    bit                 tx_sent;
+    flit_hdr_t          tx_hdr;
+    bit                 discard;
+    bit                 verdict_valid;
+    rx_verdict_t        verdict;
+    dec_report_t        report;
+    bit                 cause_valid;
+    cause_e             cause;
+    bit                 switch_done;
+    bit                 recovery;
+    bit                 degrade;
+    bit                 skew;
+    bit [NUM_LANES-1:0] lane_lost;
+    bit                 lanes_short;
+    bit                 dropped;
   } event_t;
 
   event_t event_queue[$];
   bit random_events;
+  bit [NUM_LANES-1:0] level_lane_lost;
+  bit level_lanes_short;
   link_state_e link_state_next;
   event_t last_event;
   link_state_e last_state;
 
   longint unsigned model_count[NumCounters];
   bit [NumIrqCauses-1:0] model_irq;
+  bit model_switch_dropped;
+  bit [NUM_LANES-1:0] model_never_locked;
   bit model_err_valid;
   logic [31:0] model_err_log;
   logic [31:0] model_err_syndrome;
@@ -397,6 +416,9 @@ module tb_csr;
     item.recovery = 0;
     item.degrade = 0;
     item.skew = 0;
+    item.lane_lost = level_lane_lost;
+    item.lanes_short = level_lanes_short;
+    item.dropped = 0;
     return item;
   endfunction
 
@@ -439,6 +461,9 @@ module tb_csr;
     item.recovery = $urandom_range(5) == 0;
     item.degrade = $urandom_range(5) == 0;
     item.skew = $urandom_range(5) == 0;
+    item.lane_lost = ($urandom_range(15) == 0) ? NUM_LANES'($urandom) : last_event.lane_lost;
+    item.lanes_short = ($urandom_range(15) == 0) ? !last_event.lanes_short : last_event.lanes_short;
+    item.dropped = $urandom_range(7) == 0;
     return item;
   endfunction
 
@@ -535,6 +560,9 @@ module tb_csr;
       model_irq[IrqDegrade] = 1;
     end
     if (item.skew && !last_event.skew) model_irq[IrqSkewError] = 1;
+    if ((item.lane_lost & ~last_event.lane_lost) != 0) model_irq[IrqLaneLost] = 1;
+    if (item.lanes_short && !last_event.lanes_short) model_irq[IrqLanesShort] = 1;
+    if (item.dropped) model_switch_dropped = 1;
   endfunction
 
   task automatic drive_event(input event_t item);
@@ -550,6 +578,9 @@ module tb_csr;
     recovery_remap = item.recovery;
     degrade_request = item.degrade;
     rx_skew_error = item.skew;
+    lane_lost = item.lane_lost;
+    lanes_short = item.lanes_short;
+    sw_rcfg_dropped = item.dropped;
   endtask
 
   // one writer of every event input, just after each rising edge
@@ -576,17 +607,40 @@ module tb_csr;
       end
       last_event = item;
       last_state = link_state;
+
+      // the edge detectors hold zero in reset
+      if (!rst_n) begin
+        last_event.lane_lost   = '0;
+        last_event.lanes_short = 0;
+      end
     end
   end
+
+  // lanes never locked since reset, sampled as the block samples them
+  always @(posedge clk) begin
+    if (!rst_n) model_never_locked = '1;
+    else model_never_locked &= ~rx_lane_locked;
+  end
+
+  function automatic logic [31:0] lane_status_model();
+    return 32'(model_never_locked) | (32'(lane_lost) << 8) | (32'(lanes_short) << 16);
+  endfunction
+
+  function automatic bit live_status(input logic [11:0] addr);
+    return addr inside {AddrLinkStatus, AddrMapStatus, AddrTxCredit, AddrLaneStatus};
+  endfunction
 
   task automatic model_reset();
     for (int i = 0; i < NumCounters; i++) model_count[i] = 0;
     model_irq = '0;
+    model_switch_dropped = 0;
     model_err_valid = 0;
     model_err_count = 0;
     model_cause_valid = 0;
     model_cause_count = 0;
     last_event = idle_event();
+    last_event.lane_lost = '0;
+    last_event.lanes_short = 0;
     last_state = LINK_LOCKING;
   endtask
 
@@ -672,12 +726,30 @@ module tb_csr;
     int entries;
     logic [31:0] data;
     entries = fer_regs_load(NUM_LANES, SLOT_DEPTH);
-    expect_value("header register count", 32'(entries), 32'(26 + NumEventCounters + NUM_LANES));
+    expect_value("header register count", 32'(entries), 32'(28 + NumEventCounters + NUM_LANES));
     for (int i = 0; i < entries; i++) begin
+      reg_spec_t spec;
+      spec = spec_of(12'(fer_regs_offset(i)));
+      checks++;
+      if (spec.access == ACCESS_NONE)
+        fail($sformatf("%s not in the register map", fer_regs_name(i)));
       apb_read(12'(fer_regs_offset(i)), data);
       expect_value($sformatf("%s after reset against the header", fer_regs_name(i)), data,
                    fer_regs_reset(i));
+      expect_value($sformatf("%s reset in the header against the model", fer_regs_name(i)),
+                   fer_regs_reset(i), spec.reset);
+      expect_value($sformatf("%s write-1-to-clear bits in the header", fer_regs_name(i)),
+                   fer_regs_w1c_mask(i), (spec.access == ACCESS_W1C) ? spec.mask : '0);
     end
+    for (int cause_bit = 0; cause_bit < NumIrqCauses; cause_bit++) begin
+      expect_value($sformatf("header mask of interrupt cause %0d", cause_bit), fer_regs_irq_mask(
+                   cause_bit), 32'h1 << cause_bit);
+    end
+    expect_value("header mask of all interrupt causes", fer_regs_irq_mask(-1),
+                 32'((64'd1 << NumIrqCauses) - 1));
+    expect_value("header NEVER_LOCKED mask", fer_regs_lane_status_mask(NUM_LANES, 0), lane_bits());
+    expect_value("header LOST mask", fer_regs_lane_status_mask(NUM_LANES, 1), lane_bits() << 8);
+    expect_value("header SHORT mask", fer_regs_lane_status_mask(NUM_LANES, 2), 32'h1 << 16);
     for (int i = 0; i < entries; i++) begin
       if (fer_regs_rw_mask(i) != 0) begin
         apb_write(12'(fer_regs_offset(i)), '1);
@@ -694,9 +766,12 @@ module tb_csr;
     for (int word = 0; word < 1024; word++) begin
       spec = spec_of(12'(4 * word));
       apb_read(12'(4 * word), data, spec.access == ACCESS_NONE);
-      if (spec.access != ACCESS_NONE && 12'(4 * word) != AddrLinkStatus &&
-          12'(4 * word) != AddrMapStatus && 12'(4 * word) != AddrTxCredit) begin
+      if (spec.access != ACCESS_NONE && !live_status(12'(4 * word))) begin
         expect_value($sformatf("reset value at %03h", 4 * word), data, spec.reset);
+      end
+      if (12'(4 * word) == AddrLaneStatus) begin
+        expect_value("lane status after reset", data, lane_status_model());
+        expect_value("its model after reset", lane_status_model(), spec.reset);
       end
       if (spec.access == ACCESS_NONE) begin
         apb_write(12'(4 * word), $urandom, 4'hf, 1'b1);
@@ -948,6 +1023,8 @@ module tb_csr;
       check_counters($sformatf("round %0d", round));
       check_logs($sformatf("round %0d", round));
       check_read($sformatf("round %0d, interrupt status", round), AddrIrqStatus, 32'(model_irq));
+      check_read($sformatf("round %0d, event status", round), AddrEventStatus,
+                 32'(model_switch_dropped));
 
       // clear a random part of every counter, the logs and the causes
       apb_write(AddrErrLog, 32'h1);
@@ -968,6 +1045,11 @@ module tb_csr;
       apb_write(AddrIrqStatus, mask);
       model_irq &= ~NumIrqCauses'(mask);
       check_read("interrupt status after a partial clear", AddrIrqStatus, 32'(model_irq));
+      mask = $urandom;
+      strb = 4'($urandom);
+      apb_write(AddrEventStatus, mask, strb);
+      if (mask[0] && strb[0]) model_switch_dropped = 0;
+      check_read("event status after a write", AddrEventStatus, 32'(model_switch_dropped));
     end
   endtask
 
@@ -1093,6 +1175,8 @@ module tb_csr;
         IrqDegrade: item.degrade = 1;
         IrqRecovery: item.recovery = 1;
         IrqSkewError: item.skew = 1;
+        IrqLaneLost: item.lane_lost = NUM_LANES'(1) << $urandom_range(NUM_LANES - 1);
+        IrqLanesShort: item.lanes_short = 1;
         default: ;
       endcase
       if (cause_bit == IrqCommitDone) begin
@@ -1178,6 +1262,8 @@ module tb_csr;
       repartition_busy = 1'($urandom);
       switch_busy = 1'($urandom);
       for (int c = 0; c < NumClasses; c++) tx_credit[c] = credit_t'($urandom_range(256));
+      level_lane_lost   = NUM_LANES'($urandom);
+      level_lanes_short = 1'($urandom);
       step(2);
       want = 32'(link_state_next) | (32'(viral) << 3) | (32'(repartition_busy) << 4) |
           (32'(switch_busy) << 5) | (32'(last_clean_seq) << 16);
@@ -1186,16 +1272,199 @@ module tb_csr;
                  32'(tx_map) | (32'(rx_map) << 8) | (32'(rx_lane_locked) << 16));
       check_read("transmit credits", AddrTxCredit,
                  32'(tx_credit[0]) | (32'(tx_credit[1]) << 10) | (32'(tx_credit[2]) << 20));
+      check_read("lane status", AddrLaneStatus, lane_status_model());
     end
-    link_state_next = LINK_ACTIVE;
-    step(2);
+    link_state_next   = LINK_ACTIVE;
+    level_lane_lost   = '0;
+    level_lanes_short = 0;
+    step(4);
     apb_write(AddrIrqStatus, '1);
     model_irq = '0;
+  endtask
+
+  task automatic test_lane_status();
+    logic [31:0] data;
+    int lane;
+    int other;
+
+    // every lane of the build reports until it first locks, disabled or not
+    quiesce();
+    rx_lane_locked = '0;
+    apply_reset(3);
+    check_read("no lane locked since reset", AddrLaneStatus, lane_bits());
+    apb_write(AddrLaneEnable, '0);
+
+    // a lock rising in the access phase is not seen by that read
+    lane = $urandom_range(NUM_LANES - 1);
+    fork
+      begin
+        step(1);
+        rx_lane_locked[lane] = 1'b1;
+      end
+      apb_read(AddrLaneStatus, data);
+    join
+    expect_value("lock rising in the access phase", data, lane_bits());
+    check_read("lock seen by the next read", AddrLaneStatus, lane_bits() & ~(32'h1 << lane));
+
+    // one rising in the setup phase is
+    other = (lane + 1 + $urandom_range(NUM_LANES - 2)) % NUM_LANES;
+    rx_lane_locked[other] = 1'b1;
+    apb_read(AddrLaneStatus, data);
+    expect_value("lock rising in the setup phase", data,
+                 lane_bits() & ~(32'h1 << lane) & ~(32'h1 << other));
+
+    // a lost lock or a one-cycle lock leaves the bit clear
+    rx_lane_locked = '0;
+    check_read("locks lost again", AddrLaneStatus,
+               lane_bits() & ~(32'h1 << lane) & ~(32'h1 << other));
+    lane = $urandom_range(NUM_LANES - 1);
+    rx_lane_locked[lane] = 1'b1;
+    step(1);
+    rx_lane_locked = '0;
+    check_read("one-cycle lock", AddrLaneStatus, lane_status_model());
+    expect_value("one-cycle lock in the model", 32'(model_never_locked[lane]), 0);
+
+    // random locks against the model
+    for (int n = 0; n < 40; n++) begin
+      rx_lane_locked = ($urandom_range(3) == 0) ? NUM_LANES'($urandom) : '0;
+      level_lane_lost = NUM_LANES'($urandom);
+      level_lanes_short = 1'($urandom);
+      step($urandom_range(1, 3));
+      check_read($sformatf("lane status, step %0d", n), AddrLaneStatus, lane_status_model());
+    end
+    rx_lane_locked = '0;
+    apb_write(AddrLaneEnable, lane_bits());
+
+    // a newly lost lane raises LANE_LOST even while another is lost
+    level_lane_lost   = '0;
+    level_lanes_short = 0;
+    step(4);
+    apb_write(AddrIrqStatus, '1);
+    model_irq = '0;
+    lane = $urandom_range(NUM_LANES - 1);
+    other = (lane + 1 + $urandom_range(NUM_LANES - 2)) % NUM_LANES;
+    level_lane_lost[lane] = 1'b1;
+    step(4);
+    expect_value("first lost lane in the model", 32'(model_irq), 32'h1 << IrqLaneLost);
+    check_read("first lost lane", AddrIrqStatus, 32'(model_irq));
+    apb_write(AddrIrqStatus, '1);
+    model_irq = '0;
+    step(4);
+    check_read("the same lane still lost", AddrIrqStatus, 0);
+    level_lane_lost[other] = 1'b1;
+    step(4);
+    check_read("second lost lane", AddrIrqStatus, 32'(model_irq));
+    expect_value("second lost lane in the model", 32'(model_irq), 32'h1 << IrqLaneLost);
+    apb_write(AddrIrqStatus, '1);
+    model_irq = '0;
+    level_lane_lost[lane] = 1'b0;
+    step(4);
+    check_read("a lane no longer lost", AddrIrqStatus, 32'(model_irq));
+    expect_value("a lane no longer lost in the model", 32'(model_irq), 0);
+    check_read("lost lanes", AddrLaneStatus, lane_status_model());
+
+    // LANES_SHORT on the rising edge alone
+    level_lanes_short = 1;
+    step(4);
+    check_read("short link", AddrIrqStatus, 32'(model_irq));
+    expect_value("short link in the model", 32'(model_irq), 32'h1 << IrqLanesShort);
+    apb_write(AddrIrqStatus, '1);
+    model_irq = '0;
+    step(4);
+    check_read("short link held", AddrIrqStatus, 0);
+    level_lanes_short = 0;
+    level_lane_lost   = '0;
+    step(4);
+    check_read("short link ended", AddrIrqStatus, 32'(model_irq));
+    check_read("lanes back", AddrLaneStatus, lane_status_model());
+    apb_write(AddrIrqStatus, '1);
+    model_irq = '0;
+  endtask
+
+  // SWITCH_DROPPED is sticky and cleared by a written 1
+  task automatic push_dropped();
+    event_t item;
+    item = idle_event();
+    item.dropped = 1;
+    event_queue.push_back(item);
+  endtask
+
+  task automatic clear_with_pulse(input bit pulse_in_access);
+    if (!pulse_in_access) begin
+      push_dropped();
+      step(1);
+    end
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = AddrEventStatus;
+    pwdata = 32'h1;
+    pstrb = 4'hf;
+    if (pulse_in_access) push_dropped();
+    step(1);
+    penable = 1'b1;
+    step(1);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic test_switch_dropped();
+    logic [31:0] data;
+    quiesce();
+    apb_write(AddrEventStatus, '1);
+    model_switch_dropped = 0;
+    check_read("no request dropped", AddrEventStatus, 0);
+
+    // set in the second cycle after the pulse
+    push_dropped();
+    step(2);
+    apb_read(AddrEventStatus, data);
+    expect_value("read in the cycle after the pulse", data, 0);
+    check_read("dropped request", AddrEventStatus, 32'(model_switch_dropped));
+    expect_value("dropped request in the model", 32'(model_switch_dropped), 1);
+    apb_write(AddrEventStatus, 32'h1);
+    model_switch_dropped = 0;
+    check_read("cleared", AddrEventStatus, 0);
+    push_dropped();
+    step(3);
+    check_read("read in the second cycle after the pulse", AddrEventStatus, 1);
+
+    // sticky until a written 1 with its strobe
+    step(20);
+    check_read("held", AddrEventStatus, 1);
+    apb_write(AddrEventStatus, 32'h0);
+    check_read("written 0", AddrEventStatus, 1);
+    apb_write(AddrEventStatus, 32'h1, 4'he);
+    check_read("written 1 without its strobe", AddrEventStatus, 1);
+    apb_write(AddrEventStatus, 32'hffff_fffe);
+    check_read("written 1 to other bits", AddrEventStatus, 1);
+    apb_write(AddrEventStatus, 32'h1);
+    check_read("written 1", AddrEventStatus, 0);
+
+    // no pulse is lost to a clear
+    push_dropped();
+    quiesce();
+    clear_with_pulse(1'b0);
+    apb_read(AddrEventStatus, data);
+    expect_value("pulse in the cycle before the access phase, first read", data, 1);
+    check_read("pulse in the cycle before the access phase", AddrEventStatus, 1);
+    clear_with_pulse(1'b1);
+    apb_read(AddrEventStatus, data);
+    expect_value("pulse in the access phase, first read", data, 0);
+    check_read("pulse in the access phase", AddrEventStatus, 1);
+    expect_value("model after both", 32'(model_switch_dropped), 1);
+    apb_write(AddrEventStatus, 32'h1);
+    model_switch_dropped = 0;
+    check_read("cleared at the end", AddrEventStatus, 0);
+
+    // no interrupt cause
+    check_read("no cause from a dropped request", AddrIrqStatus, 0);
   endtask
 
   task automatic test_reset_in_traffic();
     logic [31:0] data;
     link_state_next = LINK_LOCKING;
+    rx_lane_locked  = '1;
     random_events   = 1;
     apb_write(AddrRecoveryDelay, 32'h55);
     apb_write(AddrIrqEnable, '1);
@@ -1211,17 +1480,19 @@ module tb_csr;
     random_events = 0;
     psel = 1'b0;
     penable = 1'b0;
+    rx_lane_locked = '0;
     apply_reset(3);
     for (int word = 0; word < 1024; word++) begin
       reg_spec_t spec;
       spec = spec_of(12'(4 * word));
-      if (spec.access != ACCESS_NONE && 12'(4 * word) != AddrLinkStatus &&
-          12'(4 * word) != AddrMapStatus && 12'(4 * word) != AddrTxCredit) begin
+      if (spec.access != ACCESS_NONE && !live_status(12'(4 * word))) begin
         check_read($sformatf("reset value at %03h after a reset in traffic", 4 * word),
                    12'(4 * word), spec.reset);
       end
     end
     expect_value("irq after reset", 32'(irq), 0);
+    check_read("lane status after a reset in traffic", AddrLaneStatus, lane_status_model());
+    expect_value("no lane locked since the reset", lane_status_model(), lane_bits());
   endtask
 
   initial begin
@@ -1266,6 +1537,8 @@ module tb_csr;
     test_error_log_clear_race();
     test_interrupts();
     test_irq_set_wins();
+    test_lane_status();
+    test_switch_dropped();
     test_saturation();
     test_reset_in_traffic();
 
