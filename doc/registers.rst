@@ -668,7 +668,9 @@ Interrupt
 ``IRQ_ENABLE``. It is registered and follows a change of either register by
 one cycle. A cause is set in the second cycle after its event reaches the
 register block. An event and a clear of its cause in the same cycle leave the
-cause set. Both registers have the fields below, with reset value 0.
+cause set. A cause set by a rising edge counts an input that is already high
+in the first cycle after reset as rising. Both registers have the fields
+below, with reset value 0.
 
 .. list-table:: ``IRQ_STATUS`` (W1C), 0x0C0, and ``IRQ_ENABLE`` (RW), 0x0C4
    :header-rows: 1
