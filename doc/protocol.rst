@@ -316,6 +316,8 @@ The protocol was model-checked with three Murphi models, run by ``make model`` o
 
 The models leave out the following: the locking state and lane lock, lanes that never lock and the lock bound, mid-traffic reset of one side (bring-up is checked from reset of both), slot payloads and metadata, the module's own writes to the host, responses (a write completes at the host only through resync), writes in the second class, software requests at the host, uncorrectable flits from host to module and lost flits from module to host (the rules are the same at both ends), reads, the third class, recovery remap through the markers (before and after the first adoption), slow fences (the containment model sends at most two viral flits before the fence is accepted), the timeouts and sequence widths above the model sizes. The containment model uses a lost-range and ageing threshold of 7 flits in a sequence space of 8 in place of 2048 in 4096. This is sound because ``L`` is at least one flit behind the payload stop whenever a write is outstanding, and the model finds no misclassified write at that size. Limit changes in the active state are checked only in the pipeline model. The switch model replaces the resync handshake with one step once both sides are in contain.
 
+The lock bound and the recovery request before the first adoption change none of the rules that the models hold, because the models leave out lane lock and the recovery remap, so the models were not rerun for them.
+
 The latest results are below. The switch and pipeline figures were measured by ``make model``. The containment figure comes from the same verifier run with a longer time limit, because its run does not end within five minutes.
 
 .. list-table::
