@@ -151,11 +151,13 @@ random seeds that have not been analysed and may hide a fault of the block
 
 Each line is a weakness that is known and not yet fixed.
 
-- A host-to-module lane that is silent or dead from reset blocks the first
-  map adoption, so the link stays in bring-up with seven good lanes. Before
-  the first adoption there is no active map, so no lane is reported lost and
-  no recovery remap is requested (*Design review*, T6). This is a hang and
-  keeps the block from release 1.0.
+- A host-to-module lane that is silent or dead from reset could hold the
+  link in bring-up with seven good lanes (*Design review*, T6). The block now
+  counts such a lane as lost after the lock bound and asks for a recovery
+  map before the first adoption, which the lane and reconfiguration unit
+  tests check (`lanes_dead`, `lanes_dead_narrow`, `reconfig`). The top-level
+  tests of the fix have not been written yet, so the hang stays listed and
+  keeps the block from release 1.0 until they pass in both simulators.
 - `top_random_credit_excess` (seed 127 of the random mix) fails: after the
   mix the block holds 29 transmit credits of the request class against the
   host's limit of 22. It has not been analysed. A credit count above the
