@@ -212,7 +212,7 @@ module fer_lane_rx_lane
       stale_q <= 1'b0;
     end else if (state_q != LANE_LOCKED) begin
       stale_q <= 1'b0;
-    end else if ((state_q == LANE_LOCKED) && phy_valid_i && at_marker_q) begin
+    end else if (phy_valid_i && at_marker_q) begin
       stale_q <= !marker_hit && (miss_q == '0);
     end else if (repair) begin
       stale_q <= 1'b0;
@@ -343,7 +343,7 @@ module fer_lane_rx_lane
   `FER_ASSERT_IMPLY(deskew_write_kept_a, write, !flush)
   `FER_ASSERT_IMPLY(deskew_pair_aligned_a, gate_i && read_i && read_two_i, !head1_start)
   `FER_ASSERT_IMPLY(
-      LaneMarkerSpacing, (state_q == LANE_LOCKED) && phy_valid_i && at_marker_q && counting_q,
+      lane_marker_spacing_a, (state_q == LANE_LOCKED) && phy_valid_i && at_marker_q && counting_q,
       data_words_q == (WordIdxW + 1)'(narrow_q ? PeriodWordsNarrow : PeriodWordsWide))
   `FER_ASSERT_IMPLY(lane_silence_unlocked_a, quiet_q >= SilenceLimit, state_q == LANE_SEARCH)
   `FER_COVER(lane_silence_lost_c, silence && (state_q == LANE_LOCKED))
