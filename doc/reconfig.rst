@@ -100,7 +100,18 @@ progress and the link is active. A software request (``sw_rcfg_req_i``, a
 one-cycle pulse, with ``sw_rcfg_map_i``) starts under the same conditions,
 provided that its map differs from the transmit or the receive map, and wins
 over lane health in the same cycle. A software request that cannot start is
-dropped and ``switch_busy_o`` stays low. After the partner rejects a request,
+dropped and ``switch_busy_o`` stays low.
+
+A software request is dropped because a switch is in progress when the link
+is active and its map is usable and differs from the transmit or the receive
+map, but the controller is not idle, a partner request arrives in the same
+cycle, a switch of the own transmitter is planned and not yet made, or a
+recovery request or answer is pending. ``sw_rcfg_dropped_o`` then pulses for
+one cycle, in the cycle after ``sw_rcfg_req_i``, and sets
+``EVENT_STATUS.SWITCH_DROPPED``. A request dropped for any other reason gives
+no pulse.
+
+After the partner rejects a request,
 lane health waits for the next transmit marker before it asks again, so that
 a refusing partner is not asked in every flit.
 
@@ -205,7 +216,8 @@ arrives in the window. It is the same in both roles.
      - dropped. No request is sent, and no second switch follows the one in
        progress. Software must wait for ``LINK_STATUS.SWITCH`` to fall before
        it asks again. A request is taken only in a cycle in which
-       ``switch_busy_o`` is low, and no register reports a dropped request.
+       ``switch_busy_o`` is low, and the drop sets
+       ``EVENT_STATUS.SWITCH_DROPPED``.
 
 In both roles ``MAP_STATUS`` shows the new transmit map and the old receive
 map during the window, and ``LINK_STATUS.SWITCH`` reads 1. One cycle after
@@ -348,6 +360,10 @@ Ports
    * - ``switch_busy_o``, ``switch_done_o``
      - out
      - a switch is in progress, both directions have switched (pulse)
+   * - ``sw_rcfg_dropped_o``
+     - out
+     - pulse when a software request is dropped because a switch is in
+       progress
    * - ``recovery_remap_o``
      - out
      - pulse when this side's recovery request is met or when the transmitter
@@ -395,6 +411,9 @@ checks:
   the receive map follows, a reject of a partner request for another map, no
   answer to one for the new map, a dropped software request, and one
   ``switch_done_o`` once the receive map follows;
+* one ``sw_rcfg_dropped_o`` pulse for a software request during a request,
+  in the switch window and while the own switch is planned, and none for a
+  request that starts or is refused for its map or the link state;
 * a granted switch ended by a met recovery request, with the planned switch
   of the own transmitter still landing before a new request;
 * recovery after the delay and not at it, its map, its end, the answer to a

@@ -447,9 +447,26 @@ module fer_reconfig
   assign switch_done_o = done_q;
   assign recovery_remap_o = remap_q;
 
+  // software request dropped by a switch in progress
+  // Only a request that would have started on an idle link counts, so a map
+  // that is not usable or a link that is not active gives no pulse.
+  logic sw_taken;
+  logic sw_dropped_q;
+
+  assign sw_taken = (state_q == SWITCH_IDLE) && !partner_request && !recovery_switch
+      && !recovery_req_q && !sched_armed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sw_dropped_q <= 1'b0;
+    end else begin
+      sw_dropped_q <= sw_start && active && !sw_taken;
+    end
+  end
+
   assign lane_lost_o = '0;
   assign lanes_short_o = 1'b0;
-  assign sw_rcfg_dropped_o = 1'b0;
+  assign sw_rcfg_dropped_o = sw_dropped_q;
   assign degrade_request_o = health_degrade;
 
   // assertions
@@ -467,5 +484,9 @@ module fer_reconfig
   `FER_COVER(grant_past_switch_c, state_q == SWITCH_GRANT && !sched_armed)
   `FER_COVER(reject_again_c, partner_request && rejected_before)
   `FER_COVER(recovery_answered_c, answer_done)
+  `FER_COVER(sw_request_dropped_c, sw_rcfg_dropped_o)
+  `FER_ASSERT_IMPLY(
+      sw_dropped_not_started_a, sw_rcfg_dropped_o,
+      $past(sw_rcfg_req_i && !((state_q == SWITCH_IDLE) && (state_d == SWITCH_REQUEST))))
 
 endmodule

@@ -349,6 +349,7 @@ module tb_reconfig;
   // status pulses
   int done_pulses;
   int remap_pulses;
+  int dropped_pulses;
   longint done_cycle;
 
   always @(posedge clk) begin
@@ -357,6 +358,7 @@ module tb_reconfig;
       done_cycle = cycle;
     end
     if (rst_n && recovery_remap) remap_pulses++;
+    if (rst_n && sw_rcfg_dropped) dropped_pulses++;
   end
 
   // setup
@@ -395,6 +397,7 @@ module tb_reconfig;
     last_verdict_cycle = -100;
     done_pulses = 0;
     remap_pulses = 0;
+    dropped_pulses = 0;
     edge_hits = 0;
     previous_op = RCFG_NONE;
     model_reset();
@@ -747,8 +750,8 @@ module tb_reconfig;
       software_request(8'h0f);
       software_request(8'h03);
       wait_flits(40);
-      check(sent_none_since(0, RCFG_REQUEST) && !switch_busy,
-            "software: the 4-lane build sent a request");
+      check(sent_none_since(0, RCFG_REQUEST) && !switch_busy && dropped_pulses == 0,
+            "software: the 4-lane build sent a request or reported a drop");
       stream_on = 1'b0;
       return;
     end
@@ -758,6 +761,8 @@ module tb_reconfig;
       software_request(maps[index]);
       run_request_and_grant(maps[index], $sformatf("software %h", maps[index]));
     end
+    check(dropped_pulses == 0, $sformatf(
+          "software: %0d dropped pulses for requests that started", dropped_pulses));
     stream_on = 1'b0;
   endtask
 
@@ -789,14 +794,19 @@ module tb_reconfig;
     wait_flits(40);
     check(sent_none_since(mark, RCFG_REQUEST) && !switch_busy,
           "software: a refused request was sent");
+    check(dropped_pulses == 0, $sformatf(
+          "software: %0d dropped pulses without a switch in progress", dropped_pulses));
 
-    // a request while one is in progress keeps the first map
+    // a request while one is in progress keeps the first map and is reported
     software_request(8'hf0);
     wait_flits(4);
     software_request(8'h0f);
     wait_flits(20);
     check(rcfg_op == RCFG_REQUEST && rcfg_map == 8'hf0, $sformatf(
           "software: request %0d for %h, expected the first, f0", rcfg_op, rcfg_map));
+    check(dropped_pulses == 1, $sformatf(
+          "software: %0d dropped pulses for one request during a switch", dropped_pulses));
+    dropped_pulses = 0;
 
     // the partner rejects the request by its number
     begin
@@ -1206,8 +1216,11 @@ module tb_reconfig;
     host_seq = number + seq_t'(1);
     wait_flits(6);
     host_op = RCFG_NONE;
+    dropped_pulses = 0;
     software_request(8'h5a);
     wait_flits(6);
+    check(dropped_pulses == 1, $sformatf(
+          "%s: %0d dropped pulses for the software request", what, dropped_pulses));
     for (int index = mark; index < sent_log.size(); index++) begin
       sent_t entry = sent_log[index];
       bit allowed = entry.op == RCFG_NONE || (entry.op == RCFG_REJECT && entry.switch_seq == number);
@@ -1281,10 +1294,12 @@ module tb_reconfig;
           "window: recovery did not end the granted switch");
     if (tx_map != 8'h3c) begin
       int mark = sent_log.size();
-      software_request(8'hff);
+      dropped_pulses = 0;
+      software_request(8'h33);
       while (tx_map != 8'h3c) @(negedge clk);
       wait_flits(2);
       check(sent_none_since(mark, RCFG_REQUEST), "window: request before the planned switch");
+      check(dropped_pulses == 1, "window: request before the planned switch not reported");
     end
     rx_lane_locked[6] = 1'b1;
     software_request(8'hff);
