@@ -169,8 +169,24 @@ word it takes the map that the reader uses for that period, its width
 included, and is no longer stale. A burst on the marker that carries a new
 map, or on any other marker, therefore costs neither a flit nor the lane. A
 second bad marker in a row more likely means a lane out of step, so such a
-lane is not stale and holds back any map that names it until it has lost its
-lock and relocked.
+lane is not stale. It keeps the map and spacing of its last good marker and
+holds back any other map that names it until its next good marker.
+
+Two bad markers in a row on a lane of a new map, the one before the switch
+and the one that carries the map, therefore leave no agreed map at that
+boundary, and the reader waits. When the width stays the same, the lane takes
+the new map from the next marker. When it changes, the lane looks for that
+marker at the old spacing, finds a data word there, which is its third bad
+marker, and relocks on the two markers that follow. The new map is adopted at
+the latest at the first marker after the one that carried it for x4 to x4,
+the third for x4 to x8 and the second for x8 to x4. The worst case is two x4
+periods (1,026 words), so the map is adopted within 1,110 cycles of the
+arrival of the marker that first carried it on the last lane, with valid
+words in 15 cycles of 16. The flits sent meanwhile are lost. A lane that
+relocks counts as a lost lane of the announced map while it is out of lock
+(see *Loss of lock by silence*), which starts containment. For x8 to x4 it is
+out of lock for about 820 cycles, longer than the reset value of
+``RECOVERY_DELAY``, so a recovery remap can follow the adoption.
 
 Deskew and map adoption
 -----------------------
@@ -350,6 +366,10 @@ one of those markers delays it.
      - 16 switches between random x8 and x4 maps, each with one bad marker on
        a random lane, on the marker that carries the new map or one period
        before it, with no beat and no lane lost
+   * - ``lanes_marker_pair``
+     - 12 switches (x8 to x4, x4 to x4, x4 to x8), each with bad markers on a
+       lane of the new map at the marker before the switch and at the one
+       that carries the map, and the map adopted within 1,110 cycles
    * - ``lanes_silence``
      - x8 with an active lane silent from its marker (dropped by the silence
        limit, recovered by an x4 map without it, relocked as a standby
@@ -361,5 +381,8 @@ one of those markers delays it.
 The first six tests were run with the lane modules alone, on seeds 1 to 3, in
 the simulator and in Verilator. Every run passed, with a latency of exactly 2
 cycles on every beat (between 1,790 and 8,953 beats per run). ``make test``
-runs all eight with the full RTL list in the simulator, ``lanes_silence`` on
+runs all nine with the full RTL list in the simulator, ``lanes_silence`` on
 seeds 1 to 6, and every run passed with a latency of exactly 2 cycles.
+``lanes_marker_pair`` (``make test TESTS_ONLY=lanes_marker_pair``, seeds 1 to
+3, in the simulator) measured the adoption at 551 or 552 cycles for x4 to x4,
+825 or 826 for x4 to x8 and 1,098 or 1,099 for x8 to x4.

@@ -852,6 +852,54 @@ module tb_lanes
     end
   endtask
 
+  // Two bad markers in a row on a lane of a new map, the marker before the
+  // switch and the one that carries the map, hold the map back until the
+  // lane takes a good marker or relocks.
+  localparam int MarkerPairBound = 1110;
+
+  int marker_pair_worst;
+
+  task automatic scenario_marker_pair;
+    lane_map_t map_a;
+    lane_map_t map_b;
+    int lane;
+    int period_b;
+    int arrived;
+    int took;
+    wait_map_locked(FullMap, 1500);
+    burst_every = 0;
+    map_a = FullMap;
+    marker_pair_worst = 0;
+    for (int round = 0; round < 12; round++) begin
+      if (map_a == FullMap) map_b = narrow_map($urandom_range(0, 7), 1'b1, map_a);
+      else if (round % 3 == 2) map_b = FullMap;
+      else map_b = narrow_map($urandom_range(0, 7), 1'b1, map_a);
+      do lane = $urandom_range(0, NUM_LANES - 1); while (!map_b[lane]);
+      corrupt_next_marker(lane);
+      next_map = map_b;
+      corrupt_next_marker(lane);
+      period_b = m_period;
+      arrived  = 0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        int at = u_channel.arrival[other][period_tag[period_b]];
+        if (at > arrived) arrived = at;
+      end
+      while (!(rx_map_locked && rx_map == map_b) && cycle - arrived <= 4 * MarkerPairBound) begin
+        @(negedge clk);
+      end
+      took = cycle - arrived;
+      $display("%h to %h, two bad markers on lane %0d, map adopted %0d cycles after its marker",
+               map_a, map_b, lane, took);
+      check(took <= MarkerPairBound, $sformatf(
+            "map %h adopted %0d cycles after its marker, bound %0d", map_b, took, MarkerPairBound));
+      if (took > marker_pair_worst) marker_pair_worst = took;
+      wait_map_locked(map_b, 1500);
+      wait_markers(2);
+      map_a = map_b;
+    end
+    $display("two bad markers: map adopted at most %0d cycles after its marker", marker_pair_worst);
+  endtask
+
   task automatic scenario_reset;
     lane_map_t map_a;
     wait_map_locked(FullMap, 1500);
@@ -946,6 +994,7 @@ module tb_lanes
       "narrow_build": scenario_narrow_build();
       "silence": scenario_silence();
       "marker_switch": scenario_marker_switch();
+      "marker_pair": scenario_marker_pair();
       default: begin
         errors++;
         $error("unknown scenario %s", scenario);

@@ -46,3 +46,9 @@ lanes_marker_switch.files := dv/unit/lanes/tb.f
 lanes_marker_switch.top := tb_lanes
 lanes_marker_switch.seeds := 1 2 3
 lanes_marker_switch.args := +scenario=marker_switch
+
+TESTS += lanes_marker_pair
+lanes_marker_pair.files := dv/unit/lanes/tb.f
+lanes_marker_pair.top := tb_lanes
+lanes_marker_pair.seeds := 1 2 3
+lanes_marker_pair.args := +scenario=marker_pair

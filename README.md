@@ -170,8 +170,10 @@ Each line is a weakness that is known and not yet fixed.
   finds a block request for another map sent while the block's own switch
   was in progress. Whether the model or the block is wrong has not been
   decided.
-- Two bad markers in a row on a lane of a new map block the adoption of that
-  map until the lane relocks.
+- Two bad markers in a row on a lane of a new map, at the marker before the
+  switch and at the one that carries the map, hold its adoption back by one
+  to three marker periods (at most 1,110 cycles, *Lane framing and deskew*),
+  so the flits sent meanwhile are lost and containment follows.
 - Before placement the thinnest path starts at `phy_rx_data_i` (+23.9 ps on
   the default build), because the receive lane's word count, state and map
   still take the marker check of the input word in the same cycle.
