@@ -94,6 +94,7 @@ module fer_csr
   localparam logic [WordAddrW-1:0] RegLinkStatus = WordAddrW'('h080 >> 2);
   localparam logic [WordAddrW-1:0] RegMapStatus = WordAddrW'('h084 >> 2);
   localparam logic [WordAddrW-1:0] RegTxCredit = WordAddrW'('h088 >> 2);
+  localparam logic [WordAddrW-1:0] RegLaneStatus = WordAddrW'('h08c >> 2);
   localparam logic [WordAddrW-1:0] RegErrLog = WordAddrW'('h0a0 >> 2);
   localparam logic [WordAddrW-1:0] RegErrSyndrome = WordAddrW'('h0a4 >> 2);
   localparam logic [WordAddrW-1:0] RegErrCount = WordAddrW'('h0a8 >> 2);
@@ -168,9 +169,8 @@ module fer_csr
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  function automatic logic write_to(input logic [WordAddrW-1:0] addr, input logic ok,
-                                    input logic [WordAddrW-1:0] reg_addr);
-    return ok && (addr == reg_addr);
+  function automatic logic write_to(input logic [WordAddrW-1:0] reg_addr);
+    return write_ok && (write_addr_q == reg_addr);
   endfunction
 
   logic [2:0] wdata_set;
@@ -202,27 +202,27 @@ module fer_csr
       sw_contain_q <= 1'b0;
       sw_rcfg_q <= 1'b0;
     end else begin
-      sw_contain_q <= write_to(write_addr_q, write_ok, RegCommand) && wdata_set[0];
-      sw_rcfg_q <= write_to(write_addr_q, write_ok, RegCommand) && wdata_set[1];
-      if (write_to(write_addr_q, write_ok, RegCtrl) && pstrb_i[0]) begin
+      sw_contain_q <= write_to(RegCommand) && wdata_set[0];
+      sw_rcfg_q <= write_to(RegCommand) && wdata_set[1];
+      if (write_to(RegCtrl) && pstrb_i[0]) begin
         link_enable_q <= pwdata_i[0];
       end
-      if (write_to(write_addr_q, write_ok, RegRcfgMap)) begin
+      if (write_to(RegRcfgMap)) begin
         rcfg_map_q <= lane_map_t'(merge(ApbDataW'(rcfg_map_q), pwdata_i, byte_mask));
       end
-      if (write_to(write_addr_q, write_ok, RegLaneEnable)) begin
+      if (write_to(RegLaneEnable)) begin
         lane_enable_q <= NUM_LANES'(merge(ApbDataW'(lane_enable_q), pwdata_i, byte_mask));
       end
-      if (write_to(write_addr_q, write_ok, RegSwitchMargin)) begin
+      if (write_to(RegSwitchMargin)) begin
         switch_margin_q <= (margin_written < SwitchMarginMin) ? SwitchMarginMin : margin_written;
       end
-      if (write_to(write_addr_q, write_ok, RegRecoveryDelay)) begin
+      if (write_to(RegRecoveryDelay)) begin
         recovery_delay_q <= 16'(merge(ApbDataW'(recovery_delay_q), pwdata_i, byte_mask));
       end
-      if (write_to(write_addr_q, write_ok, RegFenceTimeout)) begin
+      if (write_to(RegFenceTimeout)) begin
         fence_timeout_q <= 16'(merge(ApbDataW'(fence_timeout_q), pwdata_i, byte_mask));
       end
-      if (write_to(write_addr_q, write_ok, RegResyncTimeout)) begin
+      if (write_to(RegResyncTimeout)) begin
         resync_timeout_q <= 16'(merge(ApbDataW'(resync_timeout_q), pwdata_i, byte_mask));
       end
     end
@@ -255,7 +255,8 @@ module fer_csr
   logic [LimitSumW-1:0] limit_sum;
 
   assign bucket_written = 16'(merge(ApbDataW'(bucket_shadow_q), pwdata_i, byte_mask));
-  assign commit_write = write_to(write_addr_q, write_ok, RegCommand) && wdata_set[2];
+
+  always_comb commit_write = write_to(RegCommand) && wdata_set[2];
 
   // A commit waits for the next received flit while one can arrive, and
   // applies at once otherwise.
@@ -291,14 +292,14 @@ module fer_csr
       commit_refused_q <= 1'b0;
       limit_apply_q <= 1'b0;
     end else begin
-      if (write_to(write_addr_q, write_ok, RegHealthThreshold)) begin
+      if (write_to(RegHealthThreshold)) begin
         threshold_shadow_q <= 8'(merge(ApbDataW'(threshold_shadow_q), pwdata_i, byte_mask));
       end
-      if (write_to(write_addr_q, write_ok, RegBucketFlits)) begin
+      if (write_to(RegBucketFlits)) begin
         bucket_shadow_q <= (bucket_written == '0) ? 16'd1 : bucket_written;
       end
       for (int c = 0; c < NumClasses; c++) begin
-        if (write_to(write_addr_q, write_ok, RegLimitBase + WordAddrW'(c))) begin
+        if (write_to(RegLimitBase + WordAddrW'(c))) begin
           limit_shadow_q[c] <= credit_t'(merge(ApbDataW'(limit_shadow_q[c]), pwdata_i, byte_mask));
         end
       end
@@ -321,6 +322,20 @@ module fer_csr
   assign class_limit_o = limit_q;
   assign limit_apply_o = limit_apply_q;
 
+  // lanes never locked since reset
+  logic [NUM_LANES-1:0] never_locked_q;
+  logic [NUM_LANES-1:0] never_locked;
+
+  assign never_locked = never_locked_q & ~rx_lane_locked_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      never_locked_q <= '1;
+    end else begin
+      never_locked_q <= never_locked;
+    end
+  end
+
   // error and cause log
   logic err_clear;
   logic cause_clear;
@@ -338,8 +353,10 @@ module fer_csr
   cause_e cause_log;
   logic [LogCountW-1:0] cause_count;
 
-  assign err_clear = write_to(write_addr_q, write_ok, RegErrLog) && wdata_set[0];
-  assign cause_clear = write_to(write_addr_q, write_ok, RegCauseLog) && wdata_set[0];
+  always_comb begin
+    err_clear   = write_to(RegErrLog) && wdata_set[0];
+    cause_clear = write_to(RegCauseLog) && wdata_set[0];
+  end
 
   fer_csr_log #(
       .COUNT_W(LogCountW)
@@ -399,7 +416,10 @@ module fer_csr
       .recovery_remap_i (recovery_remap_i),
       .degrade_request_i(degrade_request_i),
       .rx_skew_error_i  (rx_skew_error_i),
-      .link_state_i     (link_state_i)
+      .link_state_i     (link_state_i),
+      .lane_lost_i      (lane_lost_i),
+      .lanes_short_i    (lanes_short_i),
+      .sw_rcfg_dropped_i(sw_rcfg_dropped_i)
   );
 
   // read mux and decode
@@ -487,6 +507,11 @@ module fer_csr
         read_data[10+:CreditW] = tx_credit_i[CLASS_RSP];
         read_data[20+:CreditW] = tx_credit_i[CLASS_FLUSH];
       end
+      RegLaneStatus: begin
+        read_data[0+:NUM_LANES] = never_locked;
+        read_data[8+:NUM_LANES] = lane_lost_i;
+        read_data[16] = lanes_short_i;
+      end
       RegErrLog: begin
         writable = 1'b1;
         if (err_valid) begin
@@ -520,12 +545,12 @@ module fer_csr
 
   // unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, paddr_i[1:0], lane_lost_i, lanes_short_i, sw_rcfg_dropped_i};
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
 
   // apb
   `FER_ASSERT_IMPLY(apb_enable_after_select_a, psel_i && !penable_i, ##1 psel_i && penable_i)
   `FER_ASSERT_HOLD(apb_access_hold_a, psel_i && penable_i, pready_o, {paddr_i, pwrite_i, pwdata_i,
-                                                                  pstrb_i})
+                                                                      pstrb_i})
   `FER_ASSERT_IMPLY(write_addr_held_a, access, write_addr_q == word_addr)
   `FER_ASSERT_KNOWN(apb_outputs_known_a, {pready_o, pslverr_o, irq_o})
 
@@ -536,5 +561,9 @@ module fer_csr
   `FER_ASSERT_IMPLY(commit_waits_for_flit_a, limit_apply_q && $past(link_state_i == LINK_ACTIVE),
                     $past(verdict_valid_i))
 
+  `FER_ASSERT(never_locked_only_clears_a, (never_locked_q & ~$past(never_locked_q)) == '0)
+  `FER_ASSERT(locked_lane_not_never_locked_a, (never_locked & rx_lane_locked_i) == '0)
+
   `FER_COVER(commit_refused_c, commit_due && !commit_ok)
+  `FER_COVER(lane_locked_first_c, never_locked_q != never_locked)
 endmodule
