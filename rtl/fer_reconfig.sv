@@ -499,7 +499,25 @@ module fer_reconfig
 
   assign lane_lost_o = lane_lost_q;
   assign lanes_short_o = lanes_short_q;
-  assign sw_rcfg_dropped_o = 1'b0;
+
+  // software request dropped by a switch in progress
+  // Only a request that would have started on an idle link counts, so a map
+  // that is not usable or a link that is not active gives no pulse.
+  logic sw_taken;
+  logic sw_dropped_q;
+
+  assign sw_taken = (state_q == SWITCH_IDLE) && !partner_request && !recovery_switch
+      && !recovery_req_q && !sched_armed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sw_dropped_q <= 1'b0;
+    end else begin
+      sw_dropped_q <= sw_start && active && !sw_taken;
+    end
+  end
+
+  assign sw_rcfg_dropped_o = sw_dropped_q;
   assign degrade_request_o = health_degrade;
 
   // assertions
@@ -523,5 +541,9 @@ module fer_reconfig
                     ##1 tx_recovery_req_o)
   `FER_COVER(lock_late_c, lock_late)
   `FER_COVER(lanes_short_c, lanes_short_o)
+  `FER_COVER(sw_request_dropped_c, sw_rcfg_dropped_o)
+  `FER_ASSERT_IMPLY(
+      sw_dropped_not_started_a, sw_rcfg_dropped_o,
+      $past(sw_rcfg_req_i && !((state_q == SWITCH_IDLE) && (state_d == SWITCH_REQUEST))))
 
 endmodule
