@@ -472,33 +472,107 @@ to commit is lost.
 Credits
 -------
 
-Both directions use credit flow control per class. The module's transmit
-credits for each class come from the host's credit returns in clean flits and
-from the host's grant in the resync message. A credit is taken when a slot is
-accepted on the media response stream.
+Both directions use credit flow control per class, by the rules and the
+credit equality of *Link protocol* (Credits and repartition). The module's
+transmit credits for each class come from the host's grant in the resync
+message and from the host's credit returns in delivered flits. A credit is
+taken when a slot is accepted on the media response stream.
 
 The receive slot buffer has ``SLOT_DEPTH`` entries shared by the classes.
 Each class has a limit, set in the registers, and the limits sum to at most
-``SLOT_DEPTH``. For every class the host's credits, plus slots in flight, plus
-entries held in the buffer, plus credits pending return, plus returns in
-flight, equal the credits that the class owns. A freed entry becomes a
-pending credit return of its class, and every flit sent carries up to 255
-pending returns per class (control flits carry none). A flit that carries
-more slots of a class than the host could hold credits for is a protocol
-error.
+``SLOT_DEPTH``. A freed entry becomes a pending credit return of its class,
+and every flit sent carries up to 255 pending returns per class (control
+flits carry none). A flit that carries more slots of a class than the host
+could hold credits for is a protocol error.
 
-New limits are written to shadow registers and committed. They take effect
-at the next received flit boundary. A class above its new limit withholds
-each credit freed in it, instead of returning it, until it owns no more than
-its new limit. A class below its new limit receives extra returns only from
-entries that no class owns, so the buffer cannot overflow. A repartition in
-progress is shown in a status register. The grant sent in the resync message
-is frozen at the limits in force when the link enters sync. That is the cycle
-after the media controller accepts the fence, and after reset the cycle in
-which the receive map is adopted once the cold fence has been accepted. Limits that
-take effect while the link is in sync apply as an ordinary repartition after
-resync. Limits that take effect between a trigger and the acceptance of the
-fence are part of the frozen grant.
+New limits are written to shadow registers and committed. A commit written
+in cycle ``w`` (the access phase) is applied in the first cycle ``v`` after
+``w`` in which the module gives a verdict on a received flit or the link is
+not active. The new limits decide withholding and growth from cycle
+``v + 2``, so a slot sent in cycle ``v + 1`` is judged against the old ones.
+A class above its new limit withholds each credit freed in it, instead of
+returning it, until it owns no more than its new limit. A class below its new
+limit receives extra returns only from entries that no class owns, so the
+buffer cannot overflow. A repartition in progress is shown in a status
+register. The grant sent in the resync message is frozen at the limits in
+force when the link enters sync. That is the cycle after the media controller
+accepts the fence, and after reset the cycle in which the receive map is
+adopted once the cold fence has been accepted. Limits that take effect while
+the link is in sync apply as an ordinary repartition after resync. Limits
+that take effect between a trigger and the acceptance of the fence are part
+of the frozen grant.
+
+Cycle numbers below count from cycle 0 of a received flit, the cycle in
+which its last word is valid on the receive pins of the last lane to deliver
+it. The module gives the verdict on it in cycle 6. Each event counts from
+the end of the cycle in which it happens. The terms of the equality are seen
+as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - host to module (the module receives)
+     - module to host (the module sends)
+   * - sender's credits
+     - kept by the host
+     - ``TX_CREDIT``, which returns the credits held in the setup phase of
+       the read
+   * - slots in flight
+     - slots the host has taken credits for, until the verdict of their flit
+     - media response transfers while ``viral_o`` is low, until the host
+       takes the slot from a delivered flit
+   * - entries held
+     - slots of delivered flits from their verdict, less media request
+       transfers of the class
+     - kept by the host
+   * - credits pending
+     - credits freed or grown, less the returns of module flits formed since
+       the module left sync
+     - kept by the host
+   * - returns in flight
+     - returns in module flits from the flit boundary until the host takes
+       them
+     - returns in host flits from their formation until the module's verdict
+       on the flit
+   * - credits owned
+     - the frozen grant, changed by withheld frees and growth steps
+     - kept by the host
+
+In the module-to-host direction ``TX_CREDIT`` follows from the ports between
+reads. From the first cycle in which ``viral_o`` is low it holds the host's
+grant, plus the returns of the flit that ended resync when resync ended by
+flit. It then gains the returns of every host flit the module delivers, from
+the end of the verdict cycle, and loses one for each media response transfer
+while ``viral_o`` is low, from the end of that transfer's cycle.
+
+In the host-to-module direction the module's held, pending and owned counts
+are not visible, and follow from the transfers on the media request stream
+and the returns in module flits:
+
+- The slots in flight plus the entries held of a class are the slots of the
+  class the host has taken credits for since it last left sync, less the
+  media request transfers of the class since ``viral_o`` last fell.
+- A media request transfer in cycle ``t`` frees one credit of its class in
+  that cycle. The credit is withheld, and owned drops by one, if the class
+  owned more than its limit at the start of cycle ``t``. Otherwise it becomes
+  pending.
+- In every cycle in which a class owned less than its limit at the start of
+  the cycle, and the classes together owned less than ``SLOT_DEPTH``, the
+  lowest-numbered such class gains one owned and one pending credit.
+- Module flit ``s`` is formed in the cycle in which the framer takes the last
+  beat of flit ``s - 1``, which is the cycle before the first word of that
+  beat is on the transmit pins (the fourth word of the flit on each lane at
+  x8, the seventh at x4). It carries, per class, every credit that became
+  pending before that cycle and that no earlier flit carried, at most 255.
+
+Hence the credits pending at the end of any cycle equal owned minus the other
+four terms, and the returns of each module flit equal the credits pending at
+the end of the cycle before it is formed, at most 255 per class. Once the
+repartitions of both sides have finished and the link is idle, the host holds
+exactly the module's limits as credits and ``TX_CREDIT`` shows exactly the
+host's limits. While a shrink is unfinished the sender can hold more credits
+than the receiver's new limit, but never more than the receiver owns.
 
 Containment
 -----------

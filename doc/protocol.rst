@@ -199,7 +199,54 @@ If the media side does not accept a fence, or sync does not end, within the time
 Credits and repartition
 -----------------------
 
-For every class, while both sides are active and no fault is outstanding, the sender's credits, plus slots in flight, plus buffer entries held, plus credits pending return, plus returns in flight equal the credits that the receiver owns. The sum of owned credits never exceeds ``SLOT_DEPTH``. A slot that leaves the buffer frees one credit of its class. If the class owns more than its limit, the credit is withheld and ownership drops by one; otherwise it becomes pending. A class below its limit takes extra credits from entries that no class owns, one at a time, each becoming pending. At a flit boundary the packer takes every pending credit into the flit. A credit freed in the same cycle stays pending for the next flit, so a return is never lost when a free and a boundary meet.
+Each direction has its own credits. The receiver owns a number of credits per class, and the sender may send one slot of a class for each credit of that class it holds. For every class and every direction the following equality holds at the end of every cycle, after all events of that cycle, from the cycle in which the later of the two sides leaves sync until the next fault:
+
+    sender's credits + slots in flight + entries held + credits pending + returns in flight = credits owned
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Side
+     - Counts
+     - From
+     - Until
+   * - sender's credits
+     - sender
+     - credits the sender may still spend
+     - the grant loaded on leaving sync, or the delivered verdict of a flit whose returns it adds
+     - the sender accepts a slot of the class
+   * - slots in flight
+     - both
+     - slots the sender has accepted
+     - the accept
+     - the delivered verdict of their flit at the receiver
+   * - entries held
+     - receiver
+     - slots of delivered flits in the slot buffer
+     - the delivered verdict
+     - the slot leaves on the media request stream
+   * - credits pending
+     - receiver
+     - credits freed or grown and not yet put into a flit
+     - the free or the growth step
+     - the flit boundary at which the packer takes them
+   * - returns in flight
+     - both
+     - credit returns in flits the receiver has formed
+     - the flit boundary
+     - the delivered verdict of that flit at the sender
+   * - credits owned
+     - receiver
+     - credits of the class the receiver owns
+     - the frozen grant on leaving sync, or a growth step
+     - a withheld free
+
+Every event moves credits from one term to the next in the same cycle, except a withheld free, which takes one entry from held and one credit from owned, and a growth step, which adds one credit to pending and one to owned. The sum therefore changes only with owned. A fault is a NOP or payload flit that an active receiver does not deliver (an uncorrectable, CRC, sequence, protocol or viral verdict, or a flit lost on the lanes), a trigger of either side for any other reason, or a reset of either side. The equality holds through repartitions, limit commits and lane switches, which are not faults. A side that leaves sync starts with the partner's grant as its credits, its frozen grant as owned, an empty buffer apart from the slots of a flit that ended resync, and nothing pending. Every credit that the side leaving first frees or grows before its partner leaves reaches the partner in the flit that ends the partner's resync or in a later one, so the equality holds from the cycle in which the later side leaves.
+
+The sum of owned credits over the classes never exceeds ``SLOT_DEPTH``. A slot that leaves the buffer frees one credit of its class. If the class owns more than its limit at the start of that cycle, the credit is withheld and ownership drops by one. Otherwise it becomes pending. In every cycle in which a class owns less than its limit and the classes together own less than ``SLOT_DEPTH``, the lowest-numbered such class grows by one credit, which becomes pending. At a flit boundary the packer puts every pending credit into the flit, at most 255 per class, and a credit freed in the boundary cycle stays pending for the next flit. Control flits carry no returns.
+
+A shrink finishes when the class owns no more than its limit. Only a slot leaving the buffer can be withheld, so a shrink finishes only as the sender spends the credits of that class, and a shrink of a class without traffic stays unfinished. Until then the sender can hold more credits of the class than the receiver's new limit, and the buffer still cannot overflow, because the sender holds no more than the receiver owns. The sender's credits equal the receiver's limit only when the repartition has finished and no slot, entry, pending credit or return of the class is left.
 
 Lane switch
 -----------

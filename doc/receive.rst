@@ -126,10 +126,11 @@ Credit accounting
    * - pending
      - credits freed and not yet taken by the packer
 
-``class_room_o`` is owned minus held minus pending, the slots the partner may
-still send. While the link is in ``LINK_SYNC`` or ``LINK_DRAIN`` it is the
-frozen grant minus held instead, because the partner will hold the grant when
-the link leaves sync. ``return_pending_o`` shows pending. Both are registers
+Held, pending and owned are the receiver's terms of the credit equality in
+*Link protocol* (Credits and repartition). ``class_room_o`` is owned minus
+held minus pending, the slots the partner may still send. While the link is
+in ``LINK_SYNC`` or ``LINK_DRAIN`` it is the frozen grant minus held instead,
+because the partner will hold the grant when the link leaves sync. ``return_pending_o`` shows pending. Both are registers
 that include every event of the cycle before.
 
 The events of one cycle are applied together:
@@ -160,8 +161,9 @@ cycle of ``LINK_LOCKING``, where no flit can arrive. The grant
 ``LINK_SYNC`` or ``LINK_DRAIN``. Limits applied meanwhile take effect after
 the resync as an ordinary repartition. ``repartition_busy_o`` is high, one
 cycle late, while a class owns more than its limit, or less than it while
-owned sums below ``SLOT_DEPTH``. A shrink finishes only as the partner's
-traffic in that class returns the credits it holds.
+owned sums below ``SLOT_DEPTH``. A shrink finishes only as the partner
+spends credits of that class, so a class without traffic stays above its
+limit and keeps ``repartition_busy_o`` high.
 
 Commit port
 -----------
