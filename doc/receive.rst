@@ -280,8 +280,9 @@ run the unpacker at each depth against a cycle model of the rules above. They
 cover the latency for every slot pattern, one slot a cycle after a full
 buffer, 3,000 random flits under random back-pressure and token acceptance,
 a write held at the head while 2,100 empty flits pass and a later write
-arrives, shrinking a class that holds its full allotment, growing a class from unowned
-entries, limits changed under traffic, a fence requested in the cycle of a
+arrives, shrinking a class that holds its full allotment, a shrink that must
+stay unfinished for 500 cycles without traffic and under traffic of the other
+classes and then finish under its own, growing a class from unowned entries, limits changed under traffic, a fence requested in the cycle of a
 full flit's verdict and in each of the nine cycles after it, a fence requested
 one cycle before the link leaves active, a fence with an ordinary token held,
 a cold fence, and a reset in mid-traffic followed by bring-up. The check and

@@ -606,6 +606,27 @@ module tb_rx_unpack #(
       if (repartition_busy) fail("repartition busy after the shrink finished");
     end
 
+    // a shrink finishes only with traffic in its own class
+    begin
+      apply_limits(base, base, base);
+      wait_cycles(base + 8);
+      if (owned[0] != int'(base)) fail("class 0 did not grow back to its limit");
+      apply_limits(base / 2, base, base);
+      wait_cycles(500);
+      if (!repartition_busy || owned[0] != int'(base))
+        fail("a shrink without traffic in its class finished");
+      for (int flit = 0; flit < 40; flit++) send_random_flit(3'b110);
+      wait_drained();
+      wait_cycles(4);
+      if (!repartition_busy || owned[0] != int'(base))
+        fail("traffic of other classes finished the shrink of class 0");
+      while (owned[0] > int'(base / 2)) send_random_flit(3'b001);
+      wait_drained();
+      wait_cycles(4);
+      if (owned[0] != int'(base / 2)) fail("class 0 did not shrink to its new limit");
+      if (repartition_busy) fail("repartition busy after the shrink finished");
+    end
+
     // grow a class from entries that no class owns
     begin
       int unsigned grown_before;
