@@ -129,7 +129,7 @@ $(BUILD)/%/pre.status: FORCE
 	else echo "error: pre step of $* failed (see $(@D)/pre.log)" >&2; echo pre > $@; fi
 
 ifeq ($(SIM),verilator)
-VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+VERILATOR_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps -O2 --x-assign unique --x-initial unique \
   $(if $(COVERAGE),--coverage-line --coverage-user)
 
@@ -138,11 +138,24 @@ build_key = $(firstword $(shell printf '%s' '$($(1).top)|$($(1).files)|$($(1).pa
 $(foreach t,$(TESTS),$(eval $(t).key := $(call build_key,$(t))))
 $(foreach t,$(TESTS),$(if $(key_test.$($(t).key)),,$(eval key_test.$($(t).key) := $(t))))
 
+# The test sequence, an initial-block coroutine of over 50,000 lines, builds as
+# slow code without optimization, because gcc spends over 15 minutes on it at -Os.
+slow_sequences = ( cd $(1) && grep -q '^VM_CLASSES_FAST :=' $(2) \
+  || { seq=$$(awk '/^VlCoroutine .*___eval_initial__.*{$$/ { start = FNR } \
+      start && /^}/ { if (FNR - start > 50000) print substr(FILENAME, 1, length(FILENAME) - 4); start = 0 }' \
+      $$(ls *.cpp | grep -v Slow) | sort -u | tr '\n' ' '); \
+    printf 'VM_CLASSES_FAST := $$(filter-out %s,$$(VM_CLASSES_FAST))\nVM_CLASSES_SLOW += %s\n' \
+      "$$seq" "$$seq" >> $(2); } )
+
+# the C++ build joins the job server of the calling make
 $(RUN_DIR)/obj/%/build.status: FORCE
 	@$(call need_tool,verilator)
 	@mkdir -p $(@D)
-	@if verilator $(VERILATOR_FLAGS) -Mdir $(@D) -o sim --top-module $($(key_test.$*).top) \
-	  $(call test_sources,$(key_test.$*)) --build-jobs 1 > $(@D)/build.log 2>&1; \
+	@top=$($(key_test.$*).top); \
+	if verilator $(VERILATOR_FLAGS) -Mdir $(@D) -o sim --top-module $$top \
+	  $(call test_sources,$(key_test.$*)) > $(@D)/build.log 2>&1 \
+	  && $(call slow_sequences,$(@D),V$${top}_classes.mk) \
+	  && $(MAKE) --no-print-directory -C $(@D) -f V$$top.mk >> $(@D)/build.log 2>&1; \
 	then echo pass > $@; else echo error > $@; fi
 
 $(RUN_DIR)/%/status: $(BUILD)/$$(call test_name,$$*)/pre.status \
