@@ -140,12 +140,9 @@ $(foreach t,$(TESTS),$(if $(key_test.$($(t).key)),,$(eval key_test.$($(t).key) :
 
 # The test sequence, an initial-block coroutine of over 50,000 lines, builds as
 # slow code without optimization, because gcc spends over 15 minutes on it at -Os.
-slow_sequences = ( cd $(1) && grep -q '^VM_CLASSES_FAST :=' $(2) \
-  || { seq=$$(awk '/^VlCoroutine .*___eval_initial__.*{$$/ { start = FNR } \
-      start && /^}/ { if (FNR - start > 50000) print substr(FILENAME, 1, length(FILENAME) - 4); start = 0 }' \
-      $$(ls *.cpp | grep -v Slow) | sort -u | tr '\n' ' '); \
-    printf 'VM_CLASSES_FAST := $$(filter-out %s,$$(VM_CLASSES_FAST))\nVM_CLASSES_SLOW += %s\n' \
-      "$$seq" "$$seq" >> $(2); } )
+long_sequences = $$(cd $(1) && awk '/^VlCoroutine .*___eval_initial__.*{$$/ { start = FNR } \
+  start && /^}/ { if (FNR - start > 50000) print substr(FILENAME, 1, length(FILENAME) - 4); start = 0 }' \
+  $$(ls *.cpp | grep -v Slow) | sort -u | tr '\n' ' ')
 
 # the C++ build joins the job server of the calling make
 $(RUN_DIR)/obj/%/build.status: FORCE
@@ -154,8 +151,10 @@ $(RUN_DIR)/obj/%/build.status: FORCE
 	@top=$($(key_test.$*).top); \
 	if verilator $(VERILATOR_FLAGS) -Mdir $(@D) -o sim --top-module $$top \
 	  $(call test_sources,$(key_test.$*)) > $(@D)/build.log 2>&1 \
-	  && $(call slow_sequences,$(@D),V$${top}_classes.mk) \
-	  && $(MAKE) --no-print-directory -C $(@D) -f V$$top.mk >> $(@D)/build.log 2>&1; \
+	  && seq="$(call long_sequences,$(@D))" \
+	  && $(MAKE) --no-print-directory -C $(@D) -f V$$top.mk \
+	    "VM_FAST=\$$(filter-out $$seq,\$$(VM_CLASSES_FAST) \$$(VM_SUPPORT_FAST))" \
+	    "VM_SLOW=\$$(VM_CLASSES_SLOW) \$$(VM_SUPPORT_SLOW) $$seq" >> $(@D)/build.log 2>&1; \
 	then echo pass > $@; else echo error > $@; fi
 
 $(RUN_DIR)/%/status: $(BUILD)/$$(call test_name,$$*)/pre.status \
