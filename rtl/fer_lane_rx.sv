@@ -346,5 +346,6 @@ module fer_lane_rx
   `FER_ASSERT_KNOWN(rx_status_known_a, {beat_valid_o, map_locked_o, lane_locked_o, skew_error_o})
   `FER_ASSERT(rx_missing_unlocked_a, (missing_q & $past(locked)) == '0)
   `FER_ASSERT_IMPLY(rx_missing_active_a, active_lost_o, ##1 (missing_q != '0))
+  `FER_COVER(rx_missing_unadopted_c, (map_q == '0) && (missing_q != '0))
 
 endmodule
