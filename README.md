@@ -181,8 +181,6 @@ Each line is a weakness that is known and not yet fixed.
   still take the marker check of the input word in the same cycle.
 - Apart from the silence limit of 5 cycles, the receiver does not check the
   accepted `phy_rx_valid_i` pattern.
-- No register shows that a software switch request was dropped because a
-  switch was in progress.
 - The switch rules for recovery and reset (a recovery request is answered
   once, the partner's cold start ends a switch, the recovery map is chosen
   again when one of its lanes fails) are not in the Murphi models. They are
