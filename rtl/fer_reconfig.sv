@@ -497,7 +497,7 @@ module fer_reconfig
     end
   end
 
-  assign lane_lost_o = lane_lost_q;
+  assign lane_lost_o   = lane_lost_q;
   assign lanes_short_o = lanes_short_q;
 
   // software request dropped by a switch in progress
