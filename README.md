@@ -33,6 +33,7 @@ and is written in SystemVerilog for the ASAP7 PDK.
 | slot buffer in a 1R1W RAM, media request stream, commit port, credit return | `fer_rx_unpack`, `fer_rx_credit` | `top_traffic`, `top_flush_stall`, `top_fence_wrap` |
 | viral containment, fence at the last clean sequence, resync handshake, bring-up drain | `fer_contain` | `top_uncorrectable`, `top_resync_order`, `top_ack_lost`, `top_reset` |
 | lane health windows, degrade, agreed switch, recovery remap through markers, loss of lock by silence | `fer_reconfig`, `fer_lane_rx_lane` | `top_health_degrade`, `top_degrade`, `top_sw_switch`, `top_recovery`, `top_switch_window`, `top_valid_stuck_active` |
+| bring-up with a lane dead from reset in either direction, status and interrupt for fewer than four lanes | `fer_lane_rx`, `fer_reconfig` | `top_bring_dead_rx3`, `top_bring_dead_tx5`, `top_bring_dead_both`, `top_bring_short`, `top_bring_short_x4` |
 | credit repartition by withholding | `fer_rx_credit` | `top_shrink_full`, `top_shrink_grow`, `top_repartition_contain` |
 | APB4 registers, shadow commit, first-error log, counters, interrupt | `fer_csr`, `fer_csr_events`, `fer_csr_log`, `include/fer_regs.h` | `top_bringup`, `top_burst` |
 
@@ -99,6 +100,7 @@ one seed, and the simulator's figures are given.
 | the same with 64 slots | near 76% expected | 74.5% toward the block, 99.8% from it | `make test` (`top_throughput_d64`) |
 | x8 to x4 degrade under full load, from the grant | within 1,000 cycles | 191 to 263 (host request), 197 to 235 (lane health) | `make test` (`top_degrade`, `top_health_degrade`) |
 | silent active lane to the link active on four lanes | | 829 cycles | `make test` (`top_valid_stuck_active`) |
+| end of reset to the link active with one lane dead from reset | at most 3,600 cycles | 2,787 (toward the block, lanes 0, 3 and 7, dead or silent), 3,323 (toward the host), 3,326 (one each way) | `make test` (`top_bring_dead_rx0`, `top_bring_dead_rx3`, `top_bring_dead_rx7`, `top_bring_silent_rx3`, `top_bring_dead_tx5`, `top_bring_dead_both`) |
 | random mixed-event test, 200 seeds, default build | every seed passes | 199 pass, seed 127 fails (known issue) | `make regress` |
 | worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +23.9 ps (default build), +210.6 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
 | cells and area before placement, default build | | 132,981 cells and 10 register-file macros, 21,851 um2 | `make synth` |
@@ -142,22 +144,14 @@ The sign-off runs pass on the default build: the layout routes with no
 violation and meets setup and hold at both corners, the routed netlist is
 proved equal to the RTL, and the synthesized netlist passes its gate-level
 runs (`make pnr`, `make gls`). The block is not yet release 1.0, because the
-known issues below still hold a hang (a lane silent from reset) and failing
-random seeds that have not been analysed and may hide a fault of the block
-(`top_random_credit_excess`, and `top_random_module_seq` and
-`top_random_switch_stuck` in Verilator).
+known issues below still hold failing random seeds that have not been
+analysed and may hide a fault of the block (`top_random_credit_excess`, and
+`top_random_module_seq` and `top_random_switch_stuck` in Verilator).
 
 ## Known issues
 
 Each line is a weakness that is known and not yet fixed.
 
-- A host-to-module lane that is silent or dead from reset could hold the
-  link in bring-up with seven good lanes (*Design review*, T6). The block now
-  counts such a lane as lost after the lock bound and asks for a recovery
-  map before the first adoption, which the lane and reconfiguration unit
-  tests check (`lanes_dead`, `lanes_dead_narrow`, `reconfig`). The top-level
-  tests of the fix have not been written yet, so the hang stays listed and
-  keeps the block from release 1.0 until they pass in both simulators.
 - `top_random_credit_excess` (seed 127 of the random mix) fails: after the
   mix the block holds 29 transmit credits of the request class against the
   host's limit of 22. It has not been analysed. A credit count above the
