@@ -48,6 +48,7 @@ module fer_lane_channel #(
   int unsigned bursts_applied[NUM_LANES];
   bit stuck[NUM_LANES];
   bit valid_stopped[NUM_LANES];
+  bit dead[NUM_LANES];
   bit [63:0] stuck_value[NUM_LANES];
   longint unsigned dropout_until[NUM_LANES];
   longint unsigned lock_drop_until[NUM_LANES];
@@ -105,9 +106,15 @@ module fer_lane_channel #(
     valid_stopped[lane] = 1'b1;
   endtask
 
+  // block lock low and electrical idle high for good, words lost
+  task automatic kill_lane(input int lane);
+    dead[lane] = 1'b1;
+  endtask
+
   task automatic release_lane(input int lane);
     stuck[lane] = 1'b0;
     valid_stopped[lane] = 1'b0;
+    dead[lane] = 1'b0;
     dropout_until[lane] = 0;
     lock_drop_until[lane] = 0;
     idle_until[lane] = 0;
@@ -183,7 +190,7 @@ module fer_lane_channel #(
   endtask
 
   task automatic lane_step(input int lane);
-    bit dropped = cycle < dropout_until[lane] || in_elec_idle[lane];
+    bit dropped = cycle < dropout_until[lane] || in_elec_idle[lane] || dead[lane];
     bit lock_low = cycle < lock_drop_until[lane];
     bit idle_high = cycle < idle_until[lane];
     bit down = dropped || lock_low || idle_high;
@@ -251,6 +258,7 @@ module fer_lane_channel #(
       bursts_applied[lane] = 0;
       stuck[lane] = 1'b0;
       valid_stopped[lane] = 1'b0;
+      dead[lane] = 1'b0;
       stuck_value[lane] = '0;
       dropout_until[lane] = 0;
       lock_drop_until[lane] = 0;
