@@ -161,6 +161,13 @@ module fer_host_bfm
   longint unsigned lane_lost_cycle[NUM_LANES];
   int unsigned recoveries;
 
+  // bring-up with a lane that never locks
+  int bring_lost_cycles;
+  bit adopted;
+  longint unsigned first_lock_cycle;
+  bit [7:0] never_locked;
+  bit [7:0] bring_lost;
+
   // receive framer
   bit lane_locked[NUM_LANES];
   bit lane_candidate[NUM_LANES];
@@ -645,8 +652,29 @@ module fer_host_bfm
       switch_state = SWITCH_IDLE;
   endtask
 
-  // a lane of the receive map lost past recovery_delay asks for the first
-  // four locked lanes
+  // Before the first adoption there is no receive map, so a lane counts as
+  // lost when the markers of a locked lane name it and it has not locked
+  // bring_lost_cycles after the first lane locked.
+  function automatic bit [7:0] bring_step();
+    bit [7:0] named = '0;
+    bit [7:0] lost = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lane_locked[lane]) begin
+        never_locked[lane] = 1'b0;
+        named |= lane_map[lane];
+        if (first_lock_cycle == 0) first_lock_cycle = cycle;
+      end
+    end
+    if (adopted || first_lock_cycle == 0 || bring_lost_cycles == 0) return '0;
+    if (cycle - first_lock_cycle <= longint'(bring_lost_cycles)) return '0;
+    for (int lane = 0; lane < NUM_LANES; lane++)
+      if (named[lane] && !lane_locked[lane]) lost[lane] = 1'b1;
+    bring_lost |= lost;
+    return lost;
+  endfunction
+
+  // a lane of the receive map lost past recovery_delay, or one lost in
+  // bring-up, asks for the first four locked lanes
   task automatic recovery_step();
     bit overdue = 1'b0;
     bit [7:0] map = '0;
@@ -655,7 +683,8 @@ module fer_host_bfm
       else if (rx_map[lane] && cycle - lane_lost_cycle[lane] > longint'(recovery_delay))
         overdue = 1'b1;
     end
-    if (recovery_delay == 0 || NUM_LANES < 8) return;
+    if (bring_step() != 0 && NUM_LANES == 8) overdue = 1'b1;
+    else if (recovery_delay == 0 || NUM_LANES < 8) return;
 
     // a lane of the requested map that loses lock makes the host choose again
     if (recovery_req && map_locked(recovery_map)) return;
@@ -853,6 +882,7 @@ module fer_host_bfm
       bit [7:0] map = agreed_map();
       if (map == 0) return;
       aligned = 1'b1;
+      adopted = 1'b1;
       align_epoch = global_epoch + 1;
       align_index = 0;
       rx_map = map;
@@ -1215,6 +1245,10 @@ module fer_host_bfm
       lane_q[lane].delete();
       lane_lost_cycle[lane] = 0;
     end
+    adopted = 1'b0;
+    first_lock_cycle = 0;
+    never_locked = FullMap;
+    bring_lost = '0;
     global_epoch = 0;
     global_marker_cycle = 0;
     aligned = 1'b0;
@@ -1231,6 +1265,7 @@ module fer_host_bfm
     last_trigger = "";
     switch_margin = 8;
     recovery_delay = 0;
+    bring_lost_cycles = 0;
     fence_delay = 0;
     ignore_reject = 1'b0;
     class_bypass = 1'b0;
