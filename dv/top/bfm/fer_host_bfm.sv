@@ -162,9 +162,9 @@ module fer_host_bfm
   int unsigned recoveries;
 
   // bring-up with a lane that never locks
-  int bring_lost_cycles;
+  int lock_bound;
   bit adopted;
-  longint unsigned first_lock_cycle;
+  int missing_cycles;
   bit [7:0] never_locked;
   bit [7:0] bring_lost;
 
@@ -652,25 +652,28 @@ module fer_host_bfm
       switch_state = SWITCH_IDLE;
   endtask
 
-  // Before the first adoption there is no receive map, so a lane counts as
-  // lost when the markers of a locked lane name it and it has not locked
-  // bring_lost_cycles after the first lane locked.
+  // Before the first adoption a lane is missing when the last good marker
+  // of a locked lane names it and it is not locked. Once some lane has been
+  // missing in each of lock_bound cycles in a row, every missing lane counts
+  // as lost.
   function automatic bit [7:0] bring_step();
     bit [7:0] named = '0;
-    bit [7:0] lost = '0;
+    bit [7:0] missing = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (lane_locked[lane]) begin
-        never_locked[lane] = 1'b0;
-        named |= lane_map[lane];
-        if (first_lock_cycle == 0) first_lock_cycle = cycle;
-      end
+      if (!lane_locked[lane]) continue;
+      never_locked[lane] = 1'b0;
+      named |= lane_map[lane];
     end
-    if (adopted || first_lock_cycle == 0 || bring_lost_cycles == 0) return '0;
-    if (cycle - first_lock_cycle <= longint'(bring_lost_cycles)) return '0;
     for (int lane = 0; lane < NUM_LANES; lane++)
-      if (named[lane] && !lane_locked[lane]) lost[lane] = 1'b1;
-    bring_lost |= lost;
-    return lost;
+      if (named[lane] && !lane_locked[lane]) missing[lane] = 1'b1;
+    if (adopted || missing == 0) begin
+      missing_cycles = 0;
+      return '0;
+    end
+    if (missing_cycles < lock_bound) missing_cycles++;
+    if (missing_cycles < lock_bound) return '0;
+    bring_lost |= missing;
+    return missing;
   endfunction
 
   // a lane of the receive map lost past recovery_delay, or one lost in
@@ -683,8 +686,8 @@ module fer_host_bfm
       else if (rx_map[lane] && cycle - lane_lost_cycle[lane] > longint'(recovery_delay))
         overdue = 1'b1;
     end
-    if (bring_step() != 0 && NUM_LANES == 8) overdue = 1'b1;
-    else if (recovery_delay == 0 || NUM_LANES < 8) return;
+    if (bring_step() != 0) overdue = 1'b1;
+    if (recovery_delay == 0 || NUM_LANES < 8) return;
 
     // a lane of the requested map that loses lock makes the host choose again
     if (recovery_req && map_locked(recovery_map)) return;
@@ -1246,7 +1249,7 @@ module fer_host_bfm
       lane_lost_cycle[lane] = 0;
     end
     adopted = 1'b0;
-    first_lock_cycle = 0;
+    missing_cycles = 0;
     never_locked = FullMap;
     bring_lost = '0;
     global_epoch = 0;
@@ -1265,7 +1268,7 @@ module fer_host_bfm
     last_trigger = "";
     switch_margin = 8;
     recovery_delay = 0;
-    bring_lost_cycles = 0;
+    lock_bound = 2048;
     fence_delay = 0;
     ignore_reject = 1'b0;
     class_bypass = 1'b0;
