@@ -651,6 +651,18 @@ module fer_ref_model
     end
   endfunction
 
+  // The map a side comes up on from the lanes that locked in bring-up: all
+  // of them, or else the recovery map of four. Every window count is zero
+  // before the first adoption, so lane health picks the four lowest-numbered
+  // locked lanes. With fewer than four the link stays down.
+  function automatic logic [7:0] bring_map(logic [7:0] usable, logic [7:0] full);
+    logic [7:0] map;
+    if (usable == full) return full;
+    map = '0;
+    for (int lane = 0; lane < 8 && $countones(map) < 4; lane++) if (usable[lane]) map[lane] = 1'b1;
+    return $countones(map) == 4 ? map : '0;
+  endfunction
+
   // the host lost lock on a lane, so the next flit it frames may be any
   function automatic void module_lanes_lost();
     module_seq_known = 1'b0;
