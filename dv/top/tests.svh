@@ -1123,6 +1123,7 @@ endtask
 `include "tests_resync.svh"
 `include "tests_lane.svh"
 `include "tests_random.svh"
+`include "tests_bring.svh"
 
 // test selection and watchdog
 
@@ -1196,10 +1197,12 @@ initial begin
     u_to_module.set_skew(NUM_LANES - 1, 128);
     u_to_host.set_skew(NUM_LANES - 1, 128);
   end
+  bring_setup();
   cycles(4);
   host_rst_n <= 1'b1;
-  cycles(4);
+  if (!bring_together) cycles(4);
   rst_n <= 1'b1;
+  bring_release_cycle = u_timing.cycle;
 
   case (test_name)
     "bringup": test_bringup();
@@ -1246,6 +1249,11 @@ initial begin
     "valid_stuck_adopt": test_valid_stuck_adopt();
     "random_mix": test_random_mix();
     "reset_known": test_reset_known();
+    "bring_dead": test_bring_dead();
+    "bring_die_drain": test_bring_die_drain();
+    "bring_die_adopt": test_bring_die_adopt();
+    "bring_short": test_bring_short();
+    "switch_dropped": test_switch_dropped();
     default: run_protocol_test();
   endcase
   finish_test();

@@ -81,6 +81,26 @@ $(eval $(call top_test,top_sync_restart_trigger,sync_restart_trigger,1,8,128))
 $(eval $(call top_test,top_sync_restart_trigger_x4,sync_restart_trigger,1,4,128))
 $(eval $(call top_test,top_sync_restart_repeated,sync_restart_repeated,1,8,128))
 $(eval $(call top_test,top_sync_restart_repeated_x4,sync_restart_repeated,1,4,128))
+# bring-up with lanes dead or silent from reset, masks of lanes in hex
+$(eval $(call top_test,top_bring_dead_rx0,bring_dead,1,8,128))
+top_bring_dead_rx0.args += +dead_rx=01
+$(eval $(call top_test,top_bring_dead_rx3,bring_dead,1,8,128))
+top_bring_dead_rx3.args += +dead_rx=08
+$(eval $(call top_test,top_bring_dead_rx7,bring_dead,1,8,128))
+top_bring_dead_rx7.args += +dead_rx=80
+$(eval $(call top_test,top_bring_silent_rx3,bring_dead,1,8,128))
+top_bring_silent_rx3.args += +silent_rx=08
+$(eval $(call top_test,top_bring_dead_tx5,bring_dead,1,8,128))
+top_bring_dead_tx5.args += +dead_tx=20
+$(eval $(call top_test,top_bring_dead_both,bring_dead,1,8,128))
+top_bring_dead_both.args += +dead_rx=04 +dead_tx=40
+$(eval $(call top_test,top_bring_die_drain,bring_die_drain,1,8,128))
+$(eval $(call top_test,top_bring_die_adopt,bring_die_adopt,1,8,128))
+$(eval $(call top_test,top_bring_short,bring_short,1,8,128))
+top_bring_short.args += +dead_rx=76
+$(eval $(call top_test,top_bring_short_x4,bring_short,1,4,128))
+top_bring_short_x4.args += +dead_rx=04
+$(eval $(call top_test,top_switch_dropped,switch_dropped,1,8,128))
 $(eval $(call top_test,top_random_mix,random_mix,3 4 6 7 8 9,8,128))
 $(eval $(call top_test,top_random_mix_x4,random_mix,1 2 3 4,4,128))
 $(eval $(call top_test,top_random_mix_d64,random_mix,1 2 3 4 5,8,64))

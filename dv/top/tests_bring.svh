@@ -1,0 +1,373 @@
+// bring-up with lanes that never lock, and the sticky dropped-switch flag
+
+localparam logic [11:0] RegLaneStatus = 12'h08C;
+localparam logic [11:0] RegEventStatus = 12'h090;
+localparam int LaneStatusLostShift = 8;
+localparam int LaneStatusShort = 16;
+localparam logic [31:0] EventSwitchDropped = 32'h0000_0001;
+localparam logic [31:0] IrqLinkUp = 32'h0000_0400;
+localparam logic [31:0] IrqLaneLost = 32'h0000_0800;
+localparam logic [31:0] IrqLanesShort = 32'h0000_1000;
+localparam int StateLocking = 0;
+localparam int StateDrain = 1;
+
+// end of reset to the link active with a lane dead from reset, the
+// specification's limit
+localparam int BringActiveBound = 3600;
+localparam int HostRecoveryDelay = 512;
+
+// slack for the register read and the interrupt's two register stages
+localparam int StatusSlack = 8;
+
+// lanes dead (block lock low, electrical idle high) or silent (valid low,
+// block lock high) from before reset, by +dead_rx, +silent_rx and +dead_tx
+bit [7:0] bring_dead_rx;
+bit [7:0] bring_silent_rx;
+bit [7:0] bring_dead_tx;
+bit bring_together;
+longint bring_release_cycle;
+
+// Runs before either reset ends. The bring-up tests release both resets in
+// one cycle, as the specification's figure assumes, and turn on the host's
+// recovery requests, without which it never asks for a map.
+task automatic bring_setup();
+  int mask;
+  bring_dead_rx   = '0;
+  bring_silent_rx = '0;
+  bring_dead_tx   = '0;
+  bring_together  = test_name.substr(0, 5) == "bring_";
+  if (bring_together) u_host.recovery_delay = HostRecoveryDelay;
+  if ($value$plusargs("dead_rx=%h", mask)) bring_dead_rx = 8'(mask) & FullMap;
+  if ($value$plusargs("silent_rx=%h", mask)) bring_silent_rx = 8'(mask) & FullMap;
+  if ($value$plusargs("dead_tx=%h", mask)) bring_dead_tx = 8'(mask) & FullMap;
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    if (bring_dead_rx[lane]) u_to_module.kill_lane(lane);
+    if (bring_silent_rx[lane]) u_to_module.stop_valid(lane);
+    if (bring_dead_tx[lane]) u_to_host.kill_lane(lane);
+  end
+endtask
+
+// waits until the link is active both ways and gives the cycles since the
+// first rising edge out of reset, or -1
+task automatic bring_wait_active(string what, longint limit, output longint took);
+  took = -1;
+  while (!(host_active() && rst_n && !viral) && u_timing.cycle - bring_release_cycle <= limit)
+    tick();
+  if (host_active() && rst_n && !viral) took = u_timing.cycle - bring_release_cycle;
+  else
+    fail($sformatf(
+         "%s: link not active %0d cycles after reset (host %s, viral %b)",
+         what,
+         limit,
+         u_host.state.name(),
+         viral
+         ));
+endtask
+
+// expected lane status of the block, from the lanes that the channel kept
+// dark and the lanes that locked since reset
+task automatic check_lane_status(logic [7:0] never_locked, logic [7:0] lost, bit short,
+                                 string what);
+  logic [31:0] data;
+  logic [31:0] expected;
+  expected = 32'(never_locked) | (32'(lost) << LaneStatusLostShift) | (32'(short) << LaneStatusShort);
+  apb_read(RegLaneStatus, data);
+  check(data == expected, $sformatf(
+        "%s: lane status %h, expected never locked %b, lost %b, short %b",
+        what,
+        data,
+        never_locked,
+        lost,
+        short
+        ));
+endtask
+
+task automatic check_irq_status(logic [31:0] mask, logic [31:0] expected, string what);
+  logic [31:0] data;
+  apb_read(RegIrqStatus, data);
+  check((data & mask) == expected, $sformatf(
+        "%s: interrupt status %h, expected %h under the mask %h", what, data, expected, mask));
+endtask
+
+// Both directions run on the maps the reference model expects, and the
+// block's maps agree with the host's.
+task automatic check_bring_maps(logic [7:0] dark_rx, logic [7:0] dark_tx, string what);
+  logic [31:0] data;
+  logic [7:0] receive;
+  logic [7:0] transmit;
+  receive  = u_model.bring_map(FullMap & ~dark_rx, FullMap);
+  transmit = u_model.bring_map(FullMap & ~dark_tx, FullMap);
+  apb_read(RegMapStatus, data);
+  check(data[15:8] == receive && data[7:0] == transmit, $sformatf(
+        "%s: block receives on %b and sends on %b, expected %b and %b",
+        what,
+        data[15:8],
+        data[7:0],
+        receive,
+        transmit
+        ));
+  check(data[16+:NUM_LANES] == NUM_LANES'(FullMap & ~dark_rx), $sformatf(
+        "%s: lanes locked %b, expected %b", what, data[16+:NUM_LANES], FullMap & ~dark_rx));
+  check(u_host.tx_map == receive && u_host.rx_map == transmit, $sformatf(
+        "%s: host sends on %b and receives on %b", what, u_host.tx_map, u_host.rx_map));
+endtask
+
+// traffic both ways for a while, with slots delivered in each direction
+task automatic bring_traffic(string what);
+  int delivered_before;
+  int received_before;
+  full_load();
+  delivered_before = u_model.delivered;
+  received_before  = u_model.received_host;
+  cycles(3000);
+  check(u_model.delivered > delivered_before + 100, $sformatf(
+        "%s: only %0d slots delivered to the media side", what, u_model.delivered - delivered_before
+        ));
+  check(u_model.received_host > received_before + 100, $sformatf(
+        "%s: only %0d slots reached the host", what, u_model.received_host - received_before));
+endtask
+
+// waits for the receive lanes of a mask to lock at the block
+task automatic wait_locked(logic [7:0] lanes, string what);
+  logic [31:0] data;
+  int reads;
+  reads = 0;
+  do begin
+    cycles(100);
+    apb_read(RegMapStatus, data);
+    reads++;
+  end while ((data[16+:NUM_LANES] & NUM_LANES'(lanes)) != NUM_LANES'(lanes) && reads < 100);
+  check((data[16+:NUM_LANES] & NUM_LANES'(lanes)) == NUM_LANES'(lanes), $sformatf(
+        "%s: lanes %b not locked, locked %b", what, lanes, data[16+:NUM_LANES]));
+endtask
+
+// back to x8 once every dark lane is released and locked again
+task automatic bring_release_all(logic [7:0] dark_rx, logic [7:0] dark_tx, string what);
+  int waited;
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    u_to_module.release_lane(lane);
+    u_to_host.release_lane(lane);
+  end
+  wait_locked(FullMap, what);
+  waited = 0;
+  while (!u_host.map_locked(FullMap) && waited < 3000) begin
+    tick();
+    waited++;
+  end
+  check(u_host.map_locked(FullMap), $sformatf("%s: host lanes not all locked", what));
+  check_lane_status('0, '0, 1'b0, $sformatf("%s, lanes released", what));
+  if (NUM_LANES == 8 && (dark_rx | dark_tx) != 0) switch_untimed(FullMap);
+endtask
+
+// One or more lanes dark from reset in either direction. The link comes up
+// on four lanes without them within the bound, with no episode, the lanes
+// that never locked reported, and traffic runs. Released, the lanes lock as
+// standby lanes and software takes the link back to x8.
+task automatic test_bring_dead();
+  logic [7:0] dark_rx;
+  logic [7:0] dark_tx;
+  longint took;
+  logic [31:0] recoveries;
+  dark_rx = bring_dead_rx | bring_silent_rx;
+  dark_tx = bring_dead_tx;
+  bring_wait_active("dark lanes from reset", BringActiveBound, took);
+  measure("reset_to_active_cycles", took);
+  if (took < 0) return;
+  check(u_model.episodes == 0, $sformatf("%0d episodes in bring-up", u_model.episodes));
+  check(u_model.cold_fences == 1, $sformatf("%0d cold fences", u_model.cold_fences));
+  check_bring_maps(dark_rx, dark_tx, "after bring-up");
+  check_lane_status(dark_rx, '0, 1'b0, "after bring-up");
+  check_irq_status(IrqLaneLost | IrqLanesShort | IrqLinkUp, (dark_rx != 0 ? IrqLaneLost : '0)
+                   | IrqLinkUp, "after bring-up");
+  apb_read(RegCountRecovery, recoveries);
+  check(recoveries == 32'((dark_rx != 0) + (dark_tx != 0)), $sformatf(
+        "%0d recovery remaps counted, expected %0d", recoveries, (dark_rx != 0) + (dark_tx != 0)));
+  check(dark_tx == 0 || u_host.bring_lost == dark_tx, $sformatf(
+        "host counted %b lost, the dead lanes toward it are %b", u_host.bring_lost, dark_tx));
+  bring_traffic("after bring-up");
+  bring_release_all(dark_rx, dark_tx, "dark lanes");
+  bring_traffic("back at x8");
+  check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
+endtask
+
+// The cold fence is held so that the drain outlasts the lock of every
+// receive lane, and one of them dies in the drain.
+task automatic test_bring_die_drain();
+  localparam int Lane = 4;
+  localparam int FenceHold = 3000;
+  logic [31:0] data;
+  longint took;
+  int waited;
+  u_media.commit_delay_min = FenceHold;
+  u_media.commit_delay_max = FenceHold;
+  wait_locked(FullMap, "drain");
+  apb_read(RegLinkStatus, data);
+  check(data[2:0] == StateDrain && u_model.cold_fences == 0, $sformatf(
+        "state %0d with %0d cold fences once the lanes locked, expected the drain",
+        data[2:0],
+        u_model.cold_fences
+        ));
+  u_to_module.kill_lane(Lane);
+  waited = 0;
+  while (u_model.cold_fences == 0 && waited < 2 * FenceHold) begin
+    tick();
+    waited++;
+  end
+  u_media.commit_delay_min = 0;
+  u_media.commit_delay_max = 4;
+  bring_wait_active("lane dead in the drain", FenceHold + BringActiveBound, took);
+  measure("reset_to_active_cycles", took);
+  if (took < 0) return;
+  check(u_model.episodes == 0, $sformatf("%0d episodes in bring-up", u_model.episodes));
+  check_bring_maps(8'(1 << Lane), '0, "lane dead in the drain");
+  check_lane_status('0, '0, 1'b0, "lane dead in the drain");
+  check_irq_status(IrqLaneLost | IrqLanesShort, IrqLaneLost, "lane dead in the drain");
+  bring_traffic("lane dead in the drain");
+  bring_release_all(8'(1 << Lane), '0, "lane dead in the drain");
+endtask
+
+// The lane dies after the first marker that the block can have seen on it
+// and before its second, so it never locks while the others do.
+task automatic test_bring_die_adopt();
+  localparam int Lane = 6;
+  longint unsigned marker_at;
+  longint took;
+  int waited;
+  marker_at = 0;
+  waited = 0;
+  while (waited < 2000) begin
+    if (marker_at != 0 && u_to_module.word_count[Lane] > marker_at) break;
+    if (u_to_module.next_word(Lane)[63:32] == fer_tb_pkg::MarkerPattern)
+      marker_at = u_to_module.word_count[Lane];
+    tick();
+    waited++;
+  end
+  check(marker_at != 0, $sformatf("no marker delivered on lane %0d", Lane));
+  u_to_module.kill_lane(Lane);
+  bring_wait_active("lane dead after its first marker", BringActiveBound, took);
+  measure("reset_to_active_cycles", took);
+  if (took < 0) return;
+  check(u_model.episodes == 0, $sformatf("%0d episodes in bring-up", u_model.episodes));
+  check_bring_maps(8'(1 << Lane), '0, "lane dead after its first marker");
+  check_lane_status(8'(1 << Lane), '0, 1'b0, "lane dead after its first marker");
+  check_irq_status(IrqLaneLost | IrqLanesShort, IrqLaneLost, "lane dead after its first marker");
+  bring_traffic("lane dead after its first marker");
+  bring_release_all(8'(1 << Lane), '0, "lane dead after its first marker");
+endtask
+
+// Fewer than four receive lanes usable. The link stays in bring-up, and the
+// lane status and the interrupt say why while the registers keep working.
+// Lanes that lock later bring the link up with no reset.
+task automatic check_short(logic [7:0] dark, string what);
+  logic [31:0] data;
+  cycles(u_host.lock_bound + 2000);
+  check(!host_active() && viral, $sformatf("%s: the link left bring-up", what));
+  apb_read(RegLinkStatus, data);
+  check(data[2:0] != StateActive, $sformatf("%s: link state %0d", what, data[2:0]));
+  check_lane_status(dark, dark, 1'b1, what);
+  check_irq_status(IrqLaneLost | IrqLanesShort | IrqLinkUp, IrqLaneLost | IrqLanesShort, what);
+  check(irq === 1'b0, $sformatf("%s: interrupt pin high with every cause masked", what));
+  apb_write(RegIrqEnable, IrqLanesShort);
+  cycles(StatusSlack);
+  check(irq === 1'b1, $sformatf("%s: interrupt pin low with the short lanes enabled", what));
+  apb_write(RegIrqEnable, 0);
+  apb_check(RegId, IdValue);
+  apb_write(RegRcfgMap, 32'h0000_00A5);
+  apb_check(RegRcfgMap, 32'h0000_00A5);
+  apb_write(RegRcfgMap, 0);
+endtask
+
+task automatic test_bring_short();
+  logic [7:0] dark;
+  logic [7:0] returning;
+  longint took;
+  logic [31:0] data;
+  dark = bring_dead_rx | bring_silent_rx;
+  check($countones(FullMap & ~dark) < 4, "the test needs fewer than four good lanes");
+  check_short(dark, "too few lanes");
+
+  // relock of one lane, or of the only one on the 4-lane build
+  for (int lane = 0; lane < NUM_LANES; lane++)
+  if (dark[lane] && $countones(FullMap & ~dark) < 4) begin
+    u_to_module.release_lane(lane);
+    dark[lane] = 1'b0;
+  end
+  bring_release_cycle = u_timing.cycle;
+  bring_wait_active("lanes relocked", BringActiveBound, took);
+  measure("relock_to_active_cycles", took);
+  if (took < 0) return;
+  check(u_model.cold_fences == 1, $sformatf("%0d cold fences", u_model.cold_fences));
+  check(u_model.episodes == 0, $sformatf("%0d episodes in bring-up", u_model.episodes));
+  apb_read(RegMapStatus, data);
+  check(data[15:8] == u_model.bring_map(FullMap & ~dark, FullMap), $sformatf(
+        "block receives on %b with lanes %b usable", data[15:8], FullMap & ~dark));
+  apb_read(RegLaneStatus, data);
+  check(!data[LaneStatusShort], "short lanes still reported with four lanes locked");
+  bring_traffic("lanes relocked");
+  bring_release_all(dark, '0, "too few lanes");
+endtask
+
+// SWITCH_DROPPED: set by a software request that arrives while a switch is
+// in progress, and by no other, and cleared by a write of 1
+task automatic test_switch_dropped();
+  logic [31:0] data;
+  longint took;
+  wait_link_up("dropped switch");
+  full_load();
+  cycles(1000);
+  apb_check(RegEventStatus, 0);
+
+  // a request that starts a switch, and one for the current map, drop nothing
+  switch_untimed(8'h0F);
+  apb_check(RegEventStatus, 0);
+
+  // a software request while the host's switch is in progress
+  u_host.switch_margin = WindowHostMargin;
+  fork
+    switch_link(8'hFF, SwitchByHost, took);
+    begin
+      wait_switch_window(8'hFF, 8'h0F, "dropped switch");
+      apb_check(RegEventStatus, 0);
+      apb_write(RegRcfgMap, 32'h0000_00F0);
+      apb_write(RegCommand, CommandRcfg);
+      cycles(StatusSlack);
+      apb_check(RegEventStatus, EventSwitchDropped);
+    end
+  join
+  u_host.switch_margin = 8;
+  check(took >= 0, "the switch in progress did not finish");
+
+  // sticky until a write of 1, which a write of 0 does not clear
+  cycles(1000);
+  apb_check(RegEventStatus, EventSwitchDropped);
+  apb_write(RegEventStatus, 0);
+  apb_check(RegEventStatus, EventSwitchDropped);
+  apb_write(RegEventStatus, EventSwitchDropped);
+  apb_check(RegEventStatus, 0);
+  apb_check(RegMapStatus, {16'h0, 8'hFF, 8'hFF}, 32'h0000_FFFF);
+  switch_untimed(8'hF0);
+  apb_check(RegEventStatus, 0);
+  switch_untimed(FullMap);
+  apb_check(RegEventStatus, 0);
+  check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
+endtask
+
+// Every other reset of the random mix keeps a receive lane of the host's map
+// dead until the link is up again. The lane is picked without a draw, so
+// that the random streams of the seeds do not move.
+task automatic mix_dead_lane_begin(output int lane);
+  lane = -1;
+  if (NUM_LANES < 8 || mix_resets % 2 == 0) return;
+  lane = physical_lane(u_host.tx_map, mix_resets / 2 % $countones(u_host.tx_map));
+  u_to_module.kill_lane(lane);
+  mix_disturb(u_timing.cycle + BringActiveBound);
+endtask
+
+// The lane stays dead until the link is up, so a bring-up that hangs on it
+// is caught by the mix's bound on the host being down.
+task automatic mix_dead_lane_end(int lane);
+  if (lane < 0) return;
+  while (!(host_active() && rst_n && !viral)) tick();
+  u_to_module.release_lane(lane);
+  mix_disturb(u_timing.cycle + MixLaneFaultReach);
+endtask
