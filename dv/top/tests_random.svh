@@ -662,12 +662,14 @@ endtask
 // PHY.
 task automatic mix_reset();
   int defaults[NumClasses];
+  int dead_lane;
   mix_apb_take();
   u_media.set_request_pace(PaceAlways);
   u_media.set_response_pace(PaceAlways);
   u_media.originate = 1'b1;
   mix_resets++;
   rst_n <= 1'b0;
+  mix_dead_lane_begin(dead_lane);
   mix_disturb(u_timing.cycle + 2000);
   u_media.commit_eager = 1'b1;
   cycles($urandom_range(20, 3));
@@ -707,6 +709,7 @@ task automatic mix_reset();
   mix_apb_give();
   mix_back_pressure();
   mix_disturb(u_timing.cycle + 2000);
+  mix_dead_lane_end(dead_lane);
 endtask
 
 task automatic mix_apply(int kind);
