@@ -136,7 +136,13 @@ is both the host's transmit and receive map is rejected. With
 ``recovery_delay`` set, the host asks for recovery itself when a lane of its
 receive map has been unlocked for that many cycles, naming the four
 lowest-numbered locked lanes, and names them again when a lane of the
-requested map loses lock.
+requested map loses lock. Before its first adoption it applies the lock bound
+of *Link protocol* (``lock_bound``, 2,048 cycles) instead: a lane is missing
+when the last good marker of a locked lane names it and it is not locked, and
+once some lane has been missing in each of that many cycles in a row, every
+missing lane counts as lost (``bring_lost``) and the same request follows.
+This request, too, needs ``recovery_delay`` set. The host answers the
+module's recovery request in every state, its own bring-up included.
 ``send_stray_request(map)`` puts a request for a map, numbered with its own
 sequence, into the next flit whatever the switch state, as a late copy of a
 request would arrive, and ``repeat_stray_request()`` sends it again under the
@@ -270,6 +276,10 @@ toward the host sets ``EARLY_READY``, and the one from the host does not.
      - block lock low alone, or electrical idle high alone, words lost
    * - ``valid_low(lane, cycles)``
      - valid low with block lock high and electrical idle low, words lost
+   * - ``kill_lane(lane)``
+     - block lock low and electrical idle high for good, words lost, undone by
+       ``release_lane``. Called before reset, it keeps the lane dead from
+       reset, because reset clears no fault of the channel
    * - ``spare_markers``
      - bursts that would touch an alignment marker word are not applied;
        ``markers_hit`` counts the bursts that touched one
@@ -743,6 +753,81 @@ so that the host's buffer does not limit the block's transmit direction. The
 host keeps 16 slots of each class queued and sends with ``class_bypass``, so
 every class can use all of its credits.
 
+Bring-up with dark lanes
+------------------------
+
+The bring-up tests keep lanes dark from before reset: dead (block lock low
+and electrical idle high, ``+dead_rx=`` and ``+dead_tx=``) or silent (valid
+low with block lock high, ``+silent_rx=``), each a hex mask of physical
+lanes, toward the block (``rx``) or toward the host (``tx``). Their test names
+begin with ``bring_``, so both resets end in the same cycle, as the
+specification's bring-up figure assumes, and the host asks for recovery after
+512 cycles, as the block does, and before its first adoption after the lock
+bound. Each run measures the cycles from the first rising edge out of reset to
+the first falling edge at which the block has ``viral_o`` low and the host is
+active (``reset_to_active_cycles``). The maps each side comes up on are
+predicted by the reference model from the lanes that locked: all of them, or
+else the four lowest-numbered, which is the choice of lane health while every
+window count is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``bring_dead_rx0``, ``bring_dead_rx3``, ``bring_dead_rx7``
+     - a lane toward the block dead from reset; the link is active within the
+       specification's 3,600 cycles of reset on the recovery map (0x1E, 0x17
+       or 0x0F) with no episode and one cold fence; ``LANE_STATUS`` shows the
+       lane never locked and none lost, ``IRQ_STATUS`` has ``LANE_LOST`` and
+       ``LINK_UP`` and not ``LANES_SHORT``, and one recovery is counted.
+       Traffic then runs both ways, the released lane locks as a standby
+       lane, its ``NEVER_LOCKED`` bit clears, and software takes the link
+       back to x8
+   * - ``bring_silent_rx3``
+     - the same with lane 3 silent rather than dead
+   * - ``bring_dead_tx5``
+     - lane 5 toward the host dead from reset; the host counts it lost after
+       the lock bound and asks for 0x0F before its first adoption, the block
+       answers in bring-up, and the link is active within 3,600 cycles
+   * - ``bring_dead_both``
+     - lane 2 toward the block and lane 6 toward the host dead from reset;
+       both remaps run, two recoveries are counted, and the link is active
+       within 3,600 cycles
+   * - ``bring_die_drain``
+     - the media side holds the cold fence for 3,000 cycles, every receive
+       lane locks in the drain, and lane 4 then dies; the link comes up on a
+       map without it once the fence is accepted, with no episode and the
+       lane shown as neither lost nor never locked. The specification gives
+       no bound for this case, so the figure is reported only
+   * - ``bring_die_adopt``
+     - lane 6 dies after the first marker that the block can have seen on it
+       and before the map is adopted; the link is active within 3,600 cycles
+       of reset on 0x0F, with the lane shown as
+       never locked
+   * - ``bring_short``
+     - lanes 1, 2, 4, 5 and 6 toward the block dead from reset, so three
+       lanes are usable; 2,000 cycles past the lock bound the link is still
+       in bring-up, ``LANE_STATUS`` has the five lanes never locked and lost
+       and ``SHORT`` set, ``IRQ_STATUS`` has ``LANES_SHORT`` and
+       ``LANE_LOST``, ``irq_o`` follows the enable of ``LANES_SHORT``, and
+       APB reads and writes work. Lane 1 is then released, and the link comes
+       up on 0x8B with no reset, with ``SHORT`` clear
+   * - ``bring_short_x4``
+     - the 4-lane build with lane 2 dead from reset, which cannot come up;
+       the same status and interrupt checks, then the lane is released and
+       the link comes up on x4 with no reset
+   * - ``switch_dropped``
+     - ``EVENT_STATUS.SWITCH_DROPPED`` stays clear for software requests that
+       start a switch, and is set by a software request written while the
+       host's switch is in progress (the block's transmitter switched, its
+       receive map not yet); it stays set through a write of 0 and clears on
+       a write of 1
+
+Every ``bring_`` test runs on the default build and seed 1, except
+``bring_short_x4`` on the 4-lane build. The random mixed-event test also
+keeps a receive lane dead from every other reset (see ``MixReset`` below).
+
 Random mixed events
 -------------------
 
@@ -835,7 +920,10 @@ accesses of concurrent events take turns on the APB model.
        request and commit ready in the first cycle, which must complete with
        no wait state; the test's settings are written again, and the host
        abandons a switch it was granting or announcing, which the block
-       forgot
+       forgot. On the 8-lane build every other reset, the first included,
+       keeps a lane of the host's transmit map dead toward the block until
+       the link is up again, so that it comes up on a recovery map; the lane
+       is picked without a random draw
      - no
 
 The 4-lane build draws no switch, health or recovery event, because it runs
