@@ -817,6 +817,12 @@ window count is zero.
      - the 4-lane build with lane 2 dead from reset, which cannot come up;
        the same status and interrupt checks, then the lane is released and
        the link comes up on x4 with no reset
+   * - ``bring_short_tx``
+     - lanes 1, 2, 4, 5 and 6 toward the host dead from reset, with a resync
+       time-out of 4,000 cycles; the host stays in locking, the block waits
+       in sync with the resync time-out as its first cause and in
+       ``IRQ_STATUS``, and its lane status is clear. Lane 1 is then released,
+       the host asks for 0x8B, and the link comes up with no reset
    * - ``switch_dropped``
      - ``EVENT_STATUS.SWITCH_DROPPED`` stays clear for software requests that
        start a switch, and is set by a software request written while the

@@ -1253,6 +1253,7 @@ initial begin
     "bring_die_drain": test_bring_die_drain();
     "bring_die_adopt": test_bring_die_adopt();
     "bring_short": test_bring_short();
+    "bring_short_tx": test_bring_short_tx();
     "switch_dropped": test_switch_dropped();
     default: run_protocol_test();
   endcase

@@ -8,8 +8,10 @@ localparam logic [31:0] EventSwitchDropped = 32'h0000_0001;
 localparam logic [31:0] IrqLinkUp = 32'h0000_0400;
 localparam logic [31:0] IrqLaneLost = 32'h0000_0800;
 localparam logic [31:0] IrqLanesShort = 32'h0000_1000;
+localparam logic [31:0] IrqResyncTimeout = 32'h0000_0008;
 localparam int StateLocking = 0;
 localparam int StateDrain = 1;
+localparam int CauseResyncTimeout = 10;
 
 // end of reset to the link active with a lane dead from reset, the
 // specification's limit
@@ -263,7 +265,8 @@ task automatic check_short(logic [7:0] dark, string what);
   cycles(u_host.lock_bound + 2000);
   check(!host_active() && viral, $sformatf("%s: the link left bring-up", what));
   apb_read(RegLinkStatus, data);
-  check(data[2:0] != StateActive, $sformatf("%s: link state %0d", what, data[2:0]));
+  check(data[2:0] == StateLocking, $sformatf("%s: link state %0d, expected locking", what,
+                                             data[2:0]));
   check_lane_status(dark, dark, 1'b1, what);
   check_irq_status(IrqLaneLost | IrqLanesShort | IrqLinkUp, IrqLaneLost | IrqLanesShort, what);
   check(irq === 1'b0, $sformatf("%s: interrupt pin high with every cause masked", what));
@@ -305,6 +308,48 @@ task automatic test_bring_short();
   check(!data[LaneStatusShort], "short lanes still reported with four lanes locked");
   bring_traffic("lanes relocked");
   bring_release_all(dark, '0, "too few lanes");
+endtask
+
+// Fewer than four lanes toward the host. The block cannot see them, adopts
+// the host's map, and waits in sync, where its resync time-out reports the
+// wait. A lane that locks later lets the host ask for a map of four, which
+// the block answers, and the link comes up with no reset.
+task automatic test_bring_short_tx();
+  localparam int ResyncWait = 4000;
+  logic [7:0] dark;
+  logic [31:0] data;
+  longint took;
+  dark = bring_dead_tx;
+  check($countones(FullMap & ~dark) < 4, "the test needs fewer than four good lanes");
+  apb_write(RegResyncTimeout, ResyncWait);
+  cycles(u_host.lock_bound + ResyncWait + 2000);
+  check(!host_active() && viral, "the link left bring-up");
+  check(u_host.state == fer_tb_pkg::LINK_LOCKING, $sformatf(
+        "host in %s with three lanes locked", u_host.state.name()));
+  apb_read(RegLinkStatus, data);
+  check(data[2:0] == StateSync, $sformatf("block in state %0d, expected sync", data[2:0]));
+  apb_read(RegCauseLog, data);
+  check(data[0] && data[7:4] == CauseResyncTimeout, $sformatf(
+        "cause log %h, expected the resync time-out", data));
+  check_irq_status(IrqResyncTimeout | IrqLaneLost | IrqLanesShort | IrqLinkUp, IrqResyncTimeout,
+                   "too few lanes toward the host");
+  check_lane_status('0, '0, 1'b0, "too few lanes toward the host");
+  apb_check(RegId, IdValue);
+
+  for (int lane = 0; lane < NUM_LANES; lane++)
+  if (dark[lane] && $countones(FullMap & ~dark) < 4) begin
+    u_to_host.release_lane(lane);
+    dark[lane] = 1'b0;
+  end
+  bring_release_cycle = u_timing.cycle;
+  bring_wait_active("lane toward the host relocked", BringActiveBound, took);
+  measure("relock_to_active_cycles", took);
+  if (took < 0) return;
+  check(u_model.cold_fences == 1, $sformatf("%0d cold fences", u_model.cold_fences));
+  check(u_model.episodes == 0, $sformatf("%0d episodes in bring-up", u_model.episodes));
+  check_bring_maps('0, dark, "lane toward the host relocked");
+  bring_traffic("lane toward the host relocked");
+  bring_release_all('0, dark, "too few lanes toward the host");
 endtask
 
 // SWITCH_DROPPED: set by a software request that arrives while a switch is
