@@ -753,8 +753,8 @@ so that the host's buffer does not limit the block's transmit direction. The
 host keeps 16 slots of each class queued and sends with ``class_bypass``, so
 every class can use all of its credits.
 
-Bring-up with dark lanes
-------------------------
+Bring-up with dark lanes, dropped switches and marker pairs
+-----------------------------------------------------------
 
 The bring-up tests keep lanes dark from before reset: dead (block lock low
 and electrical idle high, ``+dead_rx=`` and ``+dead_tx=``) or silent (valid
@@ -824,14 +824,30 @@ window count is zero.
        ``IRQ_STATUS``, and its lane status is clear. Lane 1 is then released,
        the host asks for 0x8B, and the link comes up with no reset
    * - ``switch_dropped``
-     - ``EVENT_STATUS.SWITCH_DROPPED`` stays clear for software requests that
-       start a switch, and is set by a software request written while the
-       host's switch is in progress (the block's transmitter switched, its
-       receive map not yet); it stays set through a write of 0 and clears on
-       a write of 1
+     - ``EVENT_STATUS.SWITCH_DROPPED`` stays clear for software requests
+       refused for their map (the maps in use, three lanes) or for the link
+       state (in containment, with the fence held 1,500 cycles) and for one
+       that starts a switch. It is set by a second request while the block's
+       own request waits for its grant, and by one in the window after the
+       block's transmitter switched for the host and before its receive map
+       followed, and the dropped request starts no switch. It stays set
+       through a write of 0 and clears on a write of 1
+   * - ``marker_pair``
+     - toward the block, the marker one period before the host's switch
+       marker and the switch marker itself are bad on a lane of the new map,
+       at x8 to x4 (lane 2), x4 to x4 (lane 5) and x4 to x8 (lane 1), with
+       ``RECOVERY_DELAY`` at 2,000 cycles so that no recovery follows. The
+       host's switch margin is 72 flits, so that both markers lie ahead when
+       the switch sequence is known. The block must receive on the new map
+       within the specification's 1,110 cycles of the switch marker's
+       arrival on the last lane, measured from the rising edge at which that
+       word was on the pins to the start of the first ``MAP_STATUS`` read
+       that shows the map, and the link must come back. Each round checks
+       that the two words were markers of the old and the new map
 
-Every ``bring_`` test runs on the default build and seed 1, except
-``bring_short_x4`` on the 4-lane build. The random mixed-event test also
+Every ``bring_`` test and ``switch_dropped`` run on the default build and
+seed 1, except ``bring_short_x4`` on the 4-lane build, and ``marker_pair``
+runs on seeds 1 and 2. The random mixed-event test also
 keeps a receive lane dead from every other reset (see ``MixReset`` below).
 
 Random mixed events

@@ -1255,6 +1255,7 @@ initial begin
     "bring_short": test_bring_short();
     "bring_short_tx": test_bring_short_tx();
     "switch_dropped": test_switch_dropped();
+    "marker_pair": test_marker_pair();
     default: run_protocol_test();
   endcase
   finish_test();

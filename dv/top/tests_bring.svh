@@ -352,49 +352,243 @@ task automatic test_bring_short_tx();
   bring_release_all('0, dark, "too few lanes toward the host");
 endtask
 
-// SWITCH_DROPPED: set by a software request that arrives while a switch is
-// in progress, and by no other, and cleared by a write of 1
+// software switch request with its map
+task automatic software_switch(logic [7:0] map);
+  apb_write(RegRcfgMap, 32'(map));
+  apb_write(RegCommand, CommandRcfg);
+endtask
+
+// the dropped-switch flag a few cycles after the last request
+task automatic check_dropped(bit expected, string what);
+  logic [31:0] data;
+  cycles(StatusSlack);
+  apb_read(RegEventStatus, data);
+  check(data == 32'(expected), $sformatf(
+        "%s: event status %h, expected SWITCH_DROPPED %b", what, data, expected));
+endtask
+
+// waits for a switch started by other means to finish at both ends
+task automatic wait_switch_done(logic [7:0] target, string what);
+  logic [31:0] data;
+  int waited;
+  waited = 0;
+  do begin
+    cycles(50);
+    apb_read(RegLinkStatus, data);
+    waited += 50;
+  end while ((data[StatusSwitch] || u_host.tx_map != target || u_host.rx_map != target)
+             && waited < 5000);
+  check(!data[StatusSwitch] && u_host.tx_map == target && u_host.rx_map == target, $sformatf(
+        "%s: switch to %b not done (host sends on %b, receives on %b)",
+        what,
+        target,
+        u_host.tx_map,
+        u_host.rx_map
+        ));
+endtask
+
+// SWITCH_DROPPED is set by a software request for a usable map other than
+// the ones in use, on an active link, that meets a switch in progress, and
+// by no other request. It stays set until a write of 1.
 task automatic test_switch_dropped();
+  localparam int FenceHold = 1500;
   logic [31:0] data;
   longint took;
+  int waited;
   wait_link_up("dropped switch");
   full_load();
   cycles(1000);
   apb_check(RegEventStatus, 0);
 
-  // a request that starts a switch, and one for the current map, drop nothing
-  switch_untimed(8'h0F);
+  // refused for the map or the link state
+  software_switch(FullMap);
+  check_dropped(1'b0, "request for the maps in use");
+  software_switch(8'h07);
+  check_dropped(1'b0, "request for three lanes");
+  u_media.commit_delay_min = FenceHold;
+  u_media.commit_delay_max = FenceHold;
+  apb_write(RegCommand, CommandContain);
+  waited = 0;
+  while (!viral && waited < 100) begin
+    tick();
+    waited++;
+  end
+  check(viral, "no containment after the software request");
+  software_switch(8'h0F);
+  check_dropped(1'b0, "request in containment");
+  u_media.commit_delay_min = 0;
+  u_media.commit_delay_max = 4;
+  wait_link_up("after containment");
+  check(u_model.episodes == 1, $sformatf("%0d episodes", u_model.episodes));
+  check(u_host.tx_map == FullMap && u_host.rx_map == FullMap, "a request in containment was taken");
+
+  // a request that starts a switch sets nothing, a second one while the
+  // first waits for its grant is dropped
+  software_switch(8'h0F);
+  check_dropped(1'b0, "request that starts a switch");
+  software_switch(8'hF0);
+  check_dropped(1'b1, "request while the block's own request waits");
+  wait_switch_done(8'h0F, "block's own request");
+  apb_write(RegEventStatus, 0);
+  apb_check(RegEventStatus, EventSwitchDropped);
+  apb_write(RegEventStatus, EventSwitchDropped);
   apb_check(RegEventStatus, 0);
 
-  // a software request while the host's switch is in progress
+  // a request in the window after the block's transmitter switched for the
+  // host's request, and before its receive map followed
   u_host.switch_margin = WindowHostMargin;
   fork
-    switch_link(8'hFF, SwitchByHost, took);
+    switch_link(FullMap, SwitchByHost, took);
     begin
-      wait_switch_window(8'hFF, 8'h0F, "dropped switch");
+      wait_switch_window(FullMap, 8'h0F, "dropped switch");
       apb_check(RegEventStatus, 0);
-      apb_write(RegRcfgMap, 32'h0000_00F0);
-      apb_write(RegCommand, CommandRcfg);
-      cycles(StatusSlack);
-      apb_check(RegEventStatus, EventSwitchDropped);
+      software_switch(8'hF0);
+      check_dropped(1'b1, "request in the switch window");
     end
   join
   u_host.switch_margin = 8;
   check(took >= 0, "the switch in progress did not finish");
 
-  // sticky until a write of 1, which a write of 0 does not clear
+  // sticky until a write of 1, and no later switch from the dropped request
   cycles(1000);
   apb_check(RegEventStatus, EventSwitchDropped);
-  apb_write(RegEventStatus, 0);
-  apb_check(RegEventStatus, EventSwitchDropped);
+  apb_check(RegMapStatus, {16'h0, FullMap, FullMap}, 32'h0000_FFFF);
   apb_write(RegEventStatus, EventSwitchDropped);
   apb_check(RegEventStatus, 0);
-  apb_check(RegMapStatus, {16'h0, 8'hFF, 8'hFF}, 32'h0000_FFFF);
-  switch_untimed(8'hF0);
-  apb_check(RegEventStatus, 0);
+  switch_untimed(8'h0F);
   switch_untimed(FullMap);
-  apb_check(RegEventStatus, 0);
-  check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
+  check_dropped(1'b0, "requests after the clear");
+  check(u_model.episodes == 1, $sformatf("%0d episodes", u_model.episodes));
+endtask
+
+// Two bad markers in a row toward the block on a lane of the host's new map:
+// the one before the host's switch marker and the switch marker itself. The
+// block adopts the map within the specification's bound of the switch
+// marker's arrival on the last lane, and the link comes back.
+localparam int MarkerPairBound = 1110;
+localparam int MarkerPairHostMargin = 72;
+localparam int MarkerPairRecoveryDelay = 2000;
+
+// index of the lane word of the marker before the host flit with this
+// sequence, from the host's last flit started, with the map of that flit
+function automatic longint marker_word_before(seq_t seq);
+  fer_tb_pkg::sent_flit_t started;
+  int words;
+  longint to_next;
+  longint periods;
+  started = u_host.tx_started;
+  words = fer_tb_pkg::FlitBytes / (8 * $countones(started.map));
+  to_next = longint'(fer_tb_pkg::FlitsPerMarker - started.position);
+  periods = longint'(seq_t'(seq - started.seq - seq_t'(to_next))) / fer_tb_pkg::FlitsPerMarker;
+  return longint'(started.first_word) + to_next * words
+      + periods * (1 + fer_tb_pkg::FlitsPerMarker * words);
+endfunction
+
+task automatic marker_pair_round(logic [7:0] from, logic [7:0] target, int lane);
+  string what;
+  longint switch_marker;
+  longint arrival;
+  longint adopted;
+  logic [31:0] data;
+  int waited;
+  what = $sformatf("%b to %b, lane %0d", from, target, lane);
+  if (u_host.tx_map != from) switch_untimed(from);
+  u_host.request_switch(target);
+  wait_host_granted(what);
+  check(seq_distance_ok(u_host.tx_seq, u_host.switch_seq, fer_tb_pkg::FlitsPerMarker), $sformatf(
+        "%s: the host switches at %0d, less than a marker period after %0d",
+        what,
+        u_host.switch_seq,
+        u_host.tx_seq
+        ));
+  switch_marker = marker_word_before(u_host.switch_seq);
+  check(switch_marker - (1 + fer_tb_pkg::FlitsPerMarker * fer_tb_pkg::FlitBytes / (8 * $countones(
+        from))) > longint'(u_to_module.word_count[lane]) + 2, $sformatf(
+        "%s: the marker before the switch is already on its way", what));
+  u_to_module.inject_burst(lane, 64 * (switch_marker - 1 - fer_tb_pkg::FlitsPerMarker
+                                       * fer_tb_pkg::FlitBytes / (8 * $countones(from))) + 40, 1);
+  u_to_module.inject_burst(lane, 64 * switch_marker + 40, 1);
+
+  // the switch marker on the last lane, then the adoption
+  waited = 0;
+  arrival = -1;
+  while (arrival < 0 && waited < 20000) begin
+    tick();
+    waited++;
+    arrival = 0;
+    for (int other = 0; other < NUM_LANES && arrival >= 0; other++) begin
+      longint seen;
+      seen = u_timing.rx_word_cycle(other, switch_marker);
+      if (seen < 0) arrival = -1;
+      else if (seen > arrival) arrival = seen;
+    end
+  end
+  check(arrival >= 0, $sformatf("%s: the switch marker never arrived", what));
+  if (arrival < 0) return;
+  check(u_to_module.bursts_applied[lane] >= 2, $sformatf(
+        "%s: %0d bursts applied on lane %0d", what, u_to_module.bursts_applied[lane], lane));
+  check_marker_word((lane + 1) % NUM_LANES, switch_marker, target, what);
+  check_marker_word((lane + 1) % NUM_LANES, switch_marker - 1 - fer_tb_pkg::FlitsPerMarker
+                    * fer_tb_pkg::FlitBytes / (8 * $countones(from)), from, what);
+  adopted = -1;
+  while (adopted < 0 && u_timing.cycle - arrival < 3 * MarkerPairBound) begin
+    longint read_cycle;
+    read_cycle = u_timing.cycle;
+    apb_read(RegMapStatus, data);
+    if (data[15:8] == target) adopted = read_cycle;
+  end
+  check(adopted >= 0, $sformatf("%s: the block never received on the new map", what));
+  if (adopted < 0) return;
+  measure("marker_pair_adoption_cycles", adopted - arrival);
+  check(adopted - arrival <= MarkerPairBound, $sformatf(
+        "%s: new map adopted %0d cycles after the switch marker arrived, the bound is %0d",
+        what,
+        adopted - arrival,
+        MarkerPairBound
+        ));
+  wait_switch_done(target, what);
+  wait_link_up(what);
+  cycles(2000);
+endtask
+
+// the word at this index on a lane is a good marker carrying the map
+function automatic void check_marker_word(int lane, longint index, logic [7:0] map, string what);
+  longint offset;
+  fer_tb_pkg::marker_t marker;
+  offset = index - u_timing.rx_history[lane][0].index;
+  if (offset < 0 || offset >= u_timing.rx_history[lane].size()) begin
+    fail($sformatf("%s: word %0d of lane %0d is not in the history", what, index, lane));
+    return;
+  end
+  marker = fer_tb_pkg::marker_t'(u_timing.rx_history[lane][offset].word);
+  check(fer_tb_pkg::is_marker(marker) && marker.lane_map == map, $sformatf(
+        "%s: word %0d of lane %0d is %h, expected a marker of map %b",
+        what,
+        index,
+        lane,
+        u_timing.rx_history[lane][offset].word,
+        map
+        ));
+endfunction
+
+function automatic bit seq_distance_ok(seq_t from, seq_t to, int least);
+  return int'(seq_t'(to - from)) >= least && int'(seq_t'(to - from)) < SeqSpace / 2;
+endfunction
+
+task automatic test_marker_pair();
+  int episodes_before;
+  wait_link_up("marker pair");
+  apb_write(RegRecoveryDelay, MarkerPairRecoveryDelay);
+  u_host.switch_margin = MarkerPairHostMargin;
+  full_load();
+  cycles(1000);
+  episodes_before = u_model.episodes;
+  marker_pair_round(FullMap, 8'h0F, 2);
+  marker_pair_round(8'h0F, 8'hF0, 5);
+  marker_pair_round(8'hF0, FullMap, 1);
+  u_host.switch_margin = 8;
+  measure("marker_pair_episodes", u_model.episodes - episodes_before);
+  cycles(2000);
 endtask
 
 // Every other reset of the random mix keeps a receive lane of the host's map

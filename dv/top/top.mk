@@ -103,6 +103,7 @@ top_bring_short_x4.args += +dead_rx=04
 $(eval $(call top_test,top_bring_short_tx,bring_short_tx,1,8,128))
 top_bring_short_tx.args += +dead_tx=76
 $(eval $(call top_test,top_switch_dropped,switch_dropped,1,8,128))
+$(eval $(call top_test,top_marker_pair,marker_pair,1 2,8,128))
 $(eval $(call top_test,top_random_mix,random_mix,3 4 6 7 8 9,8,128))
 $(eval $(call top_test,top_random_mix_x4,random_mix,1 2 3 4,4,128))
 $(eval $(call top_test,top_random_mix_d64,random_mix,1 2 3 4 5,8,64))
