@@ -233,18 +233,23 @@ endtask
 task automatic test_bring_die_adopt();
   localparam int Lane = 6;
   longint unsigned marker_at;
+  bit marker_seen;
   longint took;
   int waited;
+  marker_seen = 1'b0;
   marker_at = 0;
   waited = 0;
   while (waited < 2000) begin
-    if (marker_at != 0 && u_to_module.word_count[Lane] > marker_at) break;
-    if (u_to_module.next_word(Lane)[63:32] == fer_tb_pkg::MarkerPattern)
+    if (marker_seen && u_to_module.word_count[Lane] > marker_at) break;
+    if (!marker_seen && u_to_module.next_word(Lane)[63:32] == fer_tb_pkg::MarkerPattern) begin
+      marker_seen = 1'b1;
       marker_at = u_to_module.word_count[Lane];
+    end
     tick();
     waited++;
   end
-  check(marker_at != 0, $sformatf("no marker delivered on lane %0d", Lane));
+  check(marker_seen && u_to_module.word_count[Lane] > marker_at, $sformatf(
+        "no marker delivered on lane %0d", Lane));
   u_to_module.kill_lane(Lane);
   bring_wait_active("lane dead after its first marker", BringActiveBound, took);
   measure("reset_to_active_cycles", took);
