@@ -203,8 +203,9 @@ models and the proofs.
      - ``top_bring_dead_rx0``, ``top_bring_dead_rx3``, ``top_bring_dead_rx7``,
        ``top_bring_silent_rx3``, ``top_bring_dead_tx5``,
        ``top_bring_dead_both``, ``top_bring_die_drain``,
-       ``top_bring_die_adopt``, ``top_bring_short``, ``top_bring_short_x4``,
-       and ``random_mix`` (a lane dead from every other reset)
+       ``top_bring_die_adopt``, ``top_bring_short``, ``top_bring_short_tx``,
+       ``top_bring_short_x4``, and ``random_mix`` (a lane dead from every
+       other reset)
    * - T7
      - The protocol let the granter go idle once its transmitter had
        switched, while the RTL stayed busy until its receive map followed.
