@@ -605,6 +605,8 @@ task automatic mix_dead_lane_begin(output int lane);
   lane = physical_lane(u_host.tx_map, mix_resets / 2 % $countones(u_host.tx_map));
   u_to_module.kill_lane(lane);
   mix_disturb(u_timing.cycle + BringActiveBound);
+  $display("mix: cycle %0d, lane %0d dead from this reset, host sends on %b", u_timing.cycle, lane,
+           u_host.tx_map);
 endtask
 
 // The lane stays dead until the link is up, so a bring-up that hangs on it
@@ -612,6 +614,8 @@ endtask
 task automatic mix_dead_lane_end(int lane);
   if (lane < 0) return;
   while (!(host_active() && rst_n && !viral)) tick();
+  $display("mix: cycle %0d, link up with lane %0d dead, host sends on %b", u_timing.cycle, lane,
+           u_host.tx_map);
   u_to_module.release_lane(lane);
   mix_disturb(u_timing.cycle + MixLaneFaultReach);
 endtask
