@@ -59,3 +59,9 @@ lanes_dead_narrow.top := tb_lanes
 lanes_dead_narrow.seeds := 1 2
 lanes_dead_narrow.params := NUM_LANES=4
 lanes_dead_narrow.args := +scenario=dead_from_reset
+
+TESTS += lanes_marker_pair
+lanes_marker_pair.files := dv/unit/lanes/tb.f
+lanes_marker_pair.top := tb_lanes
+lanes_marker_pair.seeds := 1 2 3
+lanes_marker_pair.args := +scenario=marker_pair
