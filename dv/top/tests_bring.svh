@@ -1,4 +1,5 @@
-// bring-up with lanes that never lock, and the sticky dropped-switch flag
+// bring-up with lanes that never lock, the dropped-switch flag and two bad
+// markers at a switch
 
 localparam logic [11:0] RegLaneStatus = 12'h08C;
 localparam logic [11:0] RegEventStatus = 12'h090;
@@ -287,7 +288,6 @@ endtask
 
 task automatic test_bring_short();
   logic [7:0] dark;
-  logic [7:0] returning;
   longint took;
   logic [31:0] data;
   dark = bring_dead_rx | bring_silent_rx;
