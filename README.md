@@ -32,9 +32,9 @@ and is written in SystemVerilog for the ASAP7 PDK.
 | CRC-32 after correction, sequence check, verdict | `fer_rx_check` | `top_contain_crc`, `top_contain_sequence` |
 | slot buffer in a 1R1W RAM, media request stream, commit port, credit return | `fer_rx_unpack`, `fer_rx_credit` | `top_traffic`, `top_flush_stall`, `top_fence_wrap` |
 | viral containment, fence at the last clean sequence, resync handshake, bring-up drain | `fer_contain` | `top_uncorrectable`, `top_resync_order`, `top_ack_lost`, `top_reset` |
-| lane health windows, degrade, agreed switch, recovery remap through markers, loss of lock by silence | `fer_reconfig`, `fer_lane_rx_lane` | `top_health_degrade`, `top_degrade`, `top_sw_switch`, `top_recovery`, `top_switch_window`, `top_valid_stuck_active` |
+| lane health windows, degrade, agreed switch, recovery remap through markers, loss of lock by silence | `fer_reconfig`, `fer_lane_rx_lane` | `top_health_degrade`, `top_degrade`, `top_sw_switch`, `top_recovery`, `top_switch_window`, `top_valid_stuck_active`, `top_bring_dead_rx3`, `top_bring_dead_tx5`, `top_marker_pair` |
 | credit repartition by withholding | `fer_rx_credit` | `top_shrink_full`, `top_shrink_grow`, `top_repartition_contain` |
-| APB4 registers, shadow commit, first-error log, counters, interrupt | `fer_csr`, `fer_csr_events`, `fer_csr_log`, `include/fer_regs.h` | `top_bringup`, `top_burst` |
+| APB4 registers, shadow commit, first-error log, counters, interrupt | `fer_csr`, `fer_csr_events`, `fer_csr_log`, `include/fer_regs.h` | `top_bringup`, `top_burst`, `top_bring_short`, `top_switch_dropped` |
 
 The build has one default (`NUM_LANES` 8, `SLOT_DEPTH` 128). The shipped
 builds are 8 lanes with 64, 128, 192 and 256 slots, and 4 lanes with 128
@@ -99,6 +99,8 @@ one seed, and the simulator's figures are given.
 | the same with 64 slots | near 76% expected | 74.5% toward the block, 99.8% from it | `make test` (`top_throughput_d64`) |
 | x8 to x4 degrade under full load, from the grant | within 1,000 cycles | 191 to 263 (host request), 197 to 235 (lane health) | `make test` (`top_degrade`, `top_health_degrade`) |
 | silent active lane to the link active on four lanes | | 829 cycles | `make test` (`top_valid_stuck_active`) |
+| end of reset to the link active, one lane dead or silent from reset toward the block, toward the host, or one each way | at most 3,600 cycles | 2,787 (toward the block, lanes 0, 3 and 7), 3,323 (toward the host), 3,326 (each way) | `make test` (`top_bring_dead_rx0`, `top_bring_dead_rx3`, `top_bring_dead_rx7`, `top_bring_silent_rx3`, `top_bring_dead_tx5`, `top_bring_dead_both`) |
+| new map adopted after two bad markers on one of its lanes, from the switch marker on the last lane | within 1,110 cycles | 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) | `make test` (`top_marker_pair`) |
 | random mixed-event test, 200 seeds, default build | every seed passes | 199 pass, seed 127 fails (known issue) | `make regress` |
 | worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +23.9 ps (default build), +210.6 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
 | cells and area before placement, default build | | 132,981 cells and 10 register-file macros, 21,851 um2 | `make synth` |
