@@ -75,6 +75,11 @@ Receive
    64 cycles of each other on different lanes start the same marker period,
    which removes the skew. The receive map is taken from the markers once
    every lane of it is locked and carries it, and from then on at every period.
+   A lane whose marker is bad after a good one is stale: it agrees with any
+   map, offers none, and takes the map and spacing of the period in which
+   the reader starts, so a burst on the marker that carries a new map costs
+   neither a flit nor the lane. A second bad marker in a row keeps the lane's
+   last map, which holds back a map that names it.
    The decoder corrects one symbol per codeword and the CRC is checked after
    correction. The verdict is the first that applies of uncorrectable, CRC,
    sequence (active state only), protocol (reserved type, opcode above 4, a

@@ -33,6 +33,7 @@ module fer_host_bfm
     int              epoch;
     int              index;
     bit [7:0]        map;
+    bit              stale;
     longint unsigned cycle;
   } rx_word_t;
 
@@ -173,6 +174,7 @@ module fer_host_bfm
   bit lane_candidate[NUM_LANES];
   int lane_position[NUM_LANES];
   int lane_bad[NUM_LANES];
+  bit lane_stale[NUM_LANES];
   bit [7:0] lane_map[NUM_LANES];
   int lane_epoch[NUM_LANES];
   rx_word_t lane_q[NUM_LANES][$];
@@ -788,6 +790,7 @@ module fer_host_bfm
     if (lane_locked[lane]) lock_losses++;
     lane_locked[lane] = 1'b0;
     lane_candidate[lane] = 1'b0;
+    lane_stale[lane] = 1'b0;
     lane_q[lane].delete();
   endtask
 
@@ -822,9 +825,12 @@ module fer_host_bfm
       return;
     end
 
+    // One bad marker after a good one leaves the lane stale, because a burst
+    // may have hidden a new map there. A second one in a row does not.
     if (lane_position[lane] == marker_period(lane_map[lane])) begin
       if (marker && valid_map) begin
         lane_bad[lane] = 0;
+        lane_stale[lane] = 1'b0;
         lane_map[lane] = map;
         partner_recovery = fields.recovery_req && map_allowed(fields.recovery_map);
         partner_recovery_map = fields.recovery_map;
@@ -833,6 +839,7 @@ module fer_host_bfm
         if (recovery_req && map == recovery_map) recovery_met();
       end else begin
         lane_bad[lane]++;
+        lane_stale[lane] = lane_bad[lane] == 1;
         if (lane_bad[lane] >= LostLockMarkers) begin
           unlock_lane(lane);
           return;
@@ -842,12 +849,13 @@ module fer_host_bfm
       return;
     end
 
-    if (lane_map[lane][lane]) begin
+    if (lane_map[lane][lane] || lane_stale[lane]) begin
       rx_word_t entry;
       entry.word  = word;
       entry.epoch = lane_epoch[lane];
       entry.index = lane_position[lane];
       entry.map   = lane_map[lane];
+      entry.stale = lane_stale[lane];
       entry.cycle = cycle;
       lane_q[lane].push_back(entry);
     end
@@ -860,13 +868,15 @@ module fer_host_bfm
     rx_flit_word = 0;
   endtask
 
-  // a map is adopted once every lane of it is locked and its markers agree
+  // A map is adopted once every lane of it is locked and its markers agree.
+  // A stale lane agrees with any map and offers none.
   function automatic bit [7:0] agreed_map();
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       bit [7:0] map = lane_map[lane];
-      bit agree = lane_locked[lane] && map[lane] && (map & ~FullMap) == 0;
+      bit agree = lane_locked[lane] && !lane_stale[lane] && map[lane] && (map & ~FullMap) == 0;
       for (int other = 0; other < NUM_LANES; other++)
-      if (map[other] && !(lane_locked[other] && lane_map[other] == map)) agree = 1'b0;
+      if (map[other] && !(lane_locked[other] && (lane_map[other] == map || lane_stale[other])))
+        agree = 1'b0;
       if (agree) return map;
     end
     return 8'd0;
@@ -917,19 +927,27 @@ module fer_host_bfm
       // for good.
       if (align_index != 0)
         for (int lane = 0; lane < NUM_LANES; lane++)
-        if (rx_map[lane] && !lane_map[lane][lane] && lane_q[lane].size() == 0) begin
+        if (rx_map[lane] && !lane_map[lane][lane] && !lane_stale[lane] && lane_q[lane].size() == 0)
+        begin
           lose_alignment();
           return;
         end
 
-      // the map of an epoch comes from the words of its first step
+      // the map of an epoch comes from the words of its first step, on a lane
+      // that is not stale
       if (align_index == 0) begin
         int lane_with_epoch = -1;
+        bit stale_only = 1'b0;
         for (int lane = 0; lane < NUM_LANES; lane++)
         if (lane_q[lane].size() != 0 && lane_q[lane][0].epoch == align_epoch) begin
+          if (lane_q[lane][0].stale) begin
+            stale_only = 1'b1;
+            continue;
+          end
           lane_with_epoch = lane;
           break;
         end
+        if (lane_with_epoch < 0 && stale_only) return;
         // words of a later period only, after a period that queued none
         if (lane_with_epoch < 0) begin
           for (int lane = 0; lane < NUM_LANES; lane++)
@@ -954,11 +972,20 @@ module fer_host_bfm
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (!rx_map[lane]) continue;
         if (lane_q[lane][0].epoch != align_epoch || lane_q[lane][0].index != align_index ||
-            lane_q[lane][0].map != rx_map) begin
+            (lane_q[lane][0].map != rx_map && !lane_q[lane][0].stale)) begin
           lose_alignment();
           return;
         end
       end
+
+      // a stale lane takes the map of the period the reader starts, its
+      // marker spacing included
+      if (align_index == 0)
+        for (int lane = 0; lane < NUM_LANES; lane++)
+        if (lane_stale[lane] && lane_epoch[lane] == align_epoch) begin
+          lane_map[lane] = rx_map;
+          lane_stale[lane] = 1'b0;
+        end
 
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         rx_word_t entry;
@@ -1243,6 +1270,7 @@ module fer_host_bfm
       lane_candidate[lane] = 1'b0;
       lane_position[lane] = 0;
       lane_bad[lane] = 0;
+      lane_stale[lane] = 1'b0;
       lane_map[lane] = '0;
       lane_epoch[lane] = 0;
       lane_q[lane].delete();
