@@ -199,8 +199,9 @@ models and the proofs.
        recovery request goes out in the markers as after an adoption. The
        partner's request is answered in every link state. Fewer than four
        usable lanes keep the link in bring-up with a status bit and an
-       interrupt. Listed in the known issues until the tests pass.
-     - ``top_bring_dead_rx0``, ``top_bring_dead_rx3``, ``top_bring_dead_rx7``,
+       interrupt.
+     - ``lanes_dead``, ``lanes_dead_narrow``, ``reconfig``,
+       ``top_bring_dead_rx0``, ``top_bring_dead_rx3``, ``top_bring_dead_rx7``,
        ``top_bring_silent_rx3``, ``top_bring_dead_tx5``,
        ``top_bring_dead_both``, ``top_bring_die_drain``,
        ``top_bring_die_adopt``, ``top_bring_short``, ``top_bring_short_tx``,
