@@ -277,7 +277,7 @@ A side is idle, requesting, granting or switching.
      - requesting
      - idle
 
-Any other message has no effect. A request is rejected when the side is not active, when a switch is in progress, or when a lane of the map is not locked. The requester accepts a grant even when the granter's switch sequence has passed, because each transmitter switches on its own sequence. A switch that was already granted goes ahead through containment, because both transmitters switch by position.
+Any other message has no effect. A request is rejected when the side is not active, when a switch is in progress, or when a lane of the map is not locked. A side asks only for a map whose lanes are all enabled and locked at its own receiver, because it must receive the partner on that map, and the granter checks its own receiver in the same way. The requester accepts a grant even when the granter's switch sequence has passed, because each transmitter switches on its own sequence. A switch that was already granted goes ahead through containment, because both transmitters switch by position.
 
 A switch is in progress at a side from the grant or the request until both directions use the new map, that is, until its own transmitter has switched and its receive map is the new map. The granter also waits until the requester is heard. A side whose transmitter switches before the partner's therefore stays busy after its own switch until the partner's switch marker arrives, and a side whose partner switched first has no such window. A request for another map that arrives in this window is rejected as during any switch in progress, in the granter and in the requester role, and its number is remembered. A request for the map being switched to is ignored, because it can be a copy sent before the requester heard a lost grant. The requester goes idle on the reject and may ask again under a new number, which is granted once the window has closed. The window closes when the partner's switch marker arrives, which the switch sequences fix by position once the grant has been received, or when a recovery remap or a reset of the partner ends the switch (see below). The side stays busy until its receive map has followed so that a new request is checked against the map that the partner sends with, and so that at most one switch is in flight in each direction.
 
