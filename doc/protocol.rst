@@ -191,7 +191,7 @@ Bring-up
 
 After reset a side first enters drain with the cold-start flag set. In drain the commit port presents a cold fence (``commit_fence_o`` and ``commit_cold_o`` both high), so the media side drops its uncommitted work while the lanes lock. When the media side has accepted it, the side waits in locking until its receive map is adopted, then enters sync with episode number zero and sends the cold-start flag in every control flit until it leaves sync. The resync rules are those above. The models start from drain with the lanes locked, so the order of drain and locking is not part of what they check.
 
-Every marker names the lanes of its map, and a map is adopted only once all of them are locked, so a receive lane that never locks would hold a side in bring-up for good. Before its first adoption a side therefore treats a lane as missing when the map in the last good marker of some locked lane names it and it is not locked itself. When a lane has been missing in each of 2,048 consecutive cycles (the lock bound), every missing lane counts as lost. The side then raises its recovery request in its markers, with a map of four locked lanes, as it does for an active lane lost past the recovery delay (see *Lane switch*). The partner switches its transmitter to that map at its next marker, and the side adopts the map from the markers and goes on to sync. A good lane whose first markers were hit by a burst locks two marker periods after the others, which is well inside the bound (a marker period is about 274 cycles at x8 and 548 at x4 with a PHY that takes 15 words in 16).
+Every marker names the lanes of its map, and a map is adopted only once all of them are locked, so a receive lane that never locks would hold a side in bring-up for good. Before its first adoption a side therefore treats a lane as missing when the map in the last good marker of some locked lane names it and it is not locked itself. When some lane, not always the same one, has been missing in each of 2,048 consecutive cycles (the lock bound), every lane that is still missing in the next cycle counts as lost. The side then raises its recovery request in its markers, with a map of four locked lanes, as it does for an active lane lost past the recovery delay (see *Lane switch*). The partner switches its transmitter to that map at its next marker, and the side adopts the map from the markers and goes on to sync. A good lane whose first markers were hit by a burst locks two marker periods after the others, which is well inside the bound (a marker period is about 274 cycles at x8 and 548 at x4 with a PHY that takes 15 words in 16).
 
 After the first adoption the rules of *Lane switch* apply in every link state, bring-up included. A lane of the adopted map that is lost before the link is active is therefore remapped after the recovery delay, and the loss triggers no containment, because containment starts only from the active state.
 
@@ -207,7 +207,54 @@ If the media side does not accept a fence, or sync does not end, within the time
 Credits and repartition
 -----------------------
 
-For every class, while both sides are active and no fault is outstanding, the sender's credits, plus slots in flight, plus buffer entries held, plus credits pending return, plus returns in flight equal the credits that the receiver owns. The sum of owned credits never exceeds ``SLOT_DEPTH``. A slot that leaves the buffer frees one credit of its class. If the class owns more than its limit, the credit is withheld and ownership drops by one; otherwise it becomes pending. A class below its limit takes extra credits from entries that no class owns, one at a time, each becoming pending. At a flit boundary the packer takes every pending credit into the flit. A credit freed in the same cycle stays pending for the next flit, so a return is never lost when a free and a boundary meet.
+Each direction has its own credits. The receiver owns a number of credits per class, and the sender may send one slot of a class for each credit of that class it holds. For every class and every direction the following equality holds at the end of every cycle, after all events of that cycle, from the cycle in which the later of the two sides leaves sync until the next fault:
+
+    sender's credits + slots in flight + entries held + credits pending + returns in flight = credits owned
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Side
+     - Counts
+     - From
+     - Until
+   * - sender's credits
+     - sender
+     - credits the sender may still spend
+     - the grant loaded on leaving sync, or the delivered verdict of a flit whose returns it adds
+     - the sender accepts a slot of the class
+   * - slots in flight
+     - both
+     - slots the sender has accepted
+     - the accept
+     - the delivered verdict of their flit at the receiver
+   * - entries held
+     - receiver
+     - slots of delivered flits in the slot buffer
+     - the delivered verdict
+     - the slot leaves on the media request stream
+   * - credits pending
+     - receiver
+     - credits freed or grown and not yet put into a flit
+     - the free or the growth step
+     - the flit boundary at which the packer takes them
+   * - returns in flight
+     - both
+     - credit returns in flits the receiver has formed
+     - the flit boundary
+     - the delivered verdict of that flit at the sender
+   * - credits owned
+     - receiver
+     - credits of the class the receiver owns
+     - the frozen grant on leaving sync, or a growth step
+     - a withheld free
+
+Every event moves credits from one term to the next in the same cycle, except a withheld free, which takes one entry from held and one credit from owned, and a growth step, which adds one credit to pending and one to owned. The sum therefore changes only with owned. A fault is a NOP or payload flit that an active receiver does not deliver (an uncorrectable, CRC, sequence, protocol or viral verdict, or a flit lost on the lanes), a trigger of either side for any other reason, or a reset of either side. The equality holds through repartitions, limit commits and lane switches, which are not faults. A side that leaves sync starts with the partner's grant as its credits, its frozen grant as owned, an empty buffer apart from the slots of a flit that ended resync, and nothing pending. Every credit that the side leaving first frees or grows before its partner leaves reaches the partner in the flit that ends the partner's resync or in a later one, so the equality holds from the cycle in which the later side leaves.
+
+The sum of owned credits over the classes never exceeds ``SLOT_DEPTH``. A slot that leaves the buffer frees one credit of its class. If the class owns more than its limit at the start of that cycle, the credit is withheld and ownership drops by one. Otherwise it becomes pending. In every cycle in which a class owns less than its limit and the classes together own less than ``SLOT_DEPTH``, the lowest-numbered such class grows by one credit, which becomes pending. At a flit boundary the packer puts every pending credit into the flit, at most 255 per class, and a credit freed in the boundary cycle stays pending for the next flit. Control flits carry no returns.
+
+A shrink finishes when the class owns no more than its limit. Only a slot leaving the buffer can be withheld, so a shrink finishes only as the sender spends the credits of that class, and a shrink of a class without traffic stays unfinished. Until then the sender can hold more credits of the class than the receiver's new limit, and the buffer still cannot overflow, because the sender holds no more than the receiver owns. The sender's credits equal the receiver's limit only when the repartition has finished and no slot, entry, pending credit or return of the class is left.
 
 Lane switch
 -----------

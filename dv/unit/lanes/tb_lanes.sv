@@ -1052,8 +1052,8 @@ module tb_lanes
       "narrow_build": scenario_narrow_build();
       "silence": scenario_silence();
       "marker_switch": scenario_marker_switch();
-      "marker_pair": scenario_marker_pair();
       "dead_from_reset": scenario_dead_from_reset();
+      "marker_pair": scenario_marker_pair();
       default: begin
         errors++;
         $error("unknown scenario %s", scenario);
