@@ -54,8 +54,8 @@ therefore spans the open bucket and the seven before it.
 
 A full bucket takes no more symbols, and the window adds only what the bucket
 took, so the window always equals the sum of its buckets (assertion
-``WindowIsBucketSum``). The bucket length is sampled when a bucket opens, so a
-new ``bucket_flits_i`` applies from the next bucket and nothing restarts. A
+``window_is_bucket_sum_a``). The bucket length is sampled when a bucket opens,
+so a new ``bucket_flits_i`` applies from the next bucket and nothing restarts. A
 length of zero counts as one flit. After reset every bucket is empty and the
 first bucket is one flit long.
 
@@ -247,13 +247,13 @@ builds is ``tx_seq_i``, or ``tx_seq_i`` plus one in a cycle with
 after the next marker, the switch sequence is that flit plus ``d`` when ``d``
 is at least the margin, and plus ``d + 64`` otherwise, one marker later. The
 switch sequence is therefore between the margin and the margin plus 63 flits
-ahead (assertions ``PlanMargin`` and ``PlanWithinTwoPeriods``).
+ahead (assertions ``plan_margin_a`` and ``plan_within_two_periods_a``).
 
 ``tx_next_map_o`` equals ``tx_map_i`` except from the cycle after the plan
 when the next marker is the switch marker, or from the first marker after the
 plan when it is the one after. The framer samples it as it builds a marker,
 so exactly the marker before the switch sequence carries the new map, and
-the flit after it is the planned one (assertion ``SwitchSeqLands``).
+the flit after it is the planned one (assertion ``switch_seq_lands_a``).
 
 The plan is one cycle of logic, a 9-bit distance and a 12-bit add, from the
 framer's and the packer's registers into ``plan_seq_q``.
@@ -358,7 +358,7 @@ Limits
 
 The planner relies on the framer filling every flit slot, which holds once
 the packer offers a flit in every cycle after reset. A skipped slot would move
-the switch by one flit, and ``SwitchSeqLands`` would fail. Only the number of
+the switch by one flit, and ``switch_seq_lands_a`` would fail. Only the number of
 the last reject is kept, so a new request whose number equals one rejected
 4,096 flits or more earlier is rejected once, and the requester asks again
 under a new number.

@@ -291,7 +291,7 @@ module fer_lane_rx_lane
 
   // Leave the flush term out of the write enable to keep the marker check of
   // the incoming word off it. A data word is only written while the lane
-  // stays locked, which DeskewWriteKept checks.
+  // stays locked, which deskew_write_kept_a checks.
   always_ff @(posedge clk_i) begin
     if (write) begin
       mem_q[wr_ptr_q] <= '{start: word_count_q == '0, data: phy_data_i};
