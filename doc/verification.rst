@@ -855,6 +855,46 @@ seed 1, except ``bring_short_x4`` on the 4-lane build, and ``marker_pair``
 runs on seeds 1 and 2. The random mixed-event test also
 keeps a receive lane dead from every other reset (see ``MixReset`` below).
 
+``make test`` ran these tests on the design with the lock bound, the lane
+status and the dropped-switch flag, and every run passed. The figures below
+are the simulator's. Each ``reset_to_active_cycles`` counts from the first
+rising edge out of reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - tests
+     - measured
+     - specification
+   * - end of reset to the link active, lane toward the block dead or silent
+     - ``bring_dead_rx0``, ``bring_dead_rx3``, ``bring_dead_rx7``,
+       ``bring_silent_rx3``
+     - 2,787 cycles in each
+     - at most 3,600
+   * - the same, lane toward the host dead, and one lane dead each way
+     - ``bring_dead_tx5``, ``bring_dead_both``
+     - 3,323 and 3,326 cycles
+     - at most 3,600
+   * - the same, lane dead after its first marker
+     - ``bring_die_adopt``
+     - 2,787 cycles
+     - at most 3,600
+   * - the same, lane dead in a drain held 3,000 cycles
+     - ``bring_die_drain``
+     - 3,041 cycles
+     - no figure
+   * - relock of enough lanes to the link active
+     - ``bring_short``, ``bring_short_x4``, ``bring_short_tx``
+     - 907, 905 and 1,568 cycles
+     - no figure
+   * - new map adopted after two bad markers, from the switch marker on the
+       last lane
+     - ``marker_pair``
+     - 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) cycles on both
+       seeds, one episode each
+     - within 1,110
+
 Random mixed events
 -------------------
 
