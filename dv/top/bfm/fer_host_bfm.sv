@@ -809,9 +809,10 @@ module fer_host_bfm
     end
     if (!lane_locked[lane]) begin
       if (marker && valid_map) begin
-        if (lane_candidate[lane] && lane_position[lane] == marker_period(
-                lane_map[lane]
-            ) && map == lane_map[lane]) begin
+        // the spacing follows the first marker's map, and the second may
+        // carry another map, as it does in every period of back-to-back
+        // switches
+        if (lane_candidate[lane] && lane_position[lane] == marker_period(lane_map[lane])) begin
           lane_locked[lane] = 1'b1;
           lane_bad[lane] = 0;
         end
