@@ -199,7 +199,7 @@ models and the proofs.
        recovery request goes out in the markers as after an adoption. The
        partner's request is answered in every link state. Fewer than four
        usable lanes keep the link in bring-up with a status bit and an
-       interrupt. Listed in the known issues until the tests pass.
+       interrupt.
      - ``top_bring_dead_rx0``, ``top_bring_dead_rx3``, ``top_bring_dead_rx7``,
        ``top_bring_silent_rx3``, ``top_bring_dead_tx5``,
        ``top_bring_dead_both``, ``top_bring_die_drain``,

@@ -66,7 +66,8 @@ Transmit
    message. The viral bit is set in every flit sent outside the active state.
 
 Receive
-   Each lane locks after two good markers one period apart and loses lock
+   Each lane locks after two good markers one period apart, whatever map
+   the second carries, with the period of the first marker's map, and loses lock
    after the third bad or missing marker in a row, or at once when the
    channel drops its block lock, as it does while the block's transmitter
    idles in reset. A marker is good when its pattern and check byte are
@@ -855,10 +856,10 @@ seed 1, except ``bring_short_x4`` on the 4-lane build, and ``marker_pair``
 runs on seeds 1 and 2. The random mixed-event test also
 keeps a receive lane dead from every other reset (see ``MixReset`` below).
 
-``make test`` ran these tests on the design with the lock bound, the lane
-status and the dropped-switch flag, and every run passed. The figures below
-are the simulator's. Each ``reset_to_active_cycles`` counts from the first
-rising edge out of reset.
+``make test`` and ``make test SIM=verilator`` ran these tests on the design
+with the lock bound, the lane status and the dropped-switch flag, and every
+run passed in both simulators with the same figures, given below. Each
+``reset_to_active_cycles`` counts from the first rising edge out of reset.
 
 .. list-table::
    :header-rows: 1

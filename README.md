@@ -144,22 +144,14 @@ The sign-off runs pass on the default build: the layout routes with no
 violation and meets setup and hold at both corners, the routed netlist is
 proved equal to the RTL, and the synthesized netlist passes its gate-level
 runs (`make pnr`, `make gls`). The block is not yet release 1.0, because the
-known issues below still hold a hang (a lane silent from reset) and failing
-random seeds that have not been analysed and may hide a fault of the block
-(`top_random_credit_excess`, and `top_random_module_seq` and
-`top_random_switch_stuck` in Verilator).
+known issues below still hold failing random seeds that have not been
+analysed and may hide a fault of the block (`top_random_credit_excess`, and
+`top_random_module_seq` and `top_random_switch_stuck` in Verilator).
 
 ## Known issues
 
 Each line is a weakness that is known and not yet fixed.
 
-- A host-to-module lane that is silent or dead from reset could hold the
-  link in bring-up with seven good lanes (*Design review*, T6). The block now
-  counts such a lane as lost after the lock bound and asks for a recovery
-  map before the first adoption, which the lane and reconfiguration unit
-  tests check (`lanes_dead`, `lanes_dead_narrow`, `reconfig`). The top-level
-  tests of the fix have not been written yet, so the hang stays listed and
-  keeps the block from release 1.0 until they pass in both simulators.
 - `top_random_credit_excess` (seed 127 of the random mix) fails: after the
   mix the block holds 29 transmit credits of the request class against the
   host's limit of 22. It has not been analysed. A credit count above the
