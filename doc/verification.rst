@@ -759,8 +759,8 @@ so that the host's buffer does not limit the block's transmit direction. The
 host keeps 16 slots of each class queued and sends with ``class_bypass``, so
 every class can use all of its credits.
 
-Bring-up with dark lanes, dropped switches and marker pairs
------------------------------------------------------------
+Dark lanes in bring-up, dropped switches and marker pairs
+---------------------------------------------------------
 
 The bring-up tests keep lanes dark from before reset: dead (block lock low
 and electrical idle high, ``+dead_rx=`` and ``+dead_tx=``) or silent (valid
