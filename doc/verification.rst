@@ -805,12 +805,12 @@ window count is zero.
        lane locks in the drain, and lane 4 then dies; the link comes up on a
        map without it once the fence is accepted, with no episode and the
        lane shown as neither lost nor never locked. The specification gives
-       no bound for this case, so the figure is reported only
+       no bound for this case, so the figure is only reported, and the test
+       waits at most 6,600 cycles
    * - ``bring_die_adopt``
      - lane 6 dies after the first marker that the block can have seen on it
        and before the map is adopted; the link is active within 3,600 cycles
-       of reset on 0x0F, with the lane shown as
-       never locked
+       of reset on 0x0F, with the lane shown as never locked
    * - ``bring_short``
      - lanes 1, 2, 4, 5 and 6 toward the block dead from reset, so three
        lanes are usable; 2,000 cycles past the lock bound the link is still
@@ -818,7 +818,8 @@ window count is zero.
        and ``SHORT`` set, ``IRQ_STATUS`` has ``LANES_SHORT`` and
        ``LANE_LOST``, ``irq_o`` follows the enable of ``LANES_SHORT``, and
        APB reads and writes work. Lane 1 is then released, and the link comes
-       up on 0x8B with no reset, with ``SHORT`` clear
+       up on 0x8B with no reset, with ``SHORT`` clear. The test waits at most
+       3,600 cycles for it, which the specification does not give for a relock
    * - ``bring_short_x4``
      - the 4-lane build with lane 2 dead from reset, which cannot come up;
        the same status and interrupt checks, then the lane is released and
