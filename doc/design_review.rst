@@ -200,7 +200,8 @@ models and the proofs.
        partner's request is answered in every link state. Fewer than four
        usable lanes keep the link in bring-up with a status bit and an
        interrupt.
-     - ``top_bring_dead_rx0``, ``top_bring_dead_rx3``, ``top_bring_dead_rx7``,
+     - ``lanes_dead``, ``lanes_dead_narrow``, ``reconfig``,
+       ``top_bring_dead_rx0``, ``top_bring_dead_rx3``, ``top_bring_dead_rx7``,
        ``top_bring_silent_rx3``, ``top_bring_dead_tx5``,
        ``top_bring_dead_both``, ``top_bring_die_drain``,
        ``top_bring_die_adopt``, ``top_bring_short``, ``top_bring_short_tx``,
