@@ -66,7 +66,8 @@ Transmit
    message. The viral bit is set in every flit sent outside the active state.
 
 Receive
-   Each lane locks after two good markers one period apart and loses lock
+   Each lane locks after two good markers one period apart, whatever map
+   the second carries, with the period of the first marker's map, and loses lock
    after the third bad or missing marker in a row, or at once when the
    channel drops its block lock, as it does while the block's transmitter
    idles in reset. A marker is good when its pattern and check byte are
@@ -758,8 +759,8 @@ so that the host's buffer does not limit the block's transmit direction. The
 host keeps 16 slots of each class queued and sends with ``class_bypass``, so
 every class can use all of its credits.
 
-Bring-up with dark lanes, dropped switches and marker pairs
------------------------------------------------------------
+Dark lanes in bring-up, dropped switches and marker pairs
+---------------------------------------------------------
 
 The bring-up tests keep lanes dark from before reset: dead (block lock low
 and electrical idle high, ``+dead_rx=`` and ``+dead_tx=``) or silent (valid
@@ -804,12 +805,12 @@ window count is zero.
        lane locks in the drain, and lane 4 then dies; the link comes up on a
        map without it once the fence is accepted, with no episode and the
        lane shown as neither lost nor never locked. The specification gives
-       no bound for this case, so the figure is reported only
+       no bound for this case, so the figure is only reported, and the test
+       waits at most 6,600 cycles
    * - ``bring_die_adopt``
      - lane 6 dies after the first marker that the block can have seen on it
        and before the map is adopted; the link is active within 3,600 cycles
-       of reset on 0x0F, with the lane shown as
-       never locked
+       of reset on 0x0F, with the lane shown as never locked
    * - ``bring_short``
      - lanes 1, 2, 4, 5 and 6 toward the block dead from reset, so three
        lanes are usable; 2,000 cycles past the lock bound the link is still
@@ -817,7 +818,8 @@ window count is zero.
        and ``SHORT`` set, ``IRQ_STATUS`` has ``LANES_SHORT`` and
        ``LANE_LOST``, ``irq_o`` follows the enable of ``LANES_SHORT``, and
        APB reads and writes work. Lane 1 is then released, and the link comes
-       up on 0x8B with no reset, with ``SHORT`` clear
+       up on 0x8B with no reset, with ``SHORT`` clear. The test waits at most
+       3,600 cycles for it, which the specification does not give for a relock
    * - ``bring_short_x4``
      - the 4-lane build with lane 2 dead from reset, which cannot come up;
        the same status and interrupt checks, then the lane is released and
@@ -854,6 +856,46 @@ Every ``bring_`` test and ``switch_dropped`` run on the default build and
 seed 1, except ``bring_short_x4`` on the 4-lane build, and ``marker_pair``
 runs on seeds 1 and 2. The random mixed-event test also
 keeps a receive lane dead from every other reset (see ``MixReset`` below).
+
+``make test`` and ``make test SIM=verilator`` ran these tests on the design
+with the lock bound, the lane status and the dropped-switch flag, and every
+run passed in both simulators with the same figures, given below. Each
+``reset_to_active_cycles`` counts from the first rising edge out of reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - tests
+     - measured
+     - specification
+   * - end of reset to the link active, lane toward the block dead or silent
+     - ``bring_dead_rx0``, ``bring_dead_rx3``, ``bring_dead_rx7``,
+       ``bring_silent_rx3``
+     - 2,787 cycles in each
+     - at most 3,600
+   * - the same, lane toward the host dead, and one lane dead each way
+     - ``bring_dead_tx5``, ``bring_dead_both``
+     - 3,323 and 3,326 cycles
+     - at most 3,600
+   * - the same, lane dead after its first marker
+     - ``bring_die_adopt``
+     - 2,787 cycles
+     - at most 3,600
+   * - the same, lane dead in a drain held 3,000 cycles
+     - ``bring_die_drain``
+     - 3,041 cycles
+     - no figure
+   * - relock of enough lanes to the link active
+     - ``bring_short``, ``bring_short_x4``, ``bring_short_tx``
+     - 907, 905 and 1,568 cycles
+     - no figure
+   * - new map adopted after two bad markers, from the switch marker on the
+       last lane
+     - ``marker_pair``
+     - 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) cycles on both
+       seeds, one episode each
+     - within 1,110
 
 Random mixed events
 -------------------
