@@ -182,9 +182,12 @@ endif
 
 COVERAGE_GATE := 90
 
+# The coverage runs, like each mutant, write their pre steps (such as the codec
+# vectors) to a folder of their own, because under make -j the simulator's runs
+# may still be reading those of build/test.
 coverage:
 	@$(call need_tool,verilator_coverage)
-	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1
+	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 BUILD=build/vcov/pre
 	@mkdir -p build/coverage
 	@dats=$$(find build/vcov -name coverage.dat); [ -n "$$dats" ] || { echo "error: no coverage data" >&2; exit 1; }; \
 	verilator_coverage --write-info build/coverage/all.info $$dats > build/coverage/merge.log
@@ -353,7 +356,7 @@ build/mutants/%/result: FORCE
 	    && grep -q 'DONE (PASS' $(@D)/eqy.log; then echo "equivalent, ports proved equal by eqy" > $@; \
 	  else echo "not judged, the proof of equivalence did not pass (see $(@D)/eqy.log)" > $@; fi; exit 0; fi; \
 	$(MAKE) --no-print-directory test TESTS_ONLY=$$test RTL_LIST=$(@D)/$(RTL_LIST) \
-	  MACRO_LIST=$(@D)/$(MACRO_LIST) RUN_DIR=$(@D)/test > $(@D)/test.log 2>&1 || true; \
+	  MACRO_LIST=$(@D)/$(MACRO_LIST) RUN_DIR=$(@D)/test BUILD=$(@D)/pre > $(@D)/test.log 2>&1 || true; \
 	results="$$(cat $(@D)/test/$$test/*/status 2>/dev/null | sort -u | tr '\n' ' ')"; \
 	case " $$results" in \
 	  *" check "*|*" no-pass "*) echo "killed by $$test ($${results% })" > $@;; \
