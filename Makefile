@@ -139,7 +139,7 @@ $(foreach t,$(TESTS),$(eval $(t).key := $(call build_key,$(t))))
 $(foreach t,$(TESTS),$(if $(key_test.$($(t).key)),,$(eval key_test.$($(t).key) := $(t))))
 
 # The test sequence, an initial-block coroutine of over 50,000 lines, builds as
-# slow code without optimization, because gcc spends over 15 minutes on it at -Os.
+# slow code without optimization, because gcc at -Os had not finished it in 14 minutes.
 long_sequences = $$(cd $(1) && awk '/^VlCoroutine .*___eval_initial__.*{$$/ { start = FNR } \
   start && /^}/ { if (FNR - start > 50000) print substr(FILENAME, 1, length(FILENAME) - 4); start = 0 }' \
   $$(ls *.cpp | grep -v Slow) | sort -u | tr '\n' ' ')
