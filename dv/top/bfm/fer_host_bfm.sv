@@ -33,6 +33,7 @@ module fer_host_bfm
     int              epoch;
     int              index;
     bit [7:0]        map;
+    bit              stale;
     longint unsigned cycle;
   } rx_word_t;
 
@@ -161,11 +162,19 @@ module fer_host_bfm
   longint unsigned lane_lost_cycle[NUM_LANES];
   int unsigned recoveries;
 
+  // bring-up with a lane that never locks
+  int lock_bound;
+  bit adopted;
+  int missing_cycles;
+  bit [7:0] never_locked;
+  bit [7:0] bring_lost;
+
   // receive framer
   bit lane_locked[NUM_LANES];
   bit lane_candidate[NUM_LANES];
   int lane_position[NUM_LANES];
   int lane_bad[NUM_LANES];
+  bit lane_stale[NUM_LANES];
   bit [7:0] lane_map[NUM_LANES];
   int lane_epoch[NUM_LANES];
   rx_word_t lane_q[NUM_LANES][$];
@@ -645,8 +654,32 @@ module fer_host_bfm
       switch_state = SWITCH_IDLE;
   endtask
 
-  // a lane of the receive map lost past recovery_delay asks for the first
-  // four locked lanes
+  // Before the first adoption a lane is missing when the last good marker
+  // of a locked lane names it and it is not locked. Once some lane has been
+  // missing in each of lock_bound cycles in a row, every missing lane counts
+  // as lost.
+  function automatic bit [7:0] bring_step();
+    bit [7:0] named = '0;
+    bit [7:0] missing = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!lane_locked[lane]) continue;
+      never_locked[lane] = 1'b0;
+      named |= lane_map[lane];
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++)
+      if (named[lane] && !lane_locked[lane]) missing[lane] = 1'b1;
+    if (adopted || missing == 0) begin
+      missing_cycles = 0;
+      return '0;
+    end
+    if (missing_cycles < lock_bound) missing_cycles++;
+    if (missing_cycles < lock_bound) return '0;
+    bring_lost |= missing;
+    return missing;
+  endfunction
+
+  // a lane of the receive map lost past recovery_delay, or one lost in
+  // bring-up, asks for the first four locked lanes
   task automatic recovery_step();
     bit overdue = 1'b0;
     bit [7:0] map = '0;
@@ -655,6 +688,7 @@ module fer_host_bfm
       else if (rx_map[lane] && cycle - lane_lost_cycle[lane] > longint'(recovery_delay))
         overdue = 1'b1;
     end
+    if (bring_step() != 0) overdue = 1'b1;
     if (recovery_delay == 0 || NUM_LANES < 8) return;
 
     // a lane of the requested map that loses lock makes the host choose again
@@ -756,6 +790,7 @@ module fer_host_bfm
     if (lane_locked[lane]) lock_losses++;
     lane_locked[lane] = 1'b0;
     lane_candidate[lane] = 1'b0;
+    lane_stale[lane] = 1'b0;
     lane_q[lane].delete();
   endtask
 
@@ -790,9 +825,12 @@ module fer_host_bfm
       return;
     end
 
+    // One bad marker after a good one leaves the lane stale, because a burst
+    // may have hidden a new map there. A second one in a row does not.
     if (lane_position[lane] == marker_period(lane_map[lane])) begin
       if (marker && valid_map) begin
         lane_bad[lane] = 0;
+        lane_stale[lane] = 1'b0;
         lane_map[lane] = map;
         partner_recovery = fields.recovery_req && map_allowed(fields.recovery_map);
         partner_recovery_map = fields.recovery_map;
@@ -801,6 +839,7 @@ module fer_host_bfm
         if (recovery_req && map == recovery_map) recovery_met();
       end else begin
         lane_bad[lane]++;
+        lane_stale[lane] = lane_bad[lane] == 1;
         if (lane_bad[lane] >= LostLockMarkers) begin
           unlock_lane(lane);
           return;
@@ -810,12 +849,13 @@ module fer_host_bfm
       return;
     end
 
-    if (lane_map[lane][lane]) begin
+    if (lane_map[lane][lane] || lane_stale[lane]) begin
       rx_word_t entry;
       entry.word  = word;
       entry.epoch = lane_epoch[lane];
       entry.index = lane_position[lane];
       entry.map   = lane_map[lane];
+      entry.stale = lane_stale[lane];
       entry.cycle = cycle;
       lane_q[lane].push_back(entry);
     end
@@ -828,13 +868,15 @@ module fer_host_bfm
     rx_flit_word = 0;
   endtask
 
-  // a map is adopted once every lane of it is locked and its markers agree
+  // A map is adopted once every lane of it is locked and its markers agree.
+  // A stale lane agrees with any map and offers none.
   function automatic bit [7:0] agreed_map();
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       bit [7:0] map = lane_map[lane];
-      bit agree = lane_locked[lane] && map[lane] && (map & ~FullMap) == 0;
+      bit agree = lane_locked[lane] && !lane_stale[lane] && map[lane] && (map & ~FullMap) == 0;
       for (int other = 0; other < NUM_LANES; other++)
-      if (map[other] && !(lane_locked[other] && lane_map[other] == map)) agree = 1'b0;
+      if (map[other] && !(lane_locked[other] && (lane_map[other] == map || lane_stale[other])))
+        agree = 1'b0;
       if (agree) return map;
     end
     return 8'd0;
@@ -853,6 +895,7 @@ module fer_host_bfm
       bit [7:0] map = agreed_map();
       if (map == 0) return;
       aligned = 1'b1;
+      adopted = 1'b1;
       align_epoch = global_epoch + 1;
       align_index = 0;
       rx_map = map;
@@ -884,19 +927,27 @@ module fer_host_bfm
       // for good.
       if (align_index != 0)
         for (int lane = 0; lane < NUM_LANES; lane++)
-        if (rx_map[lane] && !lane_map[lane][lane] && lane_q[lane].size() == 0) begin
+        if (rx_map[lane] && !lane_map[lane][lane] && !lane_stale[lane] && lane_q[lane].size() == 0)
+        begin
           lose_alignment();
           return;
         end
 
-      // the map of an epoch comes from the words of its first step
+      // the map of an epoch comes from the words of its first step, on a lane
+      // that is not stale
       if (align_index == 0) begin
         int lane_with_epoch = -1;
+        bit stale_only = 1'b0;
         for (int lane = 0; lane < NUM_LANES; lane++)
         if (lane_q[lane].size() != 0 && lane_q[lane][0].epoch == align_epoch) begin
+          if (lane_q[lane][0].stale) begin
+            stale_only = 1'b1;
+            continue;
+          end
           lane_with_epoch = lane;
           break;
         end
+        if (lane_with_epoch < 0 && stale_only) return;
         // words of a later period only, after a period that queued none
         if (lane_with_epoch < 0) begin
           for (int lane = 0; lane < NUM_LANES; lane++)
@@ -921,11 +972,20 @@ module fer_host_bfm
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (!rx_map[lane]) continue;
         if (lane_q[lane][0].epoch != align_epoch || lane_q[lane][0].index != align_index ||
-            lane_q[lane][0].map != rx_map) begin
+            (lane_q[lane][0].map != rx_map && !lane_q[lane][0].stale)) begin
           lose_alignment();
           return;
         end
       end
+
+      // a stale lane takes the map of the period the reader starts, its
+      // marker spacing included
+      if (align_index == 0)
+        for (int lane = 0; lane < NUM_LANES; lane++)
+        if (lane_stale[lane] && lane_epoch[lane] == align_epoch) begin
+          lane_map[lane] = rx_map;
+          lane_stale[lane] = 1'b0;
+        end
 
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         rx_word_t entry;
@@ -1210,11 +1270,16 @@ module fer_host_bfm
       lane_candidate[lane] = 1'b0;
       lane_position[lane] = 0;
       lane_bad[lane] = 0;
+      lane_stale[lane] = 1'b0;
       lane_map[lane] = '0;
       lane_epoch[lane] = 0;
       lane_q[lane].delete();
       lane_lost_cycle[lane] = 0;
     end
+    adopted = 1'b0;
+    missing_cycles = 0;
+    never_locked = FullMap;
+    bring_lost = '0;
     global_epoch = 0;
     global_marker_cycle = 0;
     aligned = 1'b0;
@@ -1231,6 +1296,7 @@ module fer_host_bfm
     last_trigger = "";
     switch_margin = 8;
     recovery_delay = 0;
+    lock_bound = 2048;
     fence_delay = 0;
     ignore_reject = 1'b0;
     class_bypass = 1'b0;
