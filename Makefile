@@ -139,7 +139,7 @@ $(foreach t,$(TESTS),$(eval $(t).key := $(call build_key,$(t))))
 $(foreach t,$(TESTS),$(if $(key_test.$($(t).key)),,$(eval key_test.$($(t).key) := $(t))))
 
 # The test sequence, an initial-block coroutine of over 50,000 lines, builds as
-# slow code without optimization, because gcc spends over 15 minutes on it at -Os.
+# slow code without optimization, because gcc at -Os had not finished it in 14 minutes.
 long_sequences = $$(cd $(1) && awk '/^VlCoroutine .*___eval_initial__.*{$$/ { start = FNR } \
   start && /^}/ { if (FNR - start > 50000) print substr(FILENAME, 1, length(FILENAME) - 4); start = 0 }' \
   $$(ls *.cpp | grep -v Slow) | sort -u | tr '\n' ' ')
@@ -182,9 +182,12 @@ endif
 
 COVERAGE_GATE := 90
 
+# The coverage runs, like each mutant, write their pre steps (such as the codec
+# vectors) to a folder of their own, because under make -j the simulator's runs
+# may still be reading those of build/test.
 coverage:
 	@$(call need_tool,verilator_coverage)
-	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1
+	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 BUILD=build/vcov/pre
 	@mkdir -p build/coverage
 	@dats=$$(find build/vcov -name coverage.dat); [ -n "$$dats" ] || { echo "error: no coverage data" >&2; exit 1; }; \
 	verilator_coverage --write-info build/coverage/all.info $$dats > build/coverage/merge.log
@@ -353,7 +356,7 @@ build/mutants/%/result: FORCE
 	    && grep -q 'DONE (PASS' $(@D)/eqy.log; then echo "equivalent, ports proved equal by eqy" > $@; \
 	  else echo "not judged, the proof of equivalence did not pass (see $(@D)/eqy.log)" > $@; fi; exit 0; fi; \
 	$(MAKE) --no-print-directory test TESTS_ONLY=$$test RTL_LIST=$(@D)/$(RTL_LIST) \
-	  MACRO_LIST=$(@D)/$(MACRO_LIST) RUN_DIR=$(@D)/test > $(@D)/test.log 2>&1 || true; \
+	  MACRO_LIST=$(@D)/$(MACRO_LIST) RUN_DIR=$(@D)/test BUILD=$(@D)/pre > $(@D)/test.log 2>&1 || true; \
 	results="$$(cat $(@D)/test/$$test/*/status 2>/dev/null | sort -u | tr '\n' ' ')"; \
 	case " $$results" in \
 	  *" check "*|*" no-pass "*) echo "killed by $$test ($${results% })" > $@;; \
