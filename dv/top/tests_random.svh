@@ -80,6 +80,8 @@ int mix_host_episodes_seen;
 bit mix_viral_q;
 int mix_returns_seen;
 int mix_returns[NumClasses];
+int mix_received_seen;
+int mix_received[NumClasses];
 int mix_limits[NumClasses];
 int mix_frozen[NumClasses];
 bit mix_deferred_on;
@@ -167,6 +169,10 @@ bit host_aligned_q;
 
 always @(negedge clk) begin
   int frozen[NumClasses];
+  int built[NumClasses];
+  int held[NumClasses];
+  int pending[NumClasses];
+  int owned[NumClasses];
   if (host_aligned_q && !u_host.aligned) u_model.module_lanes_lost();
   host_aligned_q = u_host.aligned;
   while (mix_returns_seen < u_host.sent_flit_q.size()) begin
@@ -176,8 +182,32 @@ always @(negedge clk) begin
       for (int c = 0; c < NumClasses; c++) mix_returns[c] += fields.credit_return[c];
     mix_returns_seen++;
   end
-  for (int c = 0; c < NumClasses; c++) frozen[c] = u_host.rx_frozen[c];
-  u_invariant.host_sample(host_active(), frozen, mix_returns);
+  while (mix_received_seen < u_host.recv_flit_q.size()) begin
+    flit_fields_t fields;
+    fields = decode_flit(u_host.recv_flit_q[mix_received_seen].flit);
+    if (u_host.recv_flit_q[mix_received_seen].accepted && fields.kind == FlitPayload)
+      for (int k = 0; k < SlotsPerFlit; k++)
+      if (fields.slot_valid[k] && fields.slot_class[k] < NumClasses)
+        mix_received[fields.slot_class[k]]++;
+    mix_received_seen++;
+  end
+
+  // returns already taken from the pending count but not yet sent
+  built = mix_returns;
+  foreach (u_host.tx_flight_q[i]) begin
+    flit_fields_t fields;
+    fields = decode_flit(u_host.tx_flight_q[i].flit);
+    if (fields.kind != FlitControl)
+      for (int c = 0; c < NumClasses; c++) built[c] += fields.credit_return[c];
+  end
+  for (int c = 0; c < NumClasses; c++) begin
+    frozen[c]  = u_host.rx_frozen[c];
+    held[c]    = u_host.rx_held[c];
+    pending[c] = u_host.rx_pending[c];
+    owned[c]   = u_host.rx_owned[c];
+  end
+  u_invariant.host_sample(host_active(), frozen, mix_returns, built, mix_received, held, pending,
+                          owned, u_host.rx_depth);
 end
 
 always @(negedge clk) begin
@@ -638,10 +668,14 @@ int mix_resets_at_read;
 
 task automatic mix_apb_read();
   logic [31:0] data;
+  longint first;
   mix_apb_take();
   apb_read(RegLinkStatus, data);
   apb_read(RegMapStatus, data);
+  first = u_invariant.cycle;
   apb_read(RegTxCredit, data);
+  u_invariant.check_credit_read(first, u_invariant.cycle, data,
+                                u_timing.cycle <= mix_fault_until_in + MixLaneFaultReach);
   apb_read(RegErrorLog, data);
   apb_read(RegCauseLog, data);
   apb_read(RegCountEpisodes, data);
@@ -903,10 +937,64 @@ task automatic test_random_mix();
     drain_both_ways();
     mix_wait_repartition();
     cycles(500);
-    check_quiet_credits(mix_limits, "after the mix");
+    mix_end_credits();
   end
   mix_on = 1'b0;
 endtask
+
+// Once idle the block holds what the host owns. A class of the host that was
+// cut and has freed too few entries since still owns more than its limit, so
+// the block sends slots of that class until the host's shrink has ended, and
+// only then are the credits compared with the limits.
+task automatic mix_end_credits();
+  logic [31:0] data;
+  int weights[NumClasses];
+  int waited;
+  bit shrinking;
+  apb_read(RegTxCredit, data);
+  shrinking = 1'b0;
+  for (int c = 0; c < NumClasses; c++) begin
+    int room;
+    room = u_host.rx_owned[c] - u_host.rx_held[c] - u_host.rx_pending[c];
+    check(int'(data[10*c+:9]) == room, $sformatf(
+          "after the mix: block holds %0d credits of class %0d, the host owns %0d with %0d held and %0d pending",
+          data[10*c+:9],
+          c,
+          u_host.rx_owned[c],
+          u_host.rx_held[c],
+          u_host.rx_pending[c]
+          ));
+    if (u_host.rx_owned[c] > u_host.rx_limit[c]) shrinking = 1'b1;
+  end
+  if (!shrinking) begin
+    check_quiet_credits(mix_limits, "after the mix");
+    return;
+  end
+
+  $display("mix: cycle %0d, host still owns %p against limits %p", u_timing.cycle, u_host.rx_owned,
+           u_host.rx_limit);
+  weights = u_media.class_weight;
+  for (int c = 0; c < NumClasses; c++)
+    u_media.class_weight[c] = u_host.rx_owned[c] > u_host.rx_limit[c] ? 1 : 0;
+  u_media.originate = 1'b1;
+  waited = 0;
+  while (waited < DrainCycles && !mix_host_settled()) begin
+    tick();
+    waited++;
+  end
+  u_media.originate = 1'b0;
+  u_media.class_weight = weights;
+  check(mix_host_settled(), $sformatf("the host's shrink did not end: owns %p against limits %p",
+                                      u_host.rx_owned, u_host.rx_limit));
+  drain_both_ways();
+  cycles(500);
+  check_quiet_credits(mix_limits, "after the mix and the host's shrink");
+endtask
+
+function automatic bit mix_host_settled();
+  for (int c = 0; c < NumClasses; c++) if (u_host.rx_owned[c] > u_host.rx_limit[c]) return 1'b0;
+  return 1'b1;
+endfunction
 
 // both ends as they stand, for a run that did not come back up
 task automatic mix_dump();
@@ -965,7 +1053,10 @@ task automatic mix_report();
            mix_resets, mix_irqs, mix_poison_checks, u_invariant.fences_checked);
   $display("summary: %0d credit checks of the host, %0d of the block's transmit credits",
            u_model.credit_checks, u_invariant.credit_checks);
-  check(u_model.credit_checks > 0 && u_invariant.credit_checks > 0, "no credit check ran");
+  $display("summary: %0d balance checks toward the host, %0d TX_CREDIT reads checked, %0d not",
+           u_invariant.balance_checks, u_invariant.credit_reads, u_invariant.credit_reads_skipped);
+  check(u_model.credit_checks > 0 && u_invariant.credit_checks > 0
+          && u_invariant.balance_checks > 0, "no credit check ran");
   check(mix_resets == 0 || mix_resets_with_words > 0, $sformatf(
         "no reset of %0d had words on the receive lanes in its first cycle", mix_resets));
 endtask
@@ -991,6 +1082,7 @@ initial begin
   mix_host_episodes_seen = 0;
   mix_viral_q = 1'b0;
   mix_returns_seen = 0;
+  mix_received_seen = 0;
   mix_deferred_on = 1'b0;
   mix_host_active_q = 1'b0;
   mix_poisoned_seen = 0;
@@ -1005,6 +1097,7 @@ initial begin
   foreach (mix_stuck[lane]) mix_stuck[lane] = 1'b0;
   for (int c = 0; c < NumClasses; c++) begin
     mix_returns[c] = 0;
+    mix_received[c] = 0;
     mix_limits[c] = default_limit(SLOT_DEPTH, c);
     mix_frozen[c] = default_limit(SLOT_DEPTH, c);
   end
