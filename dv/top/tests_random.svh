@@ -63,6 +63,9 @@ int mix_hits[MixEventCount][MixStateCount][2];
 int mix_running;
 bit mix_apb_busy;
 longint mix_quiet_since;
+longint mix_hold_until;
+longint mix_episode_start;
+int mix_restarts_seen;
 longint mix_explained_until;
 longint mix_fault_until_in;
 longint mix_viral_since;
@@ -155,6 +158,18 @@ function automatic void mix_settle(longint last_cycle);
   if (last_cycle > mix_explained_until) mix_explained_until = last_cycle;
 endfunction
 
+// A lane fault, a stuck lane or a reset can keep an episode from ending
+// until it is over. A bad flit cannot, unless it starts an episode of its own.
+function automatic void mix_hold(longint last_cycle);
+  if (last_cycle > mix_hold_until) mix_hold_until = last_cycle;
+endfunction
+
+// the episode bound runs from the later of the last start of an episode at
+// either end, a restart included, and the end of the last lane fault or reset
+function automatic longint mix_bound_from();
+  return mix_episode_start > mix_hold_until ? mix_episode_start : mix_hold_until;
+endfunction
+
 function automatic void mix_fault_in(longint last_cycle);
   if (last_cycle > mix_fault_until_in) mix_fault_until_in = last_cycle;
   mix_disturb(last_cycle);
@@ -236,6 +251,7 @@ always @(negedge clk) begin
       $display("mix: cycle %0d, viral %s", now, viral ? "rises" : "falls");
     if (rst_n && viral && !mix_viral_q) begin
       mix_viral_since = now;
+      mix_episode_start = now;
       mix_episode_flagged = 1'b0;
       if (!u_invariant.bring_up && now > mix_explained_until + MixExplainWindow) begin
         mix_dump_due = 1'b1;
@@ -245,13 +261,19 @@ always @(negedge clk) begin
     end
     if (rst_n && !viral && mix_viral_q) mix_settle(now);
     mix_viral_q = rst_n && viral;
-    if (rst_n && viral && !mix_episode_flagged
-        && now - (mix_viral_since > mix_quiet_since ? mix_viral_since : mix_quiet_since)
-           > MixEpisodeBound) begin
+    if (u_model.restarts != mix_restarts_seen) begin
+      mix_restarts_seen = u_model.restarts;
+      mix_episode_start = now;
+    end
+    if (rst_n && viral && !mix_episode_flagged && now - mix_bound_from() > MixEpisodeBound) begin
       mix_episode_flagged = 1'b1;
       mix_dump_due = 1'b1;
-      fail($sformatf("viral high since cycle %0d, %0d cycles past the last fault", mix_viral_since,
-                     MixEpisodeBound));
+      fail($sformatf(
+           "viral high since cycle %0d, %0d cycles past the last episode start or lane fault (%0d)",
+           mix_viral_since,
+           MixEpisodeBound,
+           mix_bound_from()
+           ));
     end
 
     // the host comes back within the same bound
@@ -259,12 +281,14 @@ always @(negedge clk) begin
       mix_host_down_since = -1;
       mix_host_flagged = 1'b0;
     end else if (mix_host_down_since < 0) mix_host_down_since = now;
+    if (u_host.episodes != mix_host_episodes_seen) mix_episode_start = now;
     if (!host_up && !mix_host_flagged
-        && now - (mix_host_down_since > mix_quiet_since ? mix_host_down_since : mix_quiet_since)
+        && now - (mix_host_down_since > mix_bound_from() ? mix_host_down_since : mix_bound_from())
            > MixEpisodeBound) begin
       mix_host_flagged = 1'b1;
       mix_dump_due = 1'b1;
-      fail($sformatf("host in %s since cycle %0d", u_host.state.name(), mix_host_down_since));
+      fail($sformatf("host in %s since cycle %0d, %0d cycles past the last episode start or lane fault (%0d)",
+                     u_host.state.name(), mix_host_down_since, MixEpisodeBound, mix_bound_from()));
     end
     if (u_host.episodes != mix_host_episodes_seen) begin
       mix_host_episodes_seen = u_host.episodes;
@@ -542,6 +566,7 @@ task automatic mix_lane_fault(int kind);
     endcase
     mix_fault_in(u_timing.cycle + length + MixLaneFaultReach);
   end
+  mix_hold(u_timing.cycle + length + MixLaneFaultReach);
   if (direction != 0) begin
     case (kind)
       MixLockLoss: u_to_host.lock_drop(lane, length);
@@ -595,11 +620,13 @@ task automatic mix_recovery();
   u_to_module.stuck_lane(lane, 64'hDEAD_BEEF_0BAD_F00D);
   u_to_host.stuck_lane(lane, 64'hDEAD_BEEF_0BAD_F00D);
   mix_fault_in(u_timing.cycle + MixRecoveryHold);
+  mix_hold(u_timing.cycle + MixRecoveryHold);
   cycles($urandom_range(2 * MixRecoveryHold, MixRecoveryHold));
   u_to_module.release_lane(lane);
   u_to_host.release_lane(lane);
   mix_stuck[lane] = 1'b0;
   mix_fault_in(u_timing.cycle + 1000);
+  mix_hold(u_timing.cycle + 1000);
 endtask
 
 // the request class fills while the media side takes nothing, then is cut
@@ -703,6 +730,7 @@ task automatic mix_reset();
   mix_resets++;
   rst_n <= 1'b0;
   mix_disturb(u_timing.cycle + 2000);
+  mix_hold(u_timing.cycle + 2000);
   u_media.commit_eager = 1'b1;
   cycles($urandom_range(20, 3));
   for (int c = 0; c < NumClasses; c++) defaults[c] = default_limit(SLOT_DEPTH, c);
@@ -741,6 +769,7 @@ task automatic mix_reset();
   mix_apb_give();
   mix_back_pressure();
   mix_disturb(u_timing.cycle + 2000);
+  mix_hold(u_timing.cycle + 2000);
 endtask
 
 task automatic mix_apply(int kind);
@@ -868,6 +897,9 @@ task automatic test_random_mix();
   wait_link_up("random mix");
   mix_on = 1'b1;
   mix_quiet_since = u_timing.cycle;
+  mix_hold_until = u_timing.cycle;
+  mix_episode_start = u_timing.cycle;
+  mix_restarts_seen = u_model.restarts;
   mix_explained_until = u_timing.cycle;
   mix_host_episodes_seen = u_host.episodes;
   mix_host_active_q = host_active();
@@ -923,6 +955,7 @@ task automatic test_random_mix();
   u_media.commit_delay_min = 0;
   u_media.commit_delay_max = 4;
   mix_disturb(u_timing.cycle + 2000);
+  mix_hold(u_timing.cycle + 2000);
   waited = 0;
   while (!(host_active() && rst_n && !viral) && waited < 2 * MixEpisodeBound) begin
     tick();
@@ -1066,6 +1099,9 @@ initial begin
   mix_running = 0;
   mix_apb_busy = 1'b0;
   mix_quiet_since = 0;
+  mix_hold_until = 0;
+  mix_episode_start = 0;
+  mix_restarts_seen = 0;
   mix_explained_until = 0;
   mix_fault_until_in = -1;
   mix_viral_since = 0;
