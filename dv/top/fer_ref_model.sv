@@ -131,6 +131,50 @@ module fer_ref_model
   int delivered_since[NumClasses];
   int credit_checks;
 
+  // The block's receive credits, kept by the rules from its frozen grant: a
+  // free is withheld while its class owns more than its limit, one growth
+  // step a cycle, and every module flit carries what was pending before the
+  // cycle in which it was formed.
+  localparam int CreditLog = 1024;
+  localparam int VerdictDelay = 6;
+  localparam int ApplyDelay = 2;
+  localparam int MaxReturn = 255;
+
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] data;
+    longint      written;
+  } apb_write_t;
+
+  bit rx_on;
+  bit rx_grant_known;
+  longint rx_start;
+  longint rx_done;
+  int rx_owned[NumClasses];
+  int rx_limit[NumClasses];
+  int rx_shadow[NumClasses];
+  apb_write_t apb_writes[$];
+  bit commit_waiting;
+  longint commit_written;
+  bit limits_due;
+  longint limits_from;
+  int limits_next[NumClasses];
+  longint verdict_cycles[$];
+  longint pending_made[NumClasses];
+  longint returns_seen[NumClasses];
+  longint log_cycle[CreditLog];
+  int log_free[CreditLog];
+  int log_limit[CreditLog][NumClasses];
+  longint pending_at[CreditLog][NumClasses];
+  int last_block_grant[NumClasses];
+  bit last_block_grant_known;
+  int prev_module_width;
+  seq_t prev_module_seq;
+  bit prev_module_known;
+  int return_checks;
+  int return_errors;
+  int returns_unplaced;
+
   // lane switch, seen from the host's end of the link
   typedef struct {
     logic [7:0] map;
@@ -206,6 +250,29 @@ module fer_ref_model
     credit_fault = 1'b0;
     owned_set = 1'b0;
     credit_checks = 0;
+    rx_on = 1'b0;
+    rx_grant_known = 1'b0;
+    rx_start = 0;
+    rx_done = 0;
+    commit_waiting = 1'b0;
+    commit_written = 0;
+    limits_due = 1'b0;
+    limits_from = 0;
+    last_block_grant_known = 1'b0;
+    prev_module_width = 0;
+    prev_module_seq = '0;
+    prev_module_known = 1'b0;
+    return_checks = 0;
+    return_errors = 0;
+    returns_unplaced = 0;
+    foreach (log_cycle[i]) log_cycle[i] = -1;
+    for (int c = 0; c < NumClasses; c++) begin
+      rx_limit[c] = default_limit(SLOT_DEPTH, c);
+      rx_shadow[c] = rx_limit[c];
+      rx_owned[c] = 0;
+      pending_made[c] = 0;
+      returns_seen[c] = 0;
+    end
     switch_open = 1'b0;
     window_checked = 0;
     module_seq_known = 1'b0;
@@ -771,6 +838,222 @@ module fer_ref_model
       fail($sformatf("host request %0d in the switch window was never rejected", number));
   endfunction
 
+  // block receive credits
+
+  // APB writes as they complete, in cycle w of their access phase; each
+  // takes effect at the end of that cycle
+  function automatic void apb_write_seen(logic [11:0] addr, logic [31:0] data, longint written);
+    apb_writes.push_back('{addr, data, written});
+  endfunction
+
+  // cycle 0 of a host flit at the block's pins; its verdict follows 6 later
+  function automatic void host_flit_arrived(longint last_word);
+    verdict_cycles.push_back(last_word + VerdictDelay);
+    while (verdict_cycles.size() > 256) void'(verdict_cycles.pop_front());
+  endfunction
+
+  function automatic bit shadow_fits();
+    int total;
+    total = 0;
+    for (int c = 0; c < NumClasses; c++) total += rx_shadow[c];
+    return total <= SLOT_DEPTH;
+  endfunction
+
+  // Limits in force in this cycle. A commit is applied in the first cycle
+  // after its access phase with a verdict, or in the next cycle while the
+  // block is not active, with the shadow values of that cycle, and decides
+  // withholding and growth from two cycles after that.
+  function automatic void limit_cycle(bit active);
+    if (commit_waiting && !active) begin
+      commit_waiting = 1'b0;
+      if (shadow_fits()) rx_limit = rx_shadow;
+    end
+    if (commit_waiting)
+      foreach (verdict_cycles[i])
+      if (verdict_cycles[i] > commit_written && verdict_cycles[i] <= cycle) begin
+        commit_waiting = 1'b0;
+        limits_due = 1'b1;
+        limits_from = verdict_cycles[i] + ApplyDelay;
+        limits_next = shadow_fits() ? rx_shadow : rx_limit;
+        break;
+      end
+    if (limits_due && cycle >= limits_from) begin
+      limits_due = 1'b0;
+      rx_limit   = limits_next;
+    end
+    while (apb_writes.size() > 0 && apb_writes[0].written <= cycle) begin
+      apb_write_t write;
+      write = apb_writes.pop_front();
+      for (int c = 0; c < NumClasses; c++)
+      if (write.addr == RegLimit + 12'(4 * c)) rx_shadow[c] = int'(write.data);
+      if (write.addr == RegCommand && write.data[2] && !commit_waiting) begin
+        commit_waiting = 1'b1;
+        commit_written = write.written;
+      end
+    end
+  endfunction
+
+  // one cycle of withholding and growth, on the counts at its start
+  function automatic void credit_step(longint at);
+    int slot;
+    int start_owned[NumClasses];
+    int total;
+    slot = int'(at % CreditLog);
+    start_owned = rx_owned;
+    total = 0;
+    for (int c = 0; c < NumClasses; c++) total += start_owned[c];
+    if (log_free[slot] >= 0) begin
+      if (start_owned[log_free[slot]] > log_limit[slot][log_free[slot]]) rx_owned[log_free[slot]]--;
+      else pending_made[log_free[slot]]++;
+    end
+    if (total < SLOT_DEPTH)
+      for (int c = 0; c < NumClasses; c++)
+      if (start_owned[c] < log_limit[slot][c]) begin
+        rx_owned[c]++;
+        pending_made[c]++;
+        break;
+      end
+    for (int c = 0; c < NumClasses; c++) pending_at[slot][c] = pending_made[c];
+    rx_done = at;
+  endfunction
+
+  function automatic void rx_credit_cycle(bit active, bit free, class_t free_class);
+    int slot;
+    limit_cycle(active);
+    slot = int'(cycle % CreditLog);
+    log_cycle[slot] = cycle;
+    log_free[slot] = free ? int'(free_class) : -1;
+    for (int c = 0; c < NumClasses; c++) log_limit[slot][c] = rx_limit[c];
+    if (rx_on && rx_grant_known) credit_step(cycle);
+  endfunction
+
+  // The block leaves sync owning its frozen grant with nothing pending. The
+  // grant is known from its last control flit once that reaches the host,
+  // and the cycles since are then run again from the log.
+  function automatic void rx_credit_start();
+    rx_on = 1'b1;
+    rx_grant_known = 1'b0;
+    rx_start = cycle;
+    rx_done = cycle - 1;
+    for (int c = 0; c < NumClasses; c++) begin
+      pending_made[c] = 0;
+      returns_seen[c] = 0;
+    end
+  endfunction
+
+  function automatic void rx_grant_found();
+    rx_owned = last_block_grant;
+    rx_grant_known = 1'b1;
+    for (longint at = rx_start; at < cycle; at++) begin
+      if (log_cycle[at%CreditLog] != at) begin
+        returns_unplaced++;
+        rx_credit_stop();
+        return;
+      end
+      credit_step(at);
+    end
+  endfunction
+
+  function automatic void rx_credit_stop();
+    rx_on = 1'b0;
+    rx_grant_known = 1'b0;
+  endfunction
+
+  // The cycle module flit s was formed: the cycle before the first word of
+  // the last beat of flit s - 1 is on the transmit pins (the word before
+  // flit s, or the two before it at x4, passing over a marker). A word goes
+  // on the pins when the one before it is taken, so that is the cycle in
+  // which the word before the beat was taken, however long a ready gap then
+  // holds the beat.
+  function automatic longint module_flit_formed(flit_t flit, logic [7:0] map, int prev_width);
+    int width;
+    int lane;
+    int index;
+    logic [WordBits-1:0] first;
+    width = $countones(map);
+    lane  = physical_lane(map, 0);
+    first = lane_word(flit, 0, 0, width);
+    index = -1;
+    for (int i = tb_fer_link.u_timing.tx_history[lane].size() - 1; i >= 0; i--)
+    if (tb_fer_link.u_timing.tx_history[lane][i].word === first) begin
+      index = i;
+      break;
+    end
+    if (index < 0) return -1;
+    index--;
+    if (index >= 0 && tb_fer_link.u_timing.tx_history[lane][index].word[63:32] == 32'h4F1D_B7A2)
+      index--;
+    if (prev_width == 4) index--;
+    index--;
+    if (index < 0) return -1;
+    return tb_fer_link.u_timing.tx_history[lane][index].cycle;
+  endfunction
+
+  // clean module flits in order as the host received them, with the map
+  function automatic void module_flit_returns(flit_t flit, bit clean, logic [7:0] map);
+    flit_fields_t fields;
+    longint formed;
+    int prev_width;
+    bit follows;
+    fields = decode_flit(flit);
+    follows = prev_module_known && fields.seq == prev_module_seq + 1'b1;
+    prev_width = prev_module_width;
+    prev_module_known = clean;
+    prev_module_seq = fields.seq;
+    prev_module_width = $countones(map);
+    if (clean && fields.kind == FlitControl) begin
+      fer_tb_pkg::resync_t message;
+      message = fer_tb_pkg::get_resync(flit);
+      last_block_grant = '{message.grant_request, message.grant_response, message.grant_flush};
+      last_block_grant_known = 1'b1;
+    end
+    if (!rx_on) return;
+    if (!clean) begin
+      rx_credit_stop();
+      return;
+    end
+    if (fields.kind == FlitControl || fields.viral) return;
+    if (!rx_grant_known) begin
+      if (!last_block_grant_known) begin
+        returns_unplaced++;
+        rx_credit_stop();
+        return;
+      end
+      rx_grant_found();
+      if (!rx_on) return;
+    end
+    formed = follows ? module_flit_formed(flit, map, prev_width) : -1;
+    if (formed - 1 < rx_start || formed - 1 > rx_done
+        || log_cycle[(formed-1)%CreditLog] != formed - 1) begin
+      // a flit that cannot be placed ends the check, because its returns
+      // would be missing from every later comparison
+      returns_unplaced++;
+      rx_credit_stop();
+      return;
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      longint pending;
+      longint expected;
+      pending  = pending_at[(formed-1)%CreditLog][c] - returns_seen[c];
+      expected = pending > MaxReturn ? MaxReturn : pending;
+      if (fields.credit_return[c] != expected && return_errors < 3) begin
+        return_errors++;
+        fail($sformatf(
+             "module flit %0d returns %0d credits of class %0d, %0d were pending before cycle %0d (owns %0d, limit %0d)",
+             fields.seq,
+             fields.credit_return[c],
+             c,
+             pending,
+             formed,
+             rx_owned[c],
+             rx_limit[c]
+             ));
+      end
+      returns_seen[c] += fields.credit_return[c];
+    end
+    return_checks++;
+  endfunction
+
   // port monitors
 
   always @(posedge clk) begin
@@ -788,6 +1071,23 @@ module fer_ref_model
     if (rst_n && req_valid && req_ready) begin
       if (token_open && token_fence && !token_cold) fail("slot delivered while a fence waits");
       deliver('{cls: req_class, data: req_data, meta: req_meta, seq: req_seq});
+    end
+
+    // the block's receive credits
+    if (!rst_n) begin
+      rx_credit_stop();
+      commit_waiting = 1'b0;
+      limits_due = 1'b0;
+      apb_writes.delete();
+      last_block_grant_known = 1'b0;
+      for (int c = 0; c < NumClasses; c++) begin
+        rx_limit[c]  = default_limit(SLOT_DEPTH, c);
+        rx_shadow[c] = rx_limit[c];
+      end
+    end else begin
+      if (viral && rx_on) rx_credit_stop();
+      if (!viral && viral_q && !rx_on) rx_credit_start();
+      rx_credit_cycle(!viral, req_valid && req_ready, req_class);
     end
 
     // response stream

@@ -84,6 +84,7 @@ bit mix_viral_q;
 int mix_returns_seen;
 int mix_returns[NumClasses];
 int mix_received_seen;
+int mix_arrival_seen;
 int mix_received[NumClasses];
 int mix_limits[NumClasses];
 int mix_frozen[NumClasses];
@@ -200,11 +201,26 @@ always @(negedge clk) begin
   while (mix_received_seen < u_host.recv_flit_q.size()) begin
     flit_fields_t fields;
     fields = decode_flit(u_host.recv_flit_q[mix_received_seen].flit);
+    u_model.module_flit_returns(
+        u_host.recv_flit_q[mix_received_seen].flit,
+        u_host.recv_flit_q[mix_received_seen].verdict != fer_tb_pkg::VERDICT_UNCORRECTABLE
+          && u_host.recv_flit_q[mix_received_seen].verdict != fer_tb_pkg::VERDICT_CRC,
+        u_host.recv_flit_q[mix_received_seen].map);
     if (u_host.recv_flit_q[mix_received_seen].accepted && fields.kind == FlitPayload)
       for (int k = 0; k < SlotsPerFlit; k++)
       if (fields.slot_valid[k] && fields.slot_class[k] < NumClasses)
         mix_received[fields.slot_class[k]]++;
     mix_received_seen++;
+  end
+
+  // register writes and host flit arrivals for the block's receive credits
+  if (psel && penable && pwrite && pready) u_model.apb_write_seen(paddr, pwdata, u_timing.cycle);
+  while (mix_arrival_seen < u_host.sent_flit_q.size()) begin
+    longint last;
+    last = mix_arrival(u_host.sent_flit_q[mix_arrival_seen]);
+    if (last < 0 && u_host.sent_flit_q[mix_arrival_seen].cycle + 200 > u_host.cycle) break;
+    if (last >= 0) u_model.host_flit_arrived(last);
+    mix_arrival_seen++;
   end
 
   // returns already taken from the pending count but not yet sent
@@ -351,6 +367,25 @@ always @(negedge clk) begin
     end
   end
 end
+
+// cycle 0 of a host flit at the block's pins, the last word of the last lane
+// to deliver it, or -1 while a lane has not delivered its last word
+function automatic longint mix_arrival(fer_tb_pkg::sent_flit_t sent);
+  int width;
+  longint last;
+  width = $countones(sent.map);
+  last  = -1;
+  for (int lane = 0; lane < width; lane++) begin
+    int physical;
+    longint seen;
+    physical = physical_lane(sent.map, lane);
+    seen = u_timing.rx_word_cycle(
+        physical, mix_delivered_word(physical, sent.first_word) + words_per_lane(width) - 1);
+    if (seen < 0) return -1;
+    if (seen > last) last = seen;
+  end
+  return last;
+endfunction
 
 // At each activation the host has poisoned exactly the slots the block
 // dropped since the last one, or a superset after a cold start, which
@@ -1088,8 +1123,10 @@ task automatic mix_report();
            u_model.credit_checks, u_invariant.credit_checks);
   $display("summary: %0d balance checks toward the host, %0d TX_CREDIT reads checked, %0d not",
            u_invariant.balance_checks, u_invariant.credit_reads, u_invariant.credit_reads_skipped);
+  $display("summary: returns of %0d module flits checked, %0d flits not placed",
+           u_model.return_checks, u_model.returns_unplaced);
   check(u_model.credit_checks > 0 && u_invariant.credit_checks > 0
-          && u_invariant.balance_checks > 0, "no credit check ran");
+          && u_invariant.balance_checks > 0 && u_model.return_checks > 0, "no credit check ran");
   check(mix_resets == 0 || mix_resets_with_words > 0, $sformatf(
         "no reset of %0d had words on the receive lanes in its first cycle", mix_resets));
 endtask
@@ -1119,6 +1156,7 @@ initial begin
   mix_viral_q = 1'b0;
   mix_returns_seen = 0;
   mix_received_seen = 0;
+  mix_arrival_seen = 0;
   mix_deferred_on = 1'b0;
   mix_host_active_q = 1'b0;
   mix_poisoned_seen = 0;
