@@ -924,11 +924,10 @@ task automatic test_random_mix();
   mix_weight[MixReset] = $urandom_range(1);
   $display("note: mean gap %0d cycles, weights %p", mean_gap, mix_weight);
 
-  // Bursts are kept off alignment markers unless +mix_marker_bursts, because
-  // a bad marker near a switch costs a flit, a known fault that would hide
-  // the others.
-  u_to_module.spare_markers = !$test$plusargs("mix_marker_bursts");
-  u_to_host.spare_markers = !$test$plusargs("mix_marker_bursts");
+  // +mix_spare_markers keeps bursts off alignment markers, to tell a marker
+  // fault from another one
+  u_to_module.spare_markers = $test$plusargs("mix_spare_markers");
+  u_to_host.spare_markers = $test$plusargs("mix_spare_markers");
   wait_link_up("random mix");
   mix_on = 1'b1;
   mix_quiet_since = u_timing.cycle;

@@ -92,9 +92,9 @@ $(eval $(call top_test,top_random_window_request,random_mix,107,8,128))
 $(eval $(call top_test,top_random_module_seq,random_mix,2,8,128))
 $(eval $(call top_test,top_random_credit_excess,random_mix,127,8,128))
 $(eval $(call top_test,top_random_window_verilator,random_mix,5,8,128))
-# switches and lane-health bursts, with bursts allowed on alignment markers
+# switches and lane-health bursts only
 $(eval $(call top_test,top_random_marker_burst,random_mix,6,8,128))
-top_random_marker_burst.args += +mix_events=100f000 +mix_cycles=30000 +mix_marker_bursts
+top_random_marker_burst.args += +mix_events=100f000 +mix_cycles=30000
 
 # The random mix over many seeds, outside CI, lists every failing seed:
 # make regress REGRESS_SEEDS=200 REGRESS_BUILD=8x128
