@@ -959,6 +959,25 @@ module fer_ref_model
     rx_grant_known = 1'b0;
   endfunction
 
+  // Every word of the flit on every lane of its map from this index of the
+  // transmit history. A NOP flit can start with a word of zeros, so the first
+  // word alone does not place it.
+  function automatic bit tx_flit_at(flit_t flit, logic [7:0] map, int index);
+    int width;
+    width = $countones(map);
+    for (int logical = 0; logical < width; logical++) begin
+      int physical;
+      physical = physical_lane(map, logical);
+      if (index + words_per_lane(width) > tb_fer_link.u_timing.tx_history[physical].size())
+        return 1'b0;
+      for (int word = 0; word < words_per_lane(width); word++)
+      if (tb_fer_link.u_timing.tx_history[physical][index+word].word
+          !== lane_word(flit, logical, word, width))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // The cycle module flit s was formed: the cycle before the first word of
   // the last beat of flit s - 1 is on the transmit pins (the word before
   // flit s, or the two before it at x4, passing over a marker). A word goes
@@ -974,11 +993,9 @@ module fer_ref_model
     lane  = physical_lane(map, 0);
     first = lane_word(flit, 0, 0, width);
     index = -1;
-    for (int i = tb_fer_link.u_timing.tx_history[lane].size() - 1; i >= 0; i--)
-    if (tb_fer_link.u_timing.tx_history[lane][i].word === first) begin
+    for (int i = tb_fer_link.u_timing.tx_history[lane].size() - 1; i >= 0 && index < 0; i--)
+    if (tb_fer_link.u_timing.tx_history[lane][i].word === first && tx_flit_at(flit, map, i))
       index = i;
-      break;
-    end
     if (index < 0) return -1;
     index--;
     if (index >= 0 && tb_fer_link.u_timing.tx_history[lane][index].word[63:32] == 32'h4F1D_B7A2)
