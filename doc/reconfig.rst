@@ -100,7 +100,18 @@ progress and the link is active. A software request (``sw_rcfg_req_i``, a
 one-cycle pulse, with ``sw_rcfg_map_i``) starts under the same conditions,
 provided that its map differs from the transmit or the receive map, and wins
 over lane health in the same cycle. A software request that cannot start is
-dropped and ``switch_busy_o`` stays low. After the partner rejects a request,
+dropped and ``switch_busy_o`` stays low.
+
+A software request is dropped because a switch is in progress when the link
+is active and its map is usable and differs from the transmit or the receive
+map, but the controller is not idle, a partner request arrives in the same
+cycle, a switch of the own transmitter is planned and not yet made, or a
+recovery request or answer is pending. ``sw_rcfg_dropped_o`` then pulses for
+one cycle, in the cycle after ``sw_rcfg_req_i``, and sets
+``EVENT_STATUS.SWITCH_DROPPED``. A request dropped for any other reason gives
+no pulse.
+
+After the partner rejects a request,
 lane health waits for the next transmit marker before it asks again, so that
 a refusing partner is not asked in every flit.
 
@@ -205,7 +216,8 @@ arrives in the window. It is the same in both roles.
      - dropped. No request is sent, and no second switch follows the one in
        progress. Software must wait for ``LINK_STATUS.SWITCH`` to fall before
        it asks again. A request is taken only in a cycle in which
-       ``switch_busy_o`` is low, and no register reports a dropped request.
+       ``switch_busy_o`` is low, and the drop sets
+       ``EVENT_STATUS.SWITCH_DROPPED``.
 
 In both roles ``MAP_STATUS`` shows the new transmit map and the old receive
 map during the window, and ``LINK_STATUS.SWITCH`` reads 1. One cycle after
@@ -334,8 +346,10 @@ Lane status
      - fewer than four lanes have been usable (locked and enabled) in every
        cycle for at least the lock bound, so no map can be adopted or kept
 
-Both outputs are registered. Each rises at most 2 cycles after its condition
-starts, and falls at most 3 cycles after a lane locks that ends the condition.
+Both outputs are registered. ``lane_lost_o[l]`` rises in the cycle after
+lane ``l`` counts as lost, and ``lanes_short_o`` at most 3 cycles after the
+lock bound has passed. Each falls at most 2 cycles after the lock of a lane
+that ends its condition.
 The 4-lane build needs all four lanes, so a lane dead from reset there shows
 in both outputs and the link stays in bring-up.
 
@@ -400,6 +414,10 @@ Ports
    * - ``switch_busy_o``, ``switch_done_o``
      - out
      - a switch is in progress, both directions have switched (pulse)
+   * - ``sw_rcfg_dropped_o``
+     - out
+     - pulse when a software request is dropped because a switch is in
+       progress
    * - ``recovery_remap_o``
      - out
      - pulse when this side's recovery request is met or when the transmitter
@@ -453,6 +471,9 @@ checks:
   the receive map follows, a reject of a partner request for another map, no
   answer to one for the new map, a dropped software request, and one
   ``switch_done_o`` once the receive map follows;
+* one ``sw_rcfg_dropped_o`` pulse for a software request during a request,
+  in the switch window and while the own switch is planned, and none for a
+  request that starts or is refused for its map or the link state;
 * a granted switch ended by a met recovery request, with the planned switch
   of the own transmitter still landing before a new request;
 * recovery after the delay and not at it, its map, its end, the answer to a
@@ -461,10 +482,18 @@ checks:
   the transmitter away, and answered again after it has dropped;
 * the recovery map chosen again when a lane of it loses lock, a switch ended
   by the partner's cold-start flag, and a reject of a request for the map
-  already used in both directions.
+  already used in both directions;
+* before the first adoption, a lane missing for the lock bound and not one
+  cycle less, the count started again by a cycle with no lane missing, the
+  request and ``lane_lost_o`` in the next cycle with the model's map, the
+  request closed by the adoption of its map, no request with a recovery delay
+  of zero, ``lanes_short_o`` with three usable lanes and no request until a
+  fourth lane locks, ``lane_lost_o`` after an adoption past the recovery
+  delay and not at it, and the partner's request answered in bring-up.
 
 The 4-lane build runs the same tests and checks that nothing is requested or
-granted. For an x8 to x4 switch requested by this side, the test checks that
+granted, and that a lane dead from reset shows in ``lane_lost_o`` and
+``lanes_short_o``. For an x8 to x4 switch requested by this side, the test checks that
 ``switch_done_o`` follows the partner's grant within the specification's
 1,000 cycles, with a partner whose transmitter switches at most 40 cycles
 after the module's. The degrade under full load with the partner's real loop
