@@ -382,18 +382,38 @@ Commit tokens
    and every slot of the host's activation before the reset is dropped.
 
 Credits
-   While both sides are active, ``viral_o`` is low and no fault is
-   outstanding, the model checks for each class that the host's transmit
-   credits, plus the slots the host has built into flits or sent and the
-   block has not yet delivered, plus the slots delivered whose credits the
-   host has not yet taken back, equal the credits the class owns. The credits
-   owned are taken when the host becomes active and must equal the grant
-   expected at every later resync. A bad flit sent by the host, or a reset of
-   the block, pauses the check until the host is active again. Returns may
-   never exceed the credits freed plus the growth that a repartition allows.
-   The sum holds through a repartition, because a withheld credit leaves the
-   owned count and the freed count alike, so a test checks the end of a
-   repartition by the credits each side holds once the link is idle.
+   The model keeps the block's receive credits by the rules of *Interface
+   specification* (Credits) and checks every credit return the block sends.
+   When ``viral_o`` falls, each class owns the frozen grant that the block's
+   last control flit carried and has nothing pending. From then on, in every
+   cycle and on the counts at its start, a media request transfer frees one
+   credit of its class, which is withheld if the class owns more than its
+   limit and becomes pending otherwise, and the lowest-numbered class below
+   its limit gains one owned and one pending credit while the classes own
+   less than ``SLOT_DEPTH``. The limits come from the APB writes to the
+   limit and ``COMMAND`` registers. A commit written in cycle ``w`` is
+   applied with the shadow values in the first later cycle that holds a
+   verdict, which is cycle 0 of a host flit at the block's pins plus 6, or
+   in the next cycle while ``viral_o`` is high, and it decides from two
+   cycles later. Each clean NOP or payload flit of the block must carry, per
+   class, exactly the credits that were pending at the end of the cycle
+   before it was formed, at most 255. A flit is formed in the cycle in which
+   the framer takes the last beat of the flit before it, which the model
+   finds on the transmit pins as the cycle in which the word ahead of that
+   beat was taken. The check stops when ``viral_o`` rises, at a reset and at
+   a block flit that the host cannot read, and starts again at the next
+   activation. A flit that cannot be placed on the pins also ends it for
+   that activation, and the runs count such flits.
+
+   The model also keeps, per class, the host's transmit credits plus the
+   slots the host has built into flits and the block has not delivered,
+   plus the slots delivered whose credits the host has not yet taken back,
+   and compares the sum with the credits owned at the host's activation,
+   which must equal the grant expected at every resync. Because every term
+   of that sum is counted at the host's end, it fails only on a wrong grant
+   or on returns beyond the credits freed plus the growth a repartition
+   allows. A bad flit sent by the host, or a reset of the block, pauses both
+   checks until the link is active again.
 
 Lane switch
    A switch begins with a grant seen in either direction. A host request
@@ -866,18 +886,39 @@ Three invariants are checked in every cycle:
        the slots the model dropped over the same time, or include them after
        a cold start. ``viral_o`` must fall, and the host must be active again,
        within the fence time-out plus the resync time-out (6,000 cycles) of
-       the later of the episode's start and the end of the last fault. The
-       time-out interrupt may rise only within that time of a fault.
+       the later of the episode's start and the end of the last lane fault,
+       stuck lane or reset. An episode starts when ``viral_o`` rises, when
+       the block fences again in sync and when the host enters contain, so
+       the bound holds in storm phases too. A bad flit cannot lengthen an
+       episode unless it starts one. The time-out interrupt may rise only
+       within that time of a fault.
    * - credits conserved
-     - Toward the block the model checks, per class, the host's credits plus
-       the slots in flight or held minus those delivered and not yet
-       returned against the credits the class owns. Toward the host the
-       invariant monitor deduces the block's credits as the host's grant,
-       taken when ``viral_o`` falls, plus every return in a NOP or payload
-       flit the host has sent since it became active, minus every slot taken
-       on the media response stream with ``viral_o`` low since then, and
-       requires it never to fall below zero. The host's own protocol check
-       refuses any flit with more slots of a class than it has room for.
+     - Toward the block the model keeps the block's owned and pending
+       credits by the rules and checks the returns of every block flit, as
+       described under Reference model. Toward the host the invariant
+       monitor checks, in every cycle in which both ends are active, that the
+       block's credits plus the returns in flight, plus the slots in flight,
+       plus the entries the host holds, plus its pending credits equal the
+       credits the host owns. The block's credits plus the returns in
+       flight are the host's grant (taken when ``viral_o`` falls) plus the
+       returns of every NOP or payload flit the host has built since it
+       became active, less the slots taken on the media response stream
+       with ``viral_o`` low. The slots in flight are those taken and not yet
+       in the host's buffer. Every term of that sum is counted at the ends of
+       the link, so it fails only on a wrong grant or on a slot that the
+       host takes without the block sending it. The block's own count enters
+       at each read of ``TX_CREDIT``, which must lie between the grant plus
+       the returns of host flits sent at least 32 cycles before the read and
+       the grant plus every return sent by its end, less the slots taken. The
+       lower bound is left out while a lane fault toward the block is open.
+       The monitor also requires the deduced credits never to fall below
+       zero, and the host's own protocol check refuses any flit with more
+       slots of a class than it has room for. Once the run is idle,
+       ``TX_CREDIT`` must equal what the host owns. Where the host still owns
+       more than its limit because it cut a class that has seen too little
+       traffic since, the block then sends slots of that class until the
+       host's shrink ends, and only then are both sides compared with the
+       limits.
    * - no write after the last clean sequence committed
      - The invariant monitor keeps the sequence of every slot delivered and
        every commit token presented from the rise of ``viral_o``. When the
@@ -901,10 +942,13 @@ the covergroup goes into the coverage data. Each run also prints its counts
 as ``COVER`` lines, which ``make regress`` sums over the seeds into
 ``holes.txt`` in its run folder.
 
-Bursts are kept off alignment marker words unless ``+mix_marker_bursts`` is
-given, because a bad marker next to a lane switch costs a flit (see the
-failing tests below), which would hide every other fault of a run.
-``+mix_events=<mask>`` limits the draw to the events whose bits are set, in
+Correctable bursts fall on alignment marker words as on any other word.
+``+mix_spare_markers`` keeps them off the markers, which tells a marker fault
+from another one while a failure is narrowed down. The mix tests of CI and
+the seeds kept from earlier failures run with it, as they did when they
+first passed or failed, because a burst on the block's switch marker costs
+the host model a lane (see Regression below). ``make regress`` draws bursts
+on markers. ``+mix_events=<mask>`` limits the draw to the events whose bits are set, in
 the order of the table, which is how a failure is narrowed down. Seeds are
 stable only for one version of the testbench, because a process added
 anywhere changes the random streams of the others.
@@ -966,7 +1010,14 @@ in Verilator (``make coverage``).
      - seed 127, every event
      - After the mix the block holds 29 transmit credits of the request class
        against the host's limit of 22.
-     - Fails in the simulator. Not yet analysed.
+     - Testbench. The host had cut its request class from 76 to 22 at cycle
+       52,045 and had withheld only 47 of the 54 credits when the drain
+       stopped all traffic, so it still owned 29 and the block held exactly
+       those 29. A shrink ends only as the sender spends credits of the
+       class, so the end check, which compared with the host's limit, was
+       wrong and no buffer could overflow. It now compares with what the
+       host owns and then sends slots of the class until the host's shrink
+       ends. Passes in the simulator.
 
 ``make -j3 regress`` on the final design and testbench ran seeds 1 to 200 of
 the default build in 9 minutes 56 seconds (35 minutes of processor time). One
