@@ -758,12 +758,15 @@ endtask
 // PHY.
 task automatic mix_reset();
   int defaults[NumClasses];
+  int dead_lane;
   mix_apb_take();
   u_media.set_request_pace(PaceAlways);
   u_media.set_response_pace(PaceAlways);
   u_media.originate = 1'b1;
   mix_resets++;
   rst_n <= 1'b0;
+  mix_dead_lane_begin(dead_lane);
+  if (dead_lane >= 0) mix_hold(u_timing.cycle + BringActiveBound);
   mix_disturb(u_timing.cycle + 2000);
   mix_hold(u_timing.cycle + 2000);
   u_media.commit_eager = 1'b1;
@@ -805,6 +808,8 @@ task automatic mix_reset();
   mix_back_pressure();
   mix_disturb(u_timing.cycle + 2000);
   mix_hold(u_timing.cycle + 2000);
+  mix_dead_lane_end(dead_lane);
+  if (dead_lane >= 0) mix_hold(u_timing.cycle + MixLaneFaultReach);
 endtask
 
 task automatic mix_apply(int kind);
