@@ -119,15 +119,6 @@ $(eval $(call top_test,top_random_window_verilator,random_mix,5,8,128))
 $(eval $(call top_test,top_random_marker_burst,random_mix,6,8,128))
 top_random_marker_burst.args += +mix_events=100f000 +mix_cycles=30000
 
-# A burst on the block's switch marker costs the host model a lane, so these
-# tests keep bursts off the markers, as they ran when they first passed or
-# failed, until the host model takes such a burst as the lanes chapter says.
-# make regress draws bursts on markers.
-$(foreach t,top_random_mix top_random_mix_x4 top_random_mix_d64 top_random_switch_busy \
-  top_random_switch_stuck top_random_window_reject top_random_window_request \
-  top_random_module_seq top_random_credit_excess top_random_window_verilator, \
-  $(eval $(t).args += +mix_spare_markers))
-
 # The random mix over many seeds, outside CI, lists every failing seed:
 # make regress REGRESS_SEEDS=200 REGRESS_BUILD=8x128
 REGRESS_SEEDS ?= 200
