@@ -199,6 +199,7 @@ module fer_ref_model
   int module_flits;
   int module_payload_slots;
   int module_slot_capacity;
+  int lanes_lost_at;
 
   function automatic void fail(string text);
     errors++;
@@ -279,6 +280,7 @@ module fer_ref_model
     module_flits = 0;
     module_payload_slots = 0;
     module_slot_capacity = 0;
+    lanes_lost_at = -1;
     for (int c = 0; c < NumClasses; c++) begin
       in_queue[c] = 0;
       delivered_class[c] = 0;
@@ -578,6 +580,10 @@ module fer_ref_model
   function automatic void module_flit(flit_t flit, bit clean, bit returns_taken);
     flit_fields_t fields;
     fields = decode_flit(flit);
+    if (lanes_lost_at >= 0 && module_flits >= lanes_lost_at) begin
+      module_seq_known = 1'b0;
+      lanes_lost_at = -1;
+    end
     module_flits++;
     if (!clean) begin
       module_seq_known = 1'b0;
@@ -693,6 +699,9 @@ module fer_ref_model
     seq_t number;
     fields = decode_flit(flit);
     number = fields.switch_seq;
+
+    // a cold start of the block ends its switch
+    if (fields.kind == FlitControl && fer_tb_pkg::get_resync(flit).cold_start) switch_abandon();
     if (fields.opcode == 4'd2) switch_begin(map, host_map, fields.lane_map);
     if (switch_open && map != switch_to && map != switch_module_from) switch_abandon();
     if (switch_open && map == switch_to && map != switch_module_from) begin
@@ -733,6 +742,14 @@ module fer_ref_model
   // the host lost lock on a lane, so the next flit it frames may be any
   function automatic void module_lanes_lost();
     module_seq_known = 1'b0;
+  endfunction
+
+  // The host lost its alignment after it had received this many flits. The
+  // glue that hands over the flits runs in another process, so flits
+  // received before the loss may still be on their way.
+  function automatic void module_lanes_lost_after(int received);
+    if (module_flits >= received) module_seq_known = 1'b0;
+    else lanes_lost_at = received;
   endfunction
 
   // credits: host credits, slots in flight or held, and credits freed but not
@@ -1219,6 +1236,7 @@ module fer_ref_model
     trigger_expected = 1'b0;
     credits_tracked = 1'b0;
     module_seq_known = 1'b0;
+    switch_abandon();
   end
 
   function automatic void purge_cut_all();

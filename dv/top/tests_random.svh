@@ -189,7 +189,7 @@ always @(negedge clk) begin
   int held[NumClasses];
   int pending[NumClasses];
   int owned[NumClasses];
-  if (host_aligned_q && !u_host.aligned) u_model.module_lanes_lost();
+  if (host_aligned_q && !u_host.aligned) u_model.module_lanes_lost_after(u_host.recv_flit_q.size());
   host_aligned_q = u_host.aligned;
   while (mix_returns_seen < u_host.sent_flit_q.size()) begin
     flit_fields_t fields;
@@ -628,7 +628,9 @@ task automatic mix_switch(int kind);
     mix_apb_give();
     cycles($urandom_range(4));
   end
-  if (kind != MixSwitchSoftware && u_host.switch_state == fer_tb_pkg::SWITCH_IDLE)
+  // a side asks only for a map whose lanes its own receiver has locked
+  if (kind != MixSwitchSoftware && u_host.switch_state == fer_tb_pkg::SWITCH_IDLE
+      && u_host.map_locked(map))
     u_host.request_switch(map);
 endtask
 
