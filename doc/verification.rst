@@ -1087,15 +1087,15 @@ in Verilator (``make coverage``).
    * - test
      - seed and events
      - failure seen
-     - final state
+     - cause and state
    * - ``top_random_switch_busy``, ``top_random_switch_stuck``
      - seeds 1 and 12, every event
      - ``LINK_STATUS.SWITCH`` stayed set once both maps had settled and both
        directions were idle, so every later switch request was rejected.
      - Fixed in the reconfiguration unit. Seed 1 passes in both. Seed 12
-       passes in the simulator and fails in Verilator, where the host
-       receives a clean block flit 128 sequence numbers after the last one,
-       not yet analysed.
+       later failed in Verilator's coverage build, where the host received a
+       clean block flit 128 sequence numbers after the last one, with the
+       same cause as ``top_random_module_seq``.
    * - ``top_random_marker_burst``
      - seed 6, switches and lane-health bursts only, bursts allowed on
        markers
@@ -1113,14 +1113,32 @@ in Verilator (``make coverage``).
      - In Verilator the reference model's switch-window check finds a
        request of the block for 0x2B sent while its own switch to 0x1B was
        in progress.
-     - Passes in the simulator, fails in Verilator. Whether the model or the
-       block is wrong has not been decided.
+     - Model. The block asked for 0x1B by lane health and its transmitter
+       moved there, which opened the model's window, and then a reset of
+       the block ended the switch before the host's transmitter moved. The
+       model kept the window open across the reset and took the block's
+       later request for 0x2B as one inside it. *Link protocol* (Lane switch)
+       ends a switch at a reset or cold start of the partner, and the model
+       now ends its window there. The block was right.
    * - ``top_random_module_seq``
      - seed 2, every event
      - About one marker period after a switch and an episode at x4, the host
        receives a clean block flit 64 sequence numbers after the last one,
        with no loss of alignment at the host.
-     - Passes in the simulator, fails in Verilator. Not yet analysed.
+     - Testbench. A lock loss took the host's receive lane 2 out, and the
+       host model did not relock it while the block's markers changed map at
+       each of the next three markers, because it locked only on two markers
+       with the same map, which is stricter than *Lane framing and deskew*
+       (Lane lock). Meanwhile the host asked for 0x74, a map with that lane,
+       and lost its alignment at the block's switch marker, so two marker
+       periods of block flits were never framed. The model cleared its
+       expected sequence in a falling-edge process that ran, in Verilator,
+       before the glue that handed over a flit received just ahead of the
+       loss, so it expected the sequence after that flit and failed on the
+       next framed one. The host now asks only for maps its receiver has
+       locked, and the model takes the loss in the order of the received
+       flits. The host's lock rule is left to the host model's lane parts.
+       The block was right.
    * - ``top_random_credit_excess``
      - seed 127, every event
      - After the mix the block holds 29 transmit credits of the request class
