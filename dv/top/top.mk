@@ -118,6 +118,10 @@ $(eval $(call top_test,top_random_window_verilator,random_mix,5,8,128))
 # switches and lane-health bursts only
 $(eval $(call top_test,top_random_marker_burst,random_mix,6,8,128))
 top_random_marker_burst.args += +mix_events=100f000 +mix_cycles=30000
+# seeds of make regress with bursts on markers that failed, one test for each cause
+$(eval $(call top_test,top_random_host_marker,random_mix,1 3 33 118 161 182,8,128))
+$(eval $(call top_test,top_random_host_marker_d64,random_mix,1 3 33,8,64))
+$(eval $(call top_test,top_random_flit_zero,random_mix,175,8,128))
 
 # The random mix over many seeds, outside CI, lists every failing seed:
 # make regress REGRESS_SEEDS=200 REGRESS_BUILD=8x128
