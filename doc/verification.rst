@@ -931,7 +931,8 @@ accesses of concurrent events take turns on the APB model.
      - yes
    * - ``MixSwitchHost``, ``MixSwitchSoftware``, ``MixSwitchBoth``
      - a host request, a software request through ``RCFG_MAP``, or both within
-       4 cycles, each for x8 or a random map of four lanes
+       4 cycles, each for x8 or a random map of four lanes; the host asks
+       only for a map whose lanes its receiver has locked
      - yes
    * - ``MixHealth``
      - 40 bursts of 17 to 57 bits on one lane of the map toward the block,
