@@ -897,15 +897,20 @@ module fer_ref_model
       commit_waiting = 1'b0;
       if (shadow_fits()) rx_limit = rx_shadow;
     end
-    if (commit_waiting)
+    if (commit_waiting) begin
+      longint first;
+      first = -1;
       foreach (verdict_cycles[i])
-      if (verdict_cycles[i] > commit_written && verdict_cycles[i] <= cycle) begin
+      if (verdict_cycles[i] > commit_written && verdict_cycles[i] <= cycle
+          && (first < 0 || verdict_cycles[i] < first))
+        first = verdict_cycles[i];
+      if (first >= 0) begin
         commit_waiting = 1'b0;
         limits_due = 1'b1;
-        limits_from = verdict_cycles[i] + ApplyDelay;
+        limits_from = first + ApplyDelay;
         limits_next = shadow_fits() ? rx_shadow : rx_limit;
-        break;
       end
+    end
     if (limits_due && cycle >= limits_from) begin
       limits_due = 1'b0;
       rx_limit   = limits_next;

@@ -85,6 +85,7 @@ int mix_returns_seen;
 int mix_returns[NumClasses];
 int mix_received_seen;
 int mix_arrival_seen;
+int mix_arrival_q[$];
 int mix_received[NumClasses];
 int mix_limits[NumClasses];
 int mix_frozen[NumClasses];
@@ -215,12 +216,21 @@ always @(negedge clk) begin
 
   // register writes and host flit arrivals for the block's receive credits
   if (psel && penable && pwrite && pready) u_model.apb_write_seen(paddr, pwdata, u_timing.cycle);
+  // Each flit is placed as soon as its last word is on the pins. A flit
+  // with words lost on a lane never arrives whole, and must not hold up the
+  // flits behind it.
   while (mix_arrival_seen < u_host.sent_flit_q.size()) begin
-    longint last;
-    last = mix_arrival(u_host.sent_flit_q[mix_arrival_seen]);
-    if (last < 0 && u_host.sent_flit_q[mix_arrival_seen].cycle + 200 > u_host.cycle) break;
-    if (last >= 0) u_model.host_flit_arrived(last);
+    mix_arrival_q.push_back(mix_arrival_seen);
     mix_arrival_seen++;
+  end
+  for (int i = 0; i < mix_arrival_q.size(); i++) begin
+    longint last;
+    last = mix_arrival(u_host.sent_flit_q[mix_arrival_q[i]]);
+    if (last >= 0) u_model.host_flit_arrived(last);
+    if (last >= 0 || u_host.sent_flit_q[mix_arrival_q[i]].cycle + 200 <= u_host.cycle) begin
+      mix_arrival_q.delete(i);
+      i--;
+    end
   end
 
   // returns already taken from the pending count but not yet sent
