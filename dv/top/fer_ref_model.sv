@@ -895,7 +895,9 @@ module fer_ref_model
   function automatic void limit_cycle(bit active);
     if (commit_waiting && !active) begin
       commit_waiting = 1'b0;
-      if (shadow_fits()) rx_limit = rx_shadow;
+      limits_due = 1'b1;
+      limits_from = commit_written + 1 + ApplyDelay;
+      limits_next = shadow_fits() ? rx_shadow : rx_limit;
     end
     if (commit_waiting) begin
       longint first;
