@@ -63,6 +63,9 @@ int mix_hits[MixEventCount][MixStateCount][2];
 int mix_running;
 bit mix_apb_busy;
 longint mix_quiet_since;
+longint mix_hold_until;
+longint mix_episode_start;
+int mix_restarts_seen;
 longint mix_explained_until;
 longint mix_fault_until_in;
 longint mix_viral_since;
@@ -80,6 +83,10 @@ int mix_host_episodes_seen;
 bit mix_viral_q;
 int mix_returns_seen;
 int mix_returns[NumClasses];
+int mix_received_seen;
+int mix_arrival_seen;
+int mix_arrival_q[$];
+int mix_received[NumClasses];
 int mix_limits[NumClasses];
 int mix_frozen[NumClasses];
 bit mix_deferred_on;
@@ -153,6 +160,18 @@ function automatic void mix_settle(longint last_cycle);
   if (last_cycle > mix_explained_until) mix_explained_until = last_cycle;
 endfunction
 
+// A lane fault, a stuck lane or a reset can keep an episode from ending
+// until it is over. A bad flit cannot, unless it starts an episode of its own.
+function automatic void mix_hold(longint last_cycle);
+  if (last_cycle > mix_hold_until) mix_hold_until = last_cycle;
+endfunction
+
+// the episode bound runs from the later of the last start of an episode at
+// either end, a restart included, and the end of the last lane fault or reset
+function automatic longint mix_bound_from();
+  return mix_episode_start > mix_hold_until ? mix_episode_start : mix_hold_until;
+endfunction
+
 function automatic void mix_fault_in(longint last_cycle);
   if (last_cycle > mix_fault_until_in) mix_fault_until_in = last_cycle;
   mix_disturb(last_cycle);
@@ -167,7 +186,11 @@ bit host_aligned_q;
 
 always @(negedge clk) begin
   int frozen[NumClasses];
-  if (host_aligned_q && !u_host.aligned) u_model.module_lanes_lost();
+  int built[NumClasses];
+  int held[NumClasses];
+  int pending[NumClasses];
+  int owned[NumClasses];
+  if (host_aligned_q && !u_host.aligned) u_model.module_lanes_lost_after(u_host.recv_flit_q.size());
   host_aligned_q = u_host.aligned;
   while (mix_returns_seen < u_host.sent_flit_q.size()) begin
     flit_fields_t fields;
@@ -176,8 +199,56 @@ always @(negedge clk) begin
       for (int c = 0; c < NumClasses; c++) mix_returns[c] += fields.credit_return[c];
     mix_returns_seen++;
   end
-  for (int c = 0; c < NumClasses; c++) frozen[c] = u_host.rx_frozen[c];
-  u_invariant.host_sample(host_active(), frozen, mix_returns);
+  while (mix_received_seen < u_host.recv_flit_q.size()) begin
+    flit_fields_t fields;
+    fields = decode_flit(u_host.recv_flit_q[mix_received_seen].flit);
+    u_model.module_flit_returns(
+        u_host.recv_flit_q[mix_received_seen].flit,
+        u_host.recv_flit_q[mix_received_seen].verdict != fer_tb_pkg::VERDICT_UNCORRECTABLE
+          && u_host.recv_flit_q[mix_received_seen].verdict != fer_tb_pkg::VERDICT_CRC,
+        u_host.recv_flit_q[mix_received_seen].map);
+    if (u_host.recv_flit_q[mix_received_seen].accepted && fields.kind == FlitPayload)
+      for (int k = 0; k < SlotsPerFlit; k++)
+      if (fields.slot_valid[k] && fields.slot_class[k] < NumClasses)
+        mix_received[fields.slot_class[k]]++;
+    mix_received_seen++;
+  end
+
+  // register writes and host flit arrivals for the block's receive credits
+  if (psel && penable && pwrite && pready) u_model.apb_write_seen(paddr, pwdata, u_timing.cycle);
+  // Each flit is placed as soon as its last word is on the pins. A flit
+  // with words lost on a lane never arrives whole, and must not hold up the
+  // flits behind it.
+  while (mix_arrival_seen < u_host.sent_flit_q.size()) begin
+    mix_arrival_q.push_back(mix_arrival_seen);
+    mix_arrival_seen++;
+  end
+  for (int i = 0; i < mix_arrival_q.size(); i++) begin
+    longint last;
+    last = mix_arrival(u_host.sent_flit_q[mix_arrival_q[i]]);
+    if (last >= 0) u_model.host_flit_arrived(last);
+    if (last >= 0 || u_host.sent_flit_q[mix_arrival_q[i]].cycle + 200 <= u_host.cycle) begin
+      mix_arrival_q.delete(i);
+      i--;
+    end
+  end
+
+  // returns already taken from the pending count but not yet sent
+  built = mix_returns;
+  foreach (u_host.tx_flight_q[i]) begin
+    flit_fields_t fields;
+    fields = decode_flit(u_host.tx_flight_q[i].flit);
+    if (fields.kind != FlitControl)
+      for (int c = 0; c < NumClasses; c++) built[c] += fields.credit_return[c];
+  end
+  for (int c = 0; c < NumClasses; c++) begin
+    frozen[c]  = u_host.rx_frozen[c];
+    held[c]    = u_host.rx_held[c];
+    pending[c] = u_host.rx_pending[c];
+    owned[c]   = u_host.rx_owned[c];
+  end
+  u_invariant.host_sample(host_active(), frozen, mix_returns, built, mix_received, held, pending,
+                          owned, u_host.rx_depth);
 end
 
 always @(negedge clk) begin
@@ -206,6 +277,7 @@ always @(negedge clk) begin
       $display("mix: cycle %0d, viral %s", now, viral ? "rises" : "falls");
     if (rst_n && viral && !mix_viral_q) begin
       mix_viral_since = now;
+      mix_episode_start = now;
       mix_episode_flagged = 1'b0;
       if (!u_invariant.bring_up && now > mix_explained_until + MixExplainWindow) begin
         mix_dump_due = 1'b1;
@@ -215,13 +287,19 @@ always @(negedge clk) begin
     end
     if (rst_n && !viral && mix_viral_q) mix_settle(now);
     mix_viral_q = rst_n && viral;
-    if (rst_n && viral && !mix_episode_flagged
-        && now - (mix_viral_since > mix_quiet_since ? mix_viral_since : mix_quiet_since)
-           > MixEpisodeBound) begin
+    if (u_model.restarts != mix_restarts_seen) begin
+      mix_restarts_seen = u_model.restarts;
+      mix_episode_start = now;
+    end
+    if (rst_n && viral && !mix_episode_flagged && now - mix_bound_from() > MixEpisodeBound) begin
       mix_episode_flagged = 1'b1;
       mix_dump_due = 1'b1;
-      fail($sformatf("viral high since cycle %0d, %0d cycles past the last fault", mix_viral_since,
-                     MixEpisodeBound));
+      fail($sformatf(
+           "viral high since cycle %0d, %0d cycles past the last episode start or lane fault (%0d)",
+           mix_viral_since,
+           MixEpisodeBound,
+           mix_bound_from()
+           ));
     end
 
     // the host comes back within the same bound
@@ -229,12 +307,14 @@ always @(negedge clk) begin
       mix_host_down_since = -1;
       mix_host_flagged = 1'b0;
     end else if (mix_host_down_since < 0) mix_host_down_since = now;
+    if (u_host.episodes != mix_host_episodes_seen) mix_episode_start = now;
     if (!host_up && !mix_host_flagged
-        && now - (mix_host_down_since > mix_quiet_since ? mix_host_down_since : mix_quiet_since)
+        && now - (mix_host_down_since > mix_bound_from() ? mix_host_down_since : mix_bound_from())
            > MixEpisodeBound) begin
       mix_host_flagged = 1'b1;
       mix_dump_due = 1'b1;
-      fail($sformatf("host in %s since cycle %0d", u_host.state.name(), mix_host_down_since));
+      fail($sformatf("host in %s since cycle %0d, %0d cycles past the last episode start or lane fault (%0d)",
+                     u_host.state.name(), mix_host_down_since, MixEpisodeBound, mix_bound_from()));
     end
     if (u_host.episodes != mix_host_episodes_seen) begin
       mix_host_episodes_seen = u_host.episodes;
@@ -297,6 +377,25 @@ always @(negedge clk) begin
     end
   end
 end
+
+// cycle 0 of a host flit at the block's pins, the last word of the last lane
+// to deliver it, or -1 while a lane has not delivered its last word
+function automatic longint mix_arrival(fer_tb_pkg::sent_flit_t sent);
+  int width;
+  longint last;
+  width = $countones(sent.map);
+  last  = -1;
+  for (int lane = 0; lane < width; lane++) begin
+    int physical;
+    longint seen;
+    physical = physical_lane(sent.map, lane);
+    seen = u_timing.rx_word_cycle(
+        physical, mix_delivered_word(physical, sent.first_word) + words_per_lane(width) - 1);
+    if (seen < 0) return -1;
+    if (seen > last) last = seen;
+  end
+  return last;
+endfunction
 
 // At each activation the host has poisoned exactly the slots the block
 // dropped since the last one, or a superset after a cold start, which
@@ -512,6 +611,7 @@ task automatic mix_lane_fault(int kind);
     endcase
     mix_fault_in(u_timing.cycle + length + MixLaneFaultReach);
   end
+  mix_hold(u_timing.cycle + length + MixLaneFaultReach);
   if (direction != 0) begin
     case (kind)
       MixLockLoss: u_to_host.lock_drop(lane, length);
@@ -538,7 +638,9 @@ task automatic mix_switch(int kind);
     mix_apb_give();
     cycles($urandom_range(4));
   end
-  if (kind != MixSwitchSoftware && u_host.switch_state == fer_tb_pkg::SWITCH_IDLE)
+  // a side asks only for a map whose lanes its own receiver has locked
+  if (kind != MixSwitchSoftware && u_host.switch_state == fer_tb_pkg::SWITCH_IDLE
+      && u_host.map_locked(map))
     u_host.request_switch(map);
 endtask
 
@@ -565,11 +667,13 @@ task automatic mix_recovery();
   u_to_module.stuck_lane(lane, 64'hDEAD_BEEF_0BAD_F00D);
   u_to_host.stuck_lane(lane, 64'hDEAD_BEEF_0BAD_F00D);
   mix_fault_in(u_timing.cycle + MixRecoveryHold);
+  mix_hold(u_timing.cycle + MixRecoveryHold);
   cycles($urandom_range(2 * MixRecoveryHold, MixRecoveryHold));
   u_to_module.release_lane(lane);
   u_to_host.release_lane(lane);
   mix_stuck[lane] = 1'b0;
   mix_fault_in(u_timing.cycle + 1000);
+  mix_hold(u_timing.cycle + 1000);
 endtask
 
 // the request class fills while the media side takes nothing, then is cut
@@ -638,10 +742,14 @@ int mix_resets_at_read;
 
 task automatic mix_apb_read();
   logic [31:0] data;
+  longint first;
   mix_apb_take();
   apb_read(RegLinkStatus, data);
   apb_read(RegMapStatus, data);
+  first = u_invariant.cycle;
   apb_read(RegTxCredit, data);
+  u_invariant.check_credit_read(first, u_invariant.cycle, data,
+                                u_timing.cycle <= mix_fault_until_in + MixLaneFaultReach);
   apb_read(RegErrorLog, data);
   apb_read(RegCauseLog, data);
   apb_read(RegCountEpisodes, data);
@@ -670,7 +778,9 @@ task automatic mix_reset();
   mix_resets++;
   rst_n <= 1'b0;
   mix_dead_lane_begin(dead_lane);
+  if (dead_lane >= 0) mix_hold(u_timing.cycle + BringActiveBound);
   mix_disturb(u_timing.cycle + 2000);
+  mix_hold(u_timing.cycle + 2000);
   u_media.commit_eager = 1'b1;
   cycles($urandom_range(20, 3));
   for (int c = 0; c < NumClasses; c++) defaults[c] = default_limit(SLOT_DEPTH, c);
@@ -709,7 +819,9 @@ task automatic mix_reset();
   mix_apb_give();
   mix_back_pressure();
   mix_disturb(u_timing.cycle + 2000);
+  mix_hold(u_timing.cycle + 2000);
   mix_dead_lane_end(dead_lane);
+  if (dead_lane >= 0) mix_hold(u_timing.cycle + MixLaneFaultReach);
 endtask
 
 task automatic mix_apply(int kind);
@@ -829,14 +941,16 @@ task automatic test_random_mix();
   mix_weight[MixReset] = $urandom_range(1);
   $display("note: mean gap %0d cycles, weights %p", mean_gap, mix_weight);
 
-  // Bursts are kept off alignment markers unless +mix_marker_bursts, because
-  // a bad marker near a switch costs a flit, a known fault that would hide
-  // the others.
-  u_to_module.spare_markers = !$test$plusargs("mix_marker_bursts");
-  u_to_host.spare_markers = !$test$plusargs("mix_marker_bursts");
+  // +mix_spare_markers keeps bursts off alignment markers, to tell a marker
+  // fault from another one
+  u_to_module.spare_markers = $test$plusargs("mix_spare_markers");
+  u_to_host.spare_markers = $test$plusargs("mix_spare_markers");
   wait_link_up("random mix");
   mix_on = 1'b1;
   mix_quiet_since = u_timing.cycle;
+  mix_hold_until = u_timing.cycle;
+  mix_episode_start = u_timing.cycle;
+  mix_restarts_seen = u_model.restarts;
   mix_explained_until = u_timing.cycle;
   mix_host_episodes_seen = u_host.episodes;
   mix_host_active_q = host_active();
@@ -892,6 +1006,7 @@ task automatic test_random_mix();
   u_media.commit_delay_min = 0;
   u_media.commit_delay_max = 4;
   mix_disturb(u_timing.cycle + 2000);
+  mix_hold(u_timing.cycle + 2000);
   waited = 0;
   while (!(host_active() && rst_n && !viral) && waited < 2 * MixEpisodeBound) begin
     tick();
@@ -906,10 +1021,64 @@ task automatic test_random_mix();
     drain_both_ways();
     mix_wait_repartition();
     cycles(500);
-    check_quiet_credits(mix_limits, "after the mix");
+    mix_end_credits();
   end
   mix_on = 1'b0;
 endtask
+
+// Once idle the block holds what the host owns. A class of the host that was
+// cut and has freed too few entries since still owns more than its limit, so
+// the block sends slots of that class until the host's shrink has ended, and
+// only then are the credits compared with the limits.
+task automatic mix_end_credits();
+  logic [31:0] data;
+  int weights[NumClasses];
+  int waited;
+  bit shrinking;
+  apb_read(RegTxCredit, data);
+  shrinking = 1'b0;
+  for (int c = 0; c < NumClasses; c++) begin
+    int room;
+    room = u_host.rx_owned[c] - u_host.rx_held[c] - u_host.rx_pending[c];
+    check(int'(data[10*c+:9]) == room, $sformatf(
+          "after the mix: block holds %0d credits of class %0d, the host owns %0d with %0d held and %0d pending",
+          data[10*c+:9],
+          c,
+          u_host.rx_owned[c],
+          u_host.rx_held[c],
+          u_host.rx_pending[c]
+          ));
+    if (u_host.rx_owned[c] > u_host.rx_limit[c]) shrinking = 1'b1;
+  end
+  if (!shrinking) begin
+    check_quiet_credits(mix_limits, "after the mix");
+    return;
+  end
+
+  $display("mix: cycle %0d, host still owns %p against limits %p", u_timing.cycle, u_host.rx_owned,
+           u_host.rx_limit);
+  weights = u_media.class_weight;
+  for (int c = 0; c < NumClasses; c++)
+    u_media.class_weight[c] = u_host.rx_owned[c] > u_host.rx_limit[c] ? 1 : 0;
+  u_media.originate = 1'b1;
+  waited = 0;
+  while (waited < DrainCycles && !mix_host_settled()) begin
+    tick();
+    waited++;
+  end
+  u_media.originate = 1'b0;
+  u_media.class_weight = weights;
+  check(mix_host_settled(), $sformatf("the host's shrink did not end: owns %p against limits %p",
+                                      u_host.rx_owned, u_host.rx_limit));
+  drain_both_ways();
+  cycles(500);
+  check_quiet_credits(mix_limits, "after the mix and the host's shrink");
+endtask
+
+function automatic bit mix_host_settled();
+  for (int c = 0; c < NumClasses; c++) if (u_host.rx_owned[c] > u_host.rx_limit[c]) return 1'b0;
+  return 1'b1;
+endfunction
 
 // both ends as they stand, for a run that did not come back up
 task automatic mix_dump();
@@ -968,7 +1137,12 @@ task automatic mix_report();
            mix_resets, mix_irqs, mix_poison_checks, u_invariant.fences_checked);
   $display("summary: %0d credit checks of the host, %0d of the block's transmit credits",
            u_model.credit_checks, u_invariant.credit_checks);
-  check(u_model.credit_checks > 0 && u_invariant.credit_checks > 0, "no credit check ran");
+  $display("summary: %0d balance checks toward the host, %0d TX_CREDIT reads checked, %0d not",
+           u_invariant.balance_checks, u_invariant.credit_reads, u_invariant.credit_reads_skipped);
+  $display("summary: returns of %0d module flits checked, %0d flits not placed",
+           u_model.return_checks, u_model.returns_unplaced);
+  check(u_model.credit_checks > 0 && u_invariant.credit_checks > 0
+          && u_invariant.balance_checks > 0 && u_model.return_checks > 0, "no credit check ran");
   check(mix_resets == 0 || mix_resets_with_words > 0, $sformatf(
         "no reset of %0d had words on the receive lanes in its first cycle", mix_resets));
 endtask
@@ -978,6 +1152,9 @@ initial begin
   mix_running = 0;
   mix_apb_busy = 1'b0;
   mix_quiet_since = 0;
+  mix_hold_until = 0;
+  mix_episode_start = 0;
+  mix_restarts_seen = 0;
   mix_explained_until = 0;
   mix_fault_until_in = -1;
   mix_viral_since = 0;
@@ -994,6 +1171,8 @@ initial begin
   mix_host_episodes_seen = 0;
   mix_viral_q = 1'b0;
   mix_returns_seen = 0;
+  mix_received_seen = 0;
+  mix_arrival_seen = 0;
   mix_deferred_on = 1'b0;
   mix_host_active_q = 1'b0;
   mix_poisoned_seen = 0;
@@ -1008,6 +1187,7 @@ initial begin
   foreach (mix_stuck[lane]) mix_stuck[lane] = 1'b0;
   for (int c = 0; c < NumClasses; c++) begin
     mix_returns[c] = 0;
+    mix_received[c] = 0;
     mix_limits[c] = default_limit(SLOT_DEPTH, c);
     mix_frozen[c] = default_limit(SLOT_DEPTH, c);
   end
