@@ -1091,9 +1091,10 @@ in Verilator (``make coverage``).
      - ``LINK_STATUS.SWITCH`` stayed set once both maps had settled and both
        directions were idle, so every later switch request was rejected.
      - Fixed in the reconfiguration unit. Seed 1 passes in both. Seed 12
-       passes in the simulator and fails in Verilator, where the host
-       receives a clean block flit 128 sequence numbers after the last one,
-       not yet analysed.
+       then failed in Verilator, where the host received a clean block flit
+       128 sequence numbers after the last one. That was a fault of the host
+       model, which locked a lane only on two markers with the same map, and
+       with it fixed seed 12 passes in both simulators.
    * - ``top_random_marker_burst``
      - seed 6, switches and lane-health bursts only, bursts allowed on
        markers
@@ -1118,7 +1119,8 @@ in Verilator (``make coverage``).
      - About one marker period after a switch and an episode at x4, the host
        receives a clean block flit 64 sequence numbers after the last one,
        with no loss of alignment at the host.
-     - Passes in the simulator, fails in Verilator. Not yet analysed.
+     - A fault of the host model, the same as for seed 12. Fixed, and the
+       seed passes in both simulators.
    * - ``top_random_credit_excess``
      - seed 127, every event
      - After the mix the block holds 29 transmit credits of the request class

@@ -145,10 +145,8 @@ The sign-off runs pass on the default build: the layout routes with no
 violation and meets setup and hold at both corners, the routed netlist is
 proved equal to the RTL, and the synthesized netlist passes its gate-level
 runs (`make pnr`, `make gls`). The block is not yet release 1.0, because the
-known issues below still hold failing random seeds that have not been
-analysed and may hide a fault of the block (`top_random_credit_excess`, and
-`top_random_module_seq`, `top_random_switch_stuck` and seed 3 of
-`top_random_mix` in Verilator).
+known issues below still hold a failing random seed that has not been
+analysed and may hide a fault of the block (`top_random_credit_excess`).
 
 ## Known issues
 
@@ -158,16 +156,6 @@ Each line is a weakness that is known and not yet fixed.
   mix the block holds 29 transmit credits of the request class against the
   host's limit of 22. It has not been analysed. A credit count above the
   partner's limit could overflow the host's buffer.
-- `top_random_module_seq` and `top_random_switch_stuck` (seeds 2 and 12 of
-  the random mix) pass in the simulator and fail in Verilator, whose random
-  stream differs: the host receives a clean block flit 64 or 128 sequence
-  numbers after the last one. Seed 3 of `top_random_mix`, whose stream
-  changed when the mix gained resets with a dead lane, fails the same way in
-  Verilator (sequence 1472 where 1344 was expected, during sync after a
-  switch) and passes in the simulator. `make coverage` runs the tests in
-  Verilator and can be expected to fail on it (not run here). This
-  has not been analysed, so it may be a fault of the block, and it also
-  keeps the block from release 1.0.
 - `top_random_window_verilator` (seed 5 of the random mix) passes in the
   simulator and fails in Verilator: the reference model's switch-window check
   finds a block request for another map sent while the block's own switch
