@@ -1136,9 +1136,10 @@ in Verilator (``make coverage``).
      - ``LINK_STATUS.SWITCH`` stayed set once both maps had settled and both
        directions were idle, so every later switch request was rejected.
      - Fixed in the reconfiguration unit. Seed 1 passes in both. Seed 12
-       later failed in Verilator's coverage build, where the host received a
-       clean block flit 128 sequence numbers after the last one, with the
-       same cause as ``top_random_module_seq``.
+       then failed in Verilator, where the host received a clean block flit
+       128 sequence numbers after the last one. That was a fault of the host
+       model, which locked a lane only on two markers with the same map, and
+       with it fixed seed 12 passes in both simulators.
    * - ``top_random_marker_burst``
      - seed 6, switches and lane-health bursts only, bursts allowed on
        markers
@@ -1180,8 +1181,10 @@ in Verilator (``make coverage``).
        loss, so it expected the sequence after that flit and failed on the
        next framed one. The host now asks only for maps its receiver has
        locked, and the model takes the loss in the order of the received
-       flits. The host's lock rule is left to the host model's lane parts.
-       The block was right.
+       flits. The host model also locks a lane
+       now on a second good marker one period after the first, whatever map
+       it carries. The block was right, and the seed passes in both
+       simulators.
    * - ``top_random_credit_excess``
      - seed 127, every event
      - After the mix the block holds 29 transmit credits of the request class
