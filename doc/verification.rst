@@ -1478,3 +1478,36 @@ either stream moves by a word. A version of the block whose transmit stream
 started one word earlier after reset measured 73.7% with a mean loop of 120.5
 cycles, which is 3.5 cycles held at the host. No fault of the block was found
 behind the difference.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what a fresh machine lacks (make, the C++ compiler, pip
+and the PyPI package ``galois``), stops when one of the open tools of the
+flow is missing, and then runs ``make -k -j$(nproc) lint test elab mutants coverage
+formal``. It exits with the status of that make, so any failed target fails
+the run, and at its end it repeats the summary lines of every target and
+their total.
+
+``coverage`` builds Verilator once for each testbench, source list and
+parameter set, five of them for ``tb_fer_link``. Each build compiles its C++
+files within the job slots of the calling make. Verilator inlines the test
+tasks of ``tb_fer_link`` into one coroutine of about 160,000 lines. Compiled
+alone at Verilator's default ``-Os``, the file that holds it had not finished
+after 14 minutes of processor time, so it is compiled without optimization,
+and the rest of the model keeps ``-Os``. ``make -j2 test SIM=verilator
+COVERAGE=1 TESTS_ONLY=top_traffic`` built the default testbench and ran both seeds in
+452 s of processor time (536 s wall on a machine loaded by other builds).
+
+The time of ``.ci/run`` was measured once, from a fresh clone of the branch
+with an empty home folder (``env -i HOME=$(mktemp -d) PATH=$PATH CI=true
+TMPDIR=/tmp bash .ci/run``, which runs ``make -k -j8 lint test elab mutants
+coverage formal``). Other builds on the same 8 cores held the load average
+between 35 and 67 for the whole run, so the run got about 1.3 cores and its
+time is pessimistic. After 61 minutes it had used 81 minutes of processor
+time. By then the runs of lint, elab, formal and mutants had finished, as had
+165 of the 184 simulator runs, 19 of the 24 Verilator builds and 51 of the 184 Verilator
+runs. The run was not timed to its end, so the time of a whole run against
+the half hour that CI aims at is not yet measured. ``mutants`` could not pass
+in that run, because three rows of its table point at lines that have since
+moved, and are reported as stale.
