@@ -122,7 +122,9 @@ top_random_marker_burst.args += +mix_events=100f000 +mix_cycles=30000
 $(eval $(call top_test,top_random_host_marker,random_mix,1 3 33 118 161 182,8,128))
 $(eval $(call top_test,top_random_host_marker_d64,random_mix,1 3 33,8,64))
 $(eval $(call top_test,top_random_flit_zero,random_mix,175,8,128))
-$(eval $(call top_test,top_random_limit_timing,random_mix,79 96 138 155,8,128))
+$(eval $(call top_test,top_random_limit_timing,random_mix,79 96 138 155 171 183 185,8,128))
+$(eval $(call top_test,top_random_growth_returns,random_mix,184,8,128))
+$(eval $(call top_test,top_random_owned_x4,random_mix,25,4,128))
 
 # The random mix over many seeds, outside CI, lists every failing seed:
 # make regress REGRESS_SEEDS=200 REGRESS_BUILD=8x128
