@@ -1079,8 +1079,9 @@ and the count, and fails if any seed fails. A failing seed is kept in the
 suite as a test of its own that runs that seed, and is listed in
 ``dv/known_failing.txt`` while it fails in either simulator. The tests below
 each failed in one of the simulators during development. The last column
-gives their state on the final design, in the simulator (``make test``) and
-in Verilator (``make coverage``).
+gives the cause and the state on the final testbench. All of them pass in the
+simulator (``make test``); none has been run in Verilator on the final
+testbench.
 
 .. list-table::
    :header-rows: 1
@@ -1159,16 +1160,58 @@ Regression
 ``make regress`` runs seeds 1 to ``REGRESS_SEEDS`` of ``REGRESS_BUILD`` in
 the simulator, and ``make regress SIM=verilator`` runs them in Verilator on
 one build of the testbench for the chosen build, with no change to the make
-flow. The results below were taken on this branch at the commit that adds
-this section's table, with the RTL of ``main`` merged into it at 7b2edd6,
-and with bursts on alignment markers drawn.
+flow. The sweeps below ran in the simulator on the RTL of ``main`` as merged
+at 7b2edd6. The testbench moved between them, and each row names the
+testbench it ran.
 
-@@RESULTS@@
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - testbench
+     - seeds
+     - failed
+     - empty ``mix_cg`` bins
+   * - 8x128
+     - credit equality and episode bound, bursts kept off markers (RTL of
+       ``main`` at 3508f26)
+     - 1 to 200
+     - none
+     - 1 of 312
+   * - 8x128
+     - the model's check of every credit return, bursts on markers (RTL at
+       3508f26)
+     - 1 to 200
+     - 7 (1, 3, 33, 118, 161, 182 and 175)
+     - 1 of 312
+   * - 8x128
+     - host model fix of ``main`` merged, before the two fixes of the
+       model's limit timing
+     - 1 to 200
+     - 8 (79, 96, 138, 155, 171, 183, 184 and 185)
+     - 1 of 312
+   * - 4x128
+     - after the first fix of the model's limit timing
+     - 1 to 100, of which @@X4DONE@@ had run at the end of this work
+     - 1 (25)
+     - not read
+
+The empty bin of the default build is a CRC error toward the block while a
+switch is in progress at x8. The 64-slot build was not swept on the final
+testbench. Its seeds 1, 3 and 33 failed on the host model's lane fault in a
+sweep that was stopped at 46 of 100 seeds when ``main`` moved. Verilator was
+not swept: its builds of the final testbench had not finished when this work
+ended, so no seed has been run in Verilator on it, the four seeds kept from
+earlier Verilator failures included. The make flow of ``main`` was reported
+to build and run ``make -j2 regress SIM=verilator COVERAGE=1
+REGRESS_SEEDS=2`` with no change to the target. It was not run here.
 
 Seeds that failed in these sweeps, or in earlier sweeps of this testbench
 during the same work, are listed below with their cause, and each is kept in
 the suite under a name of its cause (``top_random_host_marker``,
-``top_random_host_marker_d64``, ``top_random_flit_zero``). A fix of the
+``top_random_host_marker_d64``, ``top_random_flit_zero``,
+``top_random_limit_timing``, ``top_random_growth_returns``,
+``top_random_owned_x4``). A fix of the
 testbench moves the random stream, so such a test no longer runs the events
 that failed, but it keeps the seed.
 
@@ -1195,7 +1238,25 @@ that failed, but it keeps the seed.
        by all its words. The seed passes.
    * - 3 of the default build, in Verilator, with the dead-lane reset event
      - A block flit 128 sequence numbers after the last one at the host.
-     - Testbench, the cause of ``top_random_module_seq``, fixed.
+     - Testbench, the cause of ``top_random_module_seq``, fixed. Not run
+       again in Verilator.
+   * - 79, 96, 138, 155, 171, 183 and 185 of the default build
+     - A block flit carries more or fewer credit returns than the model
+       expects, always next to a limit commit.
+     - Model. The host flits' verdict cycles were placed in order, so a flit
+       whose words a lane had lost held up those behind it for 200 cycles
+       and the model applied a commit late. A commit written while the block
+       was not active took effect at once in the model, where the rule gives
+       it two cycles after it is applied, as in the active state. Both are
+       fixed, and every one of these seeds passes (``top_random_limit_timing``).
+   * - 184 of the default build
+     - The model finds 6 request credits returned with none freed in the
+       activation.
+     - Not analysed (``top_random_growth_returns``, known failing).
+   * - 25 of the 4-lane build
+     - The request class owns 4 credits after a resync where the model
+       expected 31.
+     - Not analysed (``top_random_owned_x4``, known failing).
 
 An earlier sweep, before the fixes of the reconfiguration unit, the receive
 lanes and the host model's switch rules, failed 23 of 200 seeds:
@@ -1236,12 +1297,11 @@ build never reaches. On 64 slots, 4 of 30 seeds failed with the switch
 faults above. These two runs were made before the fixes of the receive lanes
 and the recovery answer were merged.
 
-In Verilator, ``make coverage`` on the final design passed every seed of
-``top_random_mix`` (3, 4 and 6 to 9), ``top_random_mix_x4`` and
-``top_random_mix_d64``. Seed 3 at 64 slots had failed there on an earlier
+In Verilator, ``make coverage`` on the testbench before the checks of this
+section passed every seed of ``top_random_mix`` (3, 4 and 6 to 9),
+``top_random_mix_x4`` and ``top_random_mix_d64``. Seed 3 at 64 slots had failed there on an earlier
 testbench with a clean block flit 64 sequence numbers after the last one at
-the host. The Verilator failures of the final design are those of the table
-above.
+the host. The Verilator failures of that testbench are those of the table above.
 
 Found and fixed in the testbench while the test was brought up, each
 reproduced on its seed before and after the fix: a held-back valid that
