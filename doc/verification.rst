@@ -1192,12 +1192,14 @@ testbench it ran.
      - 1 of 312
    * - 4x128
      - after the first fix of the model's limit timing
-     - 1 to 100, of which @@X4DONE@@ had run at the end of this work
+     - 1 to 100
      - 1 (25)
-     - not read
+     - 207 of 312
 
 The empty bin of the default build is a CRC error toward the block while a
-switch is in progress at x8. The 64-slot build was not swept on the final
+switch is in progress at x8. The 207 empty bins of the 4-lane build are every
+x8 bin, the switch, health and recovery events and the switching state,
+which that build never reaches; no other bin is empty. The 64-slot build was not swept on the final
 testbench. Its seeds 1, 3 and 33 failed on the host model's lane fault in a
 sweep that was stopped at 46 of 100 seeds when ``main`` moved. Verilator was
 not swept: its builds of the final testbench had not finished when this work
