@@ -1079,9 +1079,9 @@ and the count, and fails if any seed fails. A failing seed is kept in the
 suite as a test of its own that runs that seed, and is listed in
 ``dv/known_failing.txt`` while it fails in either simulator. The tests below
 each failed in one of the simulators during development. The last column
-gives the cause and the state on the final testbench. All of them pass in the
-simulator (``make test``); none has been run in Verilator on the final
-testbench.
+gives the cause. All of them pass in the simulator (``make test``) on the
+final testbench, and all passed in Verilator on the testbench at 9ccc95c
+except ``top_random_marker_burst`` (see Regression below).
 
 .. list-table::
    :header-rows: 1
@@ -1202,9 +1202,20 @@ x8 bin, the switch, health and recovery events and the switching state,
 which that build never reaches; no other bin is empty. The 64-slot build was not swept on the final
 testbench. Its seeds 1, 3 and 33 failed on the host model's lane fault in a
 sweep that was stopped at 46 of 100 seeds when ``main`` moved. Verilator was
-not swept: its builds of the final testbench had not finished when this work
-ended, so no seed has been run in Verilator on it, the four seeds kept from
-earlier Verilator failures included. The make flow of ``main`` was reported
+not swept. Its build of the testbench at 9ccc95c (before the two fixes of
+the model's limit timing) finished at the end of this work, and ``make test
+SIM=verilator`` ran the kept seeds and ``top_random_mix`` on it: the four
+seeds kept from earlier failures (2, 5, 12 and 127) passed, and so did
+``top_random_switch_busy``, ``top_random_window_reject``,
+``top_random_window_request`` and seeds 3 and 6 to 9 of ``top_random_mix``.
+Seed 4 of ``top_random_mix`` failed with one request credit more in a block
+flit than the model had pending, next to a limit commit, which may be the
+limit timing fixed afterwards, and ``top_random_marker_burst`` failed
+because the one block flit of its run that could not be placed on the pins
+stopped the return check for the whole run, and the run requires at least
+one checked flit. Why that flit could not be placed has not been analysed.
+Neither has been run in Verilator since, and both are listed as known
+failing. No seed has been run in Verilator on the final testbench. The make flow of ``main`` was reported
 to build and run ``make -j2 regress SIM=verilator COVERAGE=1
 REGRESS_SEEDS=2`` with no change to the target. It was not run here.
 
