@@ -1215,7 +1215,11 @@ because the one block flit of its run that could not be placed on the pins
 stopped the return check for the whole run, and the run requires at least
 one checked flit. Why that flit could not be placed has not been analysed.
 Neither has been run in Verilator since, and both are listed as known
-failing. No seed has been run in Verilator on the final testbench. The make flow of ``main`` was reported
+failing. ``make regress SIM=verilator`` then ran on the same build until the end of
+this work and finished 31 of the 200 seeds of the default build, of which
+seeds 4 and 27 failed on the model's credit-return check, both in the same
+way as seed 4 of ``top_random_mix``. No seed has been run in Verilator on
+the final testbench. The make flow of ``main`` was reported
 to build and run ``make -j2 regress SIM=verilator COVERAGE=1
 REGRESS_SEEDS=2`` with no change to the target. It was not run here.
 
