@@ -78,10 +78,14 @@ make lint test elab mutants coverage formal
 | `regress` | the random mixed-event test on 200 seeds (`REGRESS_SEEDS`, `REGRESS_BUILD`), listing failing seeds and coverage holes, outside CI |
 | `pnr` | place and route, then equivalence of the routed netlist, outside CI |
 
-`.ci/run` installs what a fresh machine lacks (the PyPI package `galois`,
-used by the codec test to build its vectors) and runs the test command. The
-tools and the commands behind each target are described in
-`tools/README.rst`.
+`.ci/run` installs what a fresh machine lacks (make, the C++ compiler, pip
+and the PyPI package `galois`, used by the codec test to build its vectors),
+stops if a tool of the flow is missing, and runs the test command with
+`make -k -j$(nproc)`. It repeats the summary line of every target at its end
+and exits non-zero if any target failed. `make regress SIM=verilator` runs
+the sweep in Verilator, and `make coverage` should be given `-j`, because the
+Verilator builds compile their C++ within make's job slots. The tools and the
+commands behind each target are described in `tools/README.rst`.
 
 ## Measured results
 
