@@ -1651,11 +1651,13 @@ The time of ``.ci/run`` was measured once, from a fresh clone of the branch
 with an empty home folder (``env -i HOME=$(mktemp -d) PATH=$PATH CI=true
 TMPDIR=/tmp bash .ci/run``, which runs ``make -k -j8 lint test elab mutants
 coverage formal``). Other builds on the same 8 cores held the load average
-between 35 and 67 for the whole run, so the run got about 1.3 cores and its
-time is pessimistic. After 61 minutes it had used 81 minutes of processor
-time. By then the runs of lint, elab, formal and mutants had finished, as had
-165 of the 184 simulator runs, 19 of the 24 Verilator builds and 51 of the 184 Verilator
-runs. The run was not timed to its end, so the time of a whole run against
-the half hour that CI aims at is not yet measured. ``mutants`` could not pass
-in that run, because three rows of its table point at lines that have since
-moved, and are reported as stale.
+between 24 and 67 for the whole run, so its time is pessimistic. The run took
+69 minutes 12 seconds (4,152 s) and used 94 minutes of processor time, about
+1.4 cores on average. The time on an unloaded machine has not been measured,
+and the half hour that CI aims at is not shown. The run failed for two
+reasons. Three rows of the mutant table pointed at lines that had moved and
+were reported as stale. ``top_random_mix_d64`` seed 3 failed in Verilator
+(the reference model saw block flit sequence 1152 where it expected 1024),
+the symptom of the known Verilator failure of ``top_random_module_seq``. Every
+other run gave its expected result (362 passed, 6 failed, 5 of them known
+failing).
