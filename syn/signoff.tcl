@@ -25,6 +25,7 @@ puts $report "routed_nets $routed"
 # cells with a timing model, macros apart, and their area
 set cells 0
 set macros 0
+set hold_buffers 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -33,6 +34,9 @@ foreach inst [$block getInsts] {
     incr macros
   } elseif {[get_lib_cells -quiet */[$master getName]] ne {}} {
     incr cells
+    if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+      incr hold_buffers
+    }
   } else {
     continue
   }
@@ -40,7 +44,26 @@ foreach inst [$block getInsts] {
 }
 puts $report "cells $cells"
 puts $report "macros $macros"
+puts $report "hold_buffers $hold_buffers"
 puts $report [format "area %.1f" $area]
+
+# Earliest and latest clock arrival at the flops over all corners, which the
+# latency of the port clock in the constraints must span.
+set early 1e30
+set late -1e30
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set master [[ord::get_db] findMaster [get_property [get_property $pin instance] ref_name]]
+  if {$master eq "NULL" || [$master isBlock]} {
+    continue
+  }
+  set early [expr {min($early, [get_property $pin arrival_min_rise])}]
+  set late [expr {max($late, [get_property $pin arrival_max_rise])}]
+}
+if {$late < $early} {
+  error "no clock arrival at a flop"
+}
+puts $report [format "insertion_min %.1f" $early]
+puts $report [format "insertion_max %.1f" $late]
 
 # slack in ps at each corner, on the extracted parasitics
 foreach corner $::env(CORNERS) {
