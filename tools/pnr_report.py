@@ -11,7 +11,7 @@ DRC_LINES = (
 )
 ROUTE_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 FIGURE = re.compile(r"(\w+) (?:(\w+) )?(-?\d+(?:\.\d+)?)")
-TOTALS = ("nets", "routed_nets", "cells", "macros", "area")
+TOTALS = ("nets", "routed_nets", "cells", "macros", "hold_buffers", "area", "insertion_min", "insertion_max")
 SLACKS = ("setup_wns", "setup_tns", "setup_worst_slack", "hold_wns", "hold_tns", "hold_worst_slack")
 
 
@@ -72,7 +72,9 @@ def main():
     print(f"DRC violations   {drc}")
     print(f"cells            {int(values[('cells', None)])}")
     print(f"macros           {int(values[('macros', None)])}")
+    print(f"hold buffers     {int(values[('hold_buffers', None)])}")
     print(f"area             {values[('area', None)]:.1f} um2")
+    print(f"clock at flops   {values[('insertion_min', None)]:.1f} to {values[('insertion_max', None)]:.1f} ps, all corners")
     print("corner  setup WNS  setup TNS  hold WNS  hold TNS  (ps; worst setup, hold slack)")
     for corner in corners:
         v = {name: values[(name, corner)] for name in SLACKS}
