@@ -38,6 +38,12 @@ set_clock_latency $insertion_max [get_clocks clk]
 
 set_clock_uncertainty 50 [all_clocks]
 
+# Hold at the outputs carries 30 ps more, because the routed slack there came
+# out about 30 ps below the global-route estimate that the hold repair works
+# on at the fast corner. Paths between registers see the same shift of the
+# tree at both ends, but an output is captured on the fixed virtual clock.
+set_clock_uncertainty -hold -from [get_clocks clk] -to [get_clocks clk_chip] 80
+
 # all ports but the clock, the reset included
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set_input_delay -max $input_delay_max -clock clk_chip $data_inputs
