@@ -38,11 +38,13 @@ set_clock_latency $insertion_max [get_clocks clk]
 
 set_clock_uncertainty 50 [all_clocks]
 
-# Hold at the outputs carries 30 ps more, because the routed slack there came
+# Hold at the outputs carries 20 ps more, because the routed slack there came
 # out about 30 ps below the global-route estimate that the hold repair works
-# on at the fast corner. Paths between registers see the same shift of the
-# tree at both ends, but an output is captured on the fixed virtual clock.
-set_clock_uncertainty -hold -from [get_clocks clk] -to [get_clocks clk_chip] 80
+# on at the fast corner, against its margin of 20 ps. Paths between registers
+# see the same shift of the tree at both ends, but an output is captured on
+# the fixed virtual clock. With 30 ps more the extra hold buffers crowded the
+# channels between the macros past what global routing could take.
+set_clock_uncertainty -hold -from [get_clocks clk] -to [get_clocks clk_chip] 70
 
 # all ports but the clock, the reset included
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
