@@ -191,6 +191,14 @@ Bring-up
 
 After reset a side first enters drain with the cold-start flag set. In drain the commit port presents a cold fence (``commit_fence_o`` and ``commit_cold_o`` both high), so the media side drops its uncommitted work while the lanes lock. When the media side has accepted it, the side waits in locking until its receive map is adopted, then enters sync with episode number zero and sends the cold-start flag in every control flit until it leaves sync. The resync rules are those above. The models start from drain with the lanes locked, so the order of drain and locking is not part of what they check.
 
+Every marker names the lanes of its map, and a map is adopted only once all of them are locked, so a receive lane that never locks would hold a side in bring-up for good. Before its first adoption a side therefore treats a lane as missing when the map in the last good marker of some locked lane names it and it is not locked itself. When some lane, not always the same one, has been missing in each of 2,048 consecutive cycles (the lock bound), every lane that is still missing in the next cycle counts as lost. The side then raises its recovery request in its markers, with a map of four locked lanes, as it does for an active lane lost past the recovery delay (see *Lane switch*). The partner switches its transmitter to that map at its next marker, and the side adopts the map from the markers and goes on to sync. A good lane whose first markers were hit by a burst locks two marker periods after the others, which is well inside the bound (a marker period is about 274 cycles at x8 and 548 at x4 with a PHY that takes 15 words in 16).
+
+After the first adoption the rules of *Lane switch* apply in every link state, bring-up included. A lane of the adopted map that is lost before the link is active is therefore remapped after the recovery delay, and the loss triggers no containment, because containment starts only from the active state.
+
+A side with fewer than four usable receive lanes (locked and enabled) cannot name a recovery map. It stays in bring-up and asks for a map as soon as four lanes are usable, with no reset. A side cannot see its own transmit lanes. When the partner loses one of them from reset, the side adopts the partner's map, enters sync and waits there until the partner's recovery request arrives, which it answers as in any other state. If the partner has fewer than four usable receive lanes, the side waits in sync until the partner has four, and its resync time-out reports the wait.
+
+Both ends follow these rules. The host must apply the same lock bound to its own receive lanes, and must answer a recovery request from the module in every link state, before its own first adoption included.
+
 Timeouts
 --------
 
@@ -199,7 +207,54 @@ If the media side does not accept a fence, or sync does not end, within the time
 Credits and repartition
 -----------------------
 
-For every class, while both sides are active and no fault is outstanding, the sender's credits, plus slots in flight, plus buffer entries held, plus credits pending return, plus returns in flight equal the credits that the receiver owns. The sum of owned credits never exceeds ``SLOT_DEPTH``. A slot that leaves the buffer frees one credit of its class. If the class owns more than its limit, the credit is withheld and ownership drops by one; otherwise it becomes pending. A class below its limit takes extra credits from entries that no class owns, one at a time, each becoming pending. At a flit boundary the packer takes every pending credit into the flit. A credit freed in the same cycle stays pending for the next flit, so a return is never lost when a free and a boundary meet.
+Each direction has its own credits. The receiver owns a number of credits per class, and the sender may send one slot of a class for each credit of that class it holds. For every class and every direction the following equality holds at the end of every cycle, after all events of that cycle, from the cycle in which the later of the two sides leaves sync until the next fault:
+
+    sender's credits + slots in flight + entries held + credits pending + returns in flight = credits owned
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Side
+     - Counts
+     - From
+     - Until
+   * - sender's credits
+     - sender
+     - credits the sender may still spend
+     - the grant loaded on leaving sync, or the delivered verdict of a flit whose returns it adds
+     - the sender accepts a slot of the class
+   * - slots in flight
+     - both
+     - slots the sender has accepted
+     - the accept
+     - the delivered verdict of their flit at the receiver
+   * - entries held
+     - receiver
+     - slots of delivered flits in the slot buffer
+     - the delivered verdict
+     - the slot leaves on the media request stream
+   * - credits pending
+     - receiver
+     - credits freed or grown and not yet put into a flit
+     - the free or the growth step
+     - the flit boundary at which the packer takes them
+   * - returns in flight
+     - both
+     - credit returns in flits the receiver has formed
+     - the flit boundary
+     - the delivered verdict of that flit at the sender
+   * - credits owned
+     - receiver
+     - credits of the class the receiver owns
+     - the frozen grant on leaving sync, or a growth step
+     - a withheld free
+
+Every event moves credits from one term to the next in the same cycle, except a withheld free, which takes one entry from held and one credit from owned, and a growth step, which adds one credit to pending and one to owned. The sum therefore changes only with owned. A fault is a NOP or payload flit that an active receiver does not deliver (an uncorrectable, CRC, sequence, protocol or viral verdict, or a flit lost on the lanes), a trigger of either side for any other reason, or a reset of either side. The equality holds through repartitions, limit commits and lane switches, which are not faults. A side that leaves sync starts with the partner's grant as its credits, its frozen grant as owned, an empty buffer apart from the slots of a flit that ended resync, and nothing pending. Every credit that the side leaving first frees or grows before its partner leaves reaches the partner in the flit that ends the partner's resync or in a later one, so the equality holds from the cycle in which the later side leaves.
+
+The sum of owned credits over the classes never exceeds ``SLOT_DEPTH``. A slot that leaves the buffer frees one credit of its class. If the class owns more than its limit at the start of that cycle, the credit is withheld and ownership drops by one. Otherwise it becomes pending. In every cycle in which a class owns less than its limit and the classes together own less than ``SLOT_DEPTH``, the lowest-numbered such class grows by one credit, which becomes pending. At a flit boundary the packer puts every pending credit into the flit, at most 255 per class, and a credit freed in the boundary cycle stays pending for the next flit. Control flits carry no returns.
+
+A shrink finishes when the class owns no more than its limit. Only a slot leaving the buffer can be withheld, so a shrink finishes only as the sender spends the credits of that class, and a shrink of a class without traffic stays unfinished. Until then the sender can hold more credits of the class than the receiver's new limit, and the buffer still cannot overflow, because the sender holds no more than the receiver owns. The sender's credits equal the receiver's limit only when the repartition has finished and no slot, entry, pending credit or return of the class is left.
 
 Lane switch
 -----------
@@ -273,7 +328,7 @@ Any other message has no effect. A request is rejected when the side is not acti
 
 A switch is in progress at a side from the grant or the request until both directions use the new map, that is, until its own transmitter has switched and its receive map is the new map. The granter also waits until the requester is heard. A side whose transmitter switches before the partner's therefore stays busy after its own switch until the partner's switch marker arrives, and a side whose partner switched first has no such window. A request for another map that arrives in this window is rejected as during any switch in progress, in the granter and in the requester role, and its number is remembered. A request for the map being switched to is ignored, because it can be a copy sent before the requester heard a lost grant. The requester goes idle on the reject and may ask again under a new number, which is granted once the window has closed. The window closes when the partner's switch marker arrives, which the switch sequences fix by position once the grant has been received, or when a recovery remap or a reset of the partner ends the switch (see below). The side stays busy until its receive map has followed so that a new request is checked against the map that the partner sends with, and so that at most one switch is in flight in each direction.
 
-When an active lane stays lost past the recovery delay, the recovery request and its map travel in the alignment markers. The partner switches its transmitter to that map at its next marker and the side adopts it from the markers and relocks. Containment runs as for any other trigger, and resync follows the relock.
+When an active lane stays lost past the recovery delay, or before the first adoption a lane stays missing past the lock bound (see *Bring-up*), the recovery request and its map travel in the alignment markers. The partner switches its transmitter to that map at its next marker, whatever its link state, and the side adopts it from the markers and relocks. Containment runs as for any other trigger, and resync follows the relock.
 
 A side answers a recovery request once. It answers again only after it has received a marker without the request or with another map. The request is still shown in the markers until the first marker after it was met, and a switch agreed in that time must not be undone by a second answer, which would end that switch at one side only.
 
@@ -306,7 +361,9 @@ The protocol was model-checked with three Murphi models, run by ``make model`` o
      - 2 classes, 4 slots, 2 slots per flit, a flit every 3 cycles, 2 triggers
      - no slot after ``L`` staged, fence only with nothing left to write, credit conservation cycle by cycle, return to active
 
-The models leave out the following: the locking state and lane lock, mid-traffic reset of one side (bring-up is checked from reset of both), slot payloads and metadata, the module's own writes to the host, responses (a write completes at the host only through resync), writes in the second class, software requests at the host, uncorrectable flits from host to module and lost flits from module to host (the rules are the same at both ends), reads, the third class, recovery remap through the markers, slow fences (the containment model sends at most two viral flits before the fence is accepted), the timeouts and sequence widths above the model sizes. The containment model uses a lost-range and ageing threshold of 7 flits in a sequence space of 8 in place of 2048 in 4096. This is sound because ``L`` is at least one flit behind the payload stop whenever a write is outstanding, and the model finds no misclassified write at that size. Limit changes in the active state are checked only in the pipeline model. The switch model replaces the resync handshake with one step once both sides are in contain.
+The models leave out the following: the locking state and lane lock, lanes that never lock and the lock bound, mid-traffic reset of one side (bring-up is checked from reset of both), slot payloads and metadata, the module's own writes to the host, responses (a write completes at the host only through resync), writes in the second class, software requests at the host, uncorrectable flits from host to module and lost flits from module to host (the rules are the same at both ends), reads, the third class, recovery remap through the markers (before and after the first adoption), slow fences (the containment model sends at most two viral flits before the fence is accepted), the timeouts and sequence widths above the model sizes. The containment model uses a lost-range and ageing threshold of 7 flits in a sequence space of 8 in place of 2048 in 4096. This is sound because ``L`` is at least one flit behind the payload stop whenever a write is outstanding, and the model finds no misclassified write at that size. Limit changes in the active state are checked only in the pipeline model. The switch model replaces the resync handshake with one step once both sides are in contain.
+
+The lock bound and the recovery request before the first adoption change none of the rules that the models hold, because the models leave out lane lock and the recovery remap, so the models were not rerun for them.
 
 The latest results are below. The switch and pipeline figures were measured by ``make model``. The containment figure comes from the same verifier run with a longer time limit, because its run does not end within five minutes.
 

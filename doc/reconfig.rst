@@ -100,7 +100,18 @@ progress and the link is active. A software request (``sw_rcfg_req_i``, a
 one-cycle pulse, with ``sw_rcfg_map_i``) starts under the same conditions,
 provided that its map differs from the transmit or the receive map, and wins
 over lane health in the same cycle. A software request that cannot start is
-dropped and ``switch_busy_o`` stays low. After the partner rejects a request,
+dropped and ``switch_busy_o`` stays low.
+
+A software request is dropped because a switch is in progress when the link
+is active and its map is usable and differs from the transmit or the receive
+map, but the controller is not idle, a partner request arrives in the same
+cycle, a switch of the own transmitter is planned and not yet made, or a
+recovery request or answer is pending. ``sw_rcfg_dropped_o`` then pulses for
+one cycle, in the cycle after ``sw_rcfg_req_i``, and sets
+``EVENT_STATUS.SWITCH_DROPPED``. A request dropped for any other reason gives
+no pulse.
+
+After the partner rejects a request,
 lane health waits for the next transmit marker before it asks again, so that
 a refusing partner is not asked in every flit.
 
@@ -205,7 +216,8 @@ arrives in the window. It is the same in both roles.
      - dropped. No request is sent, and no second switch follows the one in
        progress. Software must wait for ``LINK_STATUS.SWITCH`` to fall before
        it asks again. A request is taken only in a cycle in which
-       ``switch_busy_o`` is low, and no register reports a dropped request.
+       ``switch_busy_o`` is low, and the drop sets
+       ``EVENT_STATUS.SWITCH_DROPPED``.
 
 In both roles ``MAP_STATUS`` shows the new transmit map and the old receive
 map during the window, and ``LINK_STATUS.SWITCH`` reads 1. One cycle after
@@ -290,6 +302,57 @@ request. A request that still waits for its answer goes on. A switch of the
 own transmitter that is already planned still lands at its marker, and no
 local request starts before it has.
 
+Lanes lost before the first adoption
+------------------------------------
+
+While ``rx_map_i`` is zero (no map adopted since reset) the unit counts the
+cycles in a row in which ``rx_missing_i`` names a lane, that is, a lane named
+in the markers of a locked lane that is not locked itself. A cycle with no
+missing lane clears the count, and so does the first adoption. Once the count
+has reached the lock bound of *Link protocol* (section *Bring-up*), every lane
+of ``rx_missing_i`` counts as lost, and in the next cycle the unit raises
+``tx_recovery_req_o`` with the chosen map of lane health. Before any flit is
+decoded every window count is zero, so that map holds the four lowest healthy
+locked lanes (lanes 1 to 4 when lane 0 is dead, for example). From there on
+the request behaves as after an adoption. It stays up until ``rx_map_i``
+equals its map with no active lane lost, ``recovery_remap_o`` then pulses, and
+the map is chosen again while the request is up if one of its lanes loses
+lock. A recovery delay of zero turns this request off as well, and the 4-lane
+build never makes it. If no four healthy lanes exist, no request is made until
+they do.
+
+The partner's recovery request is answered in every link state, as given in
+*Recovery remap*, so a host that lost a lane toward it from reset is answered
+in bring-up.
+
+Lane status
+-----------
+
+``lane_lost_o`` and ``lanes_short_o`` are levels for the registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - high
+   * - ``lane_lost_o[l]``
+     - lane ``l`` is in ``rx_missing_i`` and counts as lost. Before the first
+       adoption that is once the count above has reached the lock bound.
+       After it, a lane of ``rx_missing_i`` counts as lost in the cycles in
+       which the loss of an active lane has lasted more than
+       ``recovery_delay_i`` cycles, or any number of cycles when the delay is
+       zero.
+   * - ``lanes_short_o``
+     - fewer than four lanes have been usable (locked and enabled) in every
+       cycle for at least the lock bound, so no map can be adopted or kept
+
+Both outputs are registered. ``lane_lost_o[l]`` rises in the cycle after
+lane ``l`` counts as lost, and ``lanes_short_o`` at most 3 cycles after the
+lock bound has passed. Each falls at most 2 cycles after the lock of a lane
+that ends its condition.
+The 4-lane build needs all four lanes, so a lane dead from reset there shows
+in both outputs and the link stays in bring-up.
+
 Limits
 ------
 
@@ -319,6 +382,9 @@ Ports
    * - ``rx_recovery_req_i``, ``rx_recovery_map_i``
      - in
      - the partner's recovery request from its markers
+   * - ``rx_missing_i``
+     - in
+     - per lane, a lane that the receive framer waits for is not locked
    * - ``tx_map_i``, ``tx_marker_i``, ``tx_flit_pos_i``
      - in
      - transmit map, marker built this cycle, position of the flit started
@@ -348,6 +414,10 @@ Ports
    * - ``switch_busy_o``, ``switch_done_o``
      - out
      - a switch is in progress, both directions have switched (pulse)
+   * - ``sw_rcfg_dropped_o``
+     - out
+     - pulse when a software request is dropped because a switch is in
+       progress
    * - ``recovery_remap_o``
      - out
      - pulse when this side's recovery request is met or when the transmitter
@@ -355,6 +425,12 @@ Ports
    * - ``degrade_request_o``
      - out
      - a lane of the receive map is over the threshold
+   * - ``lane_lost_o``
+     - out
+     - per lane, the lane counts as lost (see *Lane status*)
+   * - ``lanes_short_o``
+     - out
+     - fewer than four usable lanes past the lock bound
 
 Verification
 ------------
@@ -395,6 +471,9 @@ checks:
   the receive map follows, a reject of a partner request for another map, no
   answer to one for the new map, a dropped software request, and one
   ``switch_done_o`` once the receive map follows;
+* one ``sw_rcfg_dropped_o`` pulse for a software request during a request,
+  in the switch window and while the own switch is planned, and none for a
+  request that starts or is refused for its map or the link state;
 * a granted switch ended by a met recovery request, with the planned switch
   of the own transmitter still landing before a new request;
 * recovery after the delay and not at it, its map, its end, the answer to a
@@ -403,10 +482,18 @@ checks:
   the transmitter away, and answered again after it has dropped;
 * the recovery map chosen again when a lane of it loses lock, a switch ended
   by the partner's cold-start flag, and a reject of a request for the map
-  already used in both directions.
+  already used in both directions;
+* before the first adoption, a lane missing for the lock bound and not one
+  cycle less, the count started again by a cycle with no lane missing, the
+  request and ``lane_lost_o`` in the next cycle with the model's map, the
+  request closed by the adoption of its map, no request with a recovery delay
+  of zero, ``lanes_short_o`` with three usable lanes and no request until a
+  fourth lane locks, ``lane_lost_o`` after an adoption past the recovery
+  delay and not at it, and the partner's request answered in bring-up.
 
 The 4-lane build runs the same tests and checks that nothing is requested or
-granted. For an x8 to x4 switch requested by this side, the test checks that
+granted, and that a lane dead from reset shows in ``lane_lost_o`` and
+``lanes_short_o``. For an x8 to x4 switch requested by this side, the test checks that
 ``switch_done_o`` follows the partner's grant within the specification's
 1,000 cycles, with a partner whose transmitter switches at most 40 cycles
 after the module's. The degrade under full load with the partner's real loop
