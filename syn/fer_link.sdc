@@ -38,12 +38,13 @@ set_clock_latency $insertion_max [get_clocks clk]
 
 set_clock_uncertainty 50 [all_clocks]
 
-# Hold at the outputs carries 20 ps more, because the routed slack there came
-# out about 30 ps below the global-route estimate that the hold repair works
-# on at the fast corner, against its margin of 20 ps. Paths between registers
-# see the same shift of the tree at both ends, but an output is captured on
-# the fixed virtual clock. With 30 ps more the extra hold buffers crowded the
-# channels between the macros past what global routing could take.
+# Hold at the outputs carries 20 ps more uncertainty, because at the fast
+# corner their routed slack came out 30 to 46 ps below the global-route
+# estimate on which the hold repair aims 20 ps past zero. Paths between
+# registers see a shift of the tree at both ends, but an output is captured
+# on the fixed virtual clock. With 30 ps more the hold buffers crowded the
+# channels between the macros past what global routing could take, and with
+# 20 ps the outputs still miss hold at the fast corner after routing.
 set_clock_uncertainty -hold -from [get_clocks clk] -to [get_clocks clk_chip] 70
 
 # all ports but the clock, the reset included
