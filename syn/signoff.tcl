@@ -47,8 +47,8 @@ puts $report "macros $macros"
 puts $report "hold_buffers $hold_buffers"
 puts $report [format "area %.1f" $area]
 
-# Earliest and latest clock arrival at the flops over all corners, which the
-# latency of the port clock in the constraints must span.
+# Earliest and latest clock arrival at the flops over all corners, the
+# insertion that the chip sees at the block's registers.
 set early 1e30
 set late -1e30
 foreach pin [all_registers -edge_triggered -clock_pins] {
