@@ -106,18 +106,31 @@ one seed, and the simulator's figures are given.
 | silent active lane to the link active on four lanes | | 829 cycles | `make test` (`top_valid_stuck_active`) |
 | end of reset to the link active, one lane dead or silent from reset toward the block, toward the host, or one each way | at most 3,600 cycles | 2,787 (toward the block, lanes 0, 3 and 7), 3,323 (toward the host), 3,326 (each way) | `make test` (`top_bring_dead_rx0`, `top_bring_dead_rx3`, `top_bring_dead_rx7`, `top_bring_silent_rx3`, `top_bring_dead_tx5`, `top_bring_dead_both`) |
 | new map adopted after two bad markers on one of its lanes, from the switch marker on the last lane | the specification's bound, 1,110 cycles | 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) | `make test` (`top_marker_pair`) |
-| random mixed-event test, 200 seeds, default build | every seed passes | 199 pass, seed 127 fails (known issue) | `make regress` |
-| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +23.9 ps (default build), +210.6 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
-| cells and area before placement, default build | | 132,981 cells and 10 register-file macros, 21,851 um2 | `make synth` |
-| layout of the default build: routed nets, router DRC violations | all routed, none | 209,483 of 209,483 nets routed, 0 violations | `make pnr` |
-| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +161.0 ps, hold +35.3 ps; BC setup +744.4 ps, hold +11.5 ps | `make pnr` |
-| cells and area after routing | | 207,118 cells and 10 macros, 27,965 um2 | `make pnr` |
+| random mixed-event test in the simulator, with bursts on alignment markers | every seed passes | default build, 200 seeds: 192 passed; 7 failed on the model's timing of limit commits, since fixed, and pass again, and seed 184 fails (known issue). 4-lane build, 100 seeds: 99 passed, seed 25 fails (known issue). 64-slot build not swept on the final testbench | `make regress`, `make regress REGRESS_BUILD=4x128 REGRESS_SEEDS=100` |
+| random mixed-event test in Verilator | every seed passes | not swept; the kept seeds and the CI seeds ran on the testbench before the model's last limit-timing fixes, and seed 4 of `top_random_mix` and `top_random_marker_burst` failed there | `make regress SIM=verilator` |
+| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +97.2 ps (default build), +158.3 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
+| cells and area before placement, default build | | 133,628 cells and 10 register-file macros, 21,920 um2 | `make synth` |
+| layout of the default build: routed nets, router DRC violations | all routed, none | 201,635 of 201,635 nets routed, 0 violations | `make pnr` |
+| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +107.6 ps, hold +40.6 ps; BC setup +871.6 ps, hold +6.9 ps | `make pnr` |
+| cells and area after routing | | 199,271 cells (48,935 of them hold buffers) and 10 macros, 27,562 um2 | `make pnr` |
 | routed netlist against the RTL, macros as boxes | proved | proved | `make pnr` |
 | synthesized netlist from unknown values: `top_traffic` (2 seeds) and `top_reset_known` (2 seeds) with every control output known after reset | pass | 4 passed | `make gls` |
 | line and branch coverage of the RTL | 90% | 99.9% of lines, 93.2% of branches | `make coverage` |
 | proofs by k-induction, five jobs | all proved | all five proved | `make formal` |
-| protocol models | no error, each within five minutes | no error; the switch model was rerun after the switch window rule (1,226,618 states), the others were not rerun | `make model` |
+| protocol models | no error, each within five minutes | switch model 1,226,618 states in 51 s and pipeline model 395,432 states in 137 s, no error; both containment runs stopped by the five-minute limit with no error found (two threads on a loaded machine) | `make model` |
 | mutants killed | 30, at most two proved equivalent | 28 killed, 2 proved equivalent at the ports | `make mutants` |
+
+Timing the ports against a virtual clock with the routed tree's insertion
+(179 to 356 ps at the flops) was tried on the layout and is not shipped,
+because it missed hold at BC (see the known issues). Each column is one
+`make pnr` run of the default build.
+
+| figure | ideal port clock, RTL before this release | virtual port clock, first attempt | virtual port clock, final RTL | ideal port clock, final RTL (shipped) |
+|---|---|---|---|---|
+| cells (macros apart) | 207,118 | 198,922 | 200,011 | 199,271 |
+| hold buffers | 56,252 | 46,617 | 45,055 | 48,935 |
+| area with the 10 macros | 27,965 um2 | 27,427 um2 | 27,471 um2 | 27,562 um2 |
+| worst hold slack, BC | +11.5 ps | -10.9 ps | -26.3 ps | +6.9 ps |
 
 Worst setup slack from each input before placement, in ps, at 3.0 ns on the
 slow corner (`make synth`, `make synth SYNTH_BUILD=4x128`). `rst_ni` is a
@@ -125,51 +138,74 @@ false path before placement and `pprot_i` is unused.
 
 | input | default build | 4-lane build |
 |---|---|---|
-| `commit_ready_i` | +1502.1 | +1415.2 |
-| `media_req_ready_i` | +539.2 | +449.7 |
-| `media_rsp_class_i` | +758.7 | +940.3 |
-| `media_rsp_data_i` | +1953.3 | +1950.4 |
-| `media_rsp_meta_i` | +1953.3 | +1950.4 |
-| `media_rsp_valid_i` | +942.2 | +1204.9 |
-| `paddr_i` | +126.6 | +900.6 |
-| `penable_i` | +801.1 | +985.4 |
+| `commit_ready_i` | +1502.1 | +1437.4 |
+| `media_req_ready_i` | +535.5 | +565.9 |
+| `media_rsp_class_i` | +887.5 | +922.6 |
+| `media_rsp_data_i` | +1924.3 | +1950.3 |
+| `media_rsp_meta_i` | +1924.5 | +1950.4 |
+| `media_rsp_valid_i` | +1080.9 | +1192.0 |
+| `paddr_i` | +545.7 | +922.9 |
+| `penable_i` | +860.5 | +761.4 |
 | `phy_rx_block_lock_i` | +2013.9 | +2013.9 |
-| `phy_rx_data_i` | +23.9 | +210.6 |
+| `phy_rx_data_i` | +97.2 | +158.3 |
 | `phy_rx_elec_idle_i` | +2013.9 | +2013.9 |
-| `phy_rx_valid_i` | +1107.6 | +1097.7 |
+| `phy_rx_valid_i` | +1079.6 | +1100.6 |
 | `phy_tx_ready_i` | +2013.9 | +2013.9 |
-| `psel_i` | +800.1 | +1015.7 |
-| `pstrb_i` | +1256.2 | +1142.0 |
-| `pwdata_i` | +1289.8 | +1186.9 |
-| `pwrite_i` | +846.5 | +1014.2 |
+| `psel_i` | +859.5 | +747.6 |
+| `pstrb_i` | +1255.7 | +1167.5 |
+| `pwdata_i` | +1278.3 | +1217.7 |
+| `pwrite_i` | +905.5 | +990.2 |
 
 ## Release status
 
-The sign-off runs pass on the default build: the layout routes with no
-violation and meets setup and hold at both corners, the routed netlist is
-proved equal to the RTL, and the synthesized netlist passes its gate-level
-runs (`make pnr`, `make gls`). The block is not yet release 1.0, because the
-known issues below still hold a failing random seed that has not been
-analysed and may hide a fault of the block (`top_random_credit_excess`).
+Every feature is in, and the known issues hold no hang. A host-to-module or
+module-to-host lane dead from reset no longer keeps the link in bring-up, and
+its top-level tests pass in both simulators. On the final RTL the default
+build routes with no violation and meets setup and hold at WC and BC, the
+routed netlist is proved equal to the RTL, both builds meet the clock in
+synthesis, and the synthesized netlist passes its gate-level runs (`make
+synth`, `make pnr`, `make gls`).
+
+The block is not yet release 1.0, because these are still open:
+
+- two random seeds (`top_random_growth_returns`, `top_random_owned_x4`) fail
+  and their cause has not been found, so a fault of the block is not ruled
+  out;
+- the random sweeps have not run on the 64-slot build in the simulator, nor
+  on any build in Verilator, on the final testbench;
+- `make model` fails, because the containment model runs past its time
+  limit.
 
 ## Known issues
 
 Each line is a weakness that is known and not yet fixed.
 
-- `top_random_credit_excess` (seed 127 of the random mix) fails: after the
-  mix the block holds 29 transmit credits of the request class against the
-  host's limit of 22. It has not been analysed. A credit count above the
-  partner's limit could overflow the host's buffer.
-- `top_random_window_verilator` (seed 5 of the random mix) passes in the
-  simulator and fails in Verilator: the reference model's switch-window check
-  finds a block request for another map sent while the block's own switch
-  was in progress. Whether the model or the block is wrong has not been
-  decided.
+- Two seeds of the final sweeps fail in the simulator and are not analysed,
+  so each may hide a fault of the block or of the model:
+  `top_random_growth_returns` (seed 184, default build, the model finds six
+  request credits returned with none freed) and `top_random_owned_x4`
+  (seed 25, 4-lane build, the request class owns 4 credits after a resync
+  where the model expected 31). These keep the block from release 1.0.
+- The four seeds kept from earlier failures (`top_random_credit_excess`,
+  `top_random_module_seq`, `top_random_switch_stuck`,
+  `top_random_window_verilator`) were faults of the testbench, not of the
+  block (*Verification*, Random mixed events). The block held exactly the
+  credits the host owned during the host's own unfinished shrink, the host
+  asked for a map with a lane it had not relocked and its lane lock was
+  stricter than *Lane framing and deskew*, and the model kept a switch window
+  open across a reset of the block. All four pass in the simulator after the
+  fixes. They stay in the known-failing list until they pass in Verilator on
+  the final testbench.
+- The sweeps are not complete. `make regress` ran 200 seeds of the default
+  build and 100 of the 4-lane build in the simulator, the 64-slot build was
+  not swept on the final testbench, and in Verilator only 31 of 200 seeds
+  ran, on a testbench before the model's last limit-timing fixes (seeds 4 and
+  27 failed its credit-return check there, not yet rerun).
 - Two bad markers in a row on a lane of a new map, at the marker before the
   switch and at the one that carries the map, hold its adoption back by one
   to three marker periods (at most 1,110 cycles, *Lane framing and deskew*),
   so the flits sent meanwhile are lost and containment follows.
-- Before placement the thinnest path starts at `phy_rx_data_i` (+23.9 ps on
+- Before placement the thinnest path starts at `phy_rx_data_i` (+97.2 ps on
   the default build), because the receive lane's word count, state and map
   still take the marker check of the input word in the same cycle.
 - Apart from the silence limit of 5 cycles, the receiver does not check the
@@ -181,7 +217,8 @@ Each line is a weakness that is known and not yet fixed.
   *Design review*.
 - The containment model checks liveness only in a reduced configuration (one
   class, no limit change, one flit between trigger and fence). The models
-  leave out a reset of one side, the recovery remap and the time-outs.
+  leave out a reset of one side, the recovery remap, lanes that never lock
+  with the lock bound, and the time-outs.
 - The receive-buffer proof runs at 8 entries, below the shipped depths of 64
   to 256, because the induction did not finish at 64. The lane proof covers
   the 4-lane build only.
@@ -195,11 +232,10 @@ Each line is a weakness that is known and not yet fixed.
 - At x4 the flit right after an alignment marker has a two-cycle accept
   window instead of three.
 - The random mix draws no switch, lane-health or recovery events on the
-  4-lane build, keeps correctable bursts off alignment markers unless
-  `+mix_marker_bursts` is given, checks the credits toward the host as a
-  lower bound rather than an equality, and enforces the episode bound only in
-  its quiet phases. Its seeds are stable for one version of the testbench
-  only.
+  4-lane build, and no dead lane at its resets there. Toward the host it sees
+  the block's transmit credits only at reads of `TX_CREDIT` and once idle,
+  within the returns in flight at a read. Its seeds are stable for one
+  version of the testbench only.
 - The reference model does not predict which host flits the block drops when
   the block triggers after a restart's resync while the host is still in
   sync, so `top_sync_restart_trigger` makes its software request only until
@@ -214,6 +250,22 @@ Each line is a weakness that is known and not yet fixed.
   were checked only for 12 cycles from reset.
 - The gate-level runs use the typical-corner cell models without delays, on
   the synthesized (not the routed) netlist of the default build.
-- About a quarter of the routed cells are hold buffers on input paths,
-  because the ports are timed against an ideal external clock while the
-  clock tree inserts 167 to 324 ps.
+- Timing the ports against a virtual clock that carries the routed tree's
+  insertion at the flops, as a chip team would, missed hold at the fast
+  corner after two attempts. The best, the first, cut the hold buffers from
+  56,252 to 46,617 but left BC hold at -10.9 ps on the outputs (`make pnr`).
+  One constraint file serves both corners, so the latency must span the
+  fast corner's earliest arrival and the slow corner's latest (179 to
+  356 ps), and outputs are then checked at BC against a capture about 160 ps
+  later than any flop of the tree would give. The shipped constraints
+  therefore still time the ports against the ideal clock. On the final
+  layout 48,935 of 199,271 cells are hold buffers: 16,912 on input paths, 147
+  on output paths and 31,876 between registers, from the skew of the tree.
+- `make model` fails on the containment model. Its safety search at full
+  size (about 74.6 million states) and its cut-down liveness run both pass
+  the five-minute limit (two threads on a loaded machine), and the model has
+  not been cut down further to fit (*Link protocol*, Model checking).
+- The time of `.ci/run` was measured only on a machine that other builds
+  kept loaded (69 minutes on about 1.4 cores, *Verification*, Continuous
+  integration). Its time against the half hour that CI aims at is not
+  measured.
