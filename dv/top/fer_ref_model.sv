@@ -126,6 +126,9 @@ module fer_ref_model
   int owned[NumClasses];
   int owned_known[NumClasses];
   bit owned_set;
+  int owned_before[NumClasses];
+  bit owned_before_set;
+  longint owned_since;
   int returned_since[NumClasses];
   int growth[NumClasses];
   int delivered_since[NumClasses];
@@ -250,6 +253,8 @@ module fer_ref_model
     credits_tracked = 1'b0;
     credit_fault = 1'b0;
     owned_set = 1'b0;
+    owned_before_set = 1'b0;
+    owned_since = 0;
     credit_checks = 0;
     rx_on = 1'b0;
     rx_grant_known = 1'b0;
@@ -402,8 +407,9 @@ module fer_ref_model
       activation_started = 1'b0;
 
       // the module triggered again before the host left sync, so every flit
-      // of this activation comes after its last clean sequence
-      if (viral_q && !fence_done) cut_activation = host_activation;
+      // of this activation comes after its last clean sequence, also when the
+      // module has already entered sync again and drops them there
+      if (viral_q && (!fence_done || host_left_earlier_sync())) cut_activation = host_activation;
 
       // a handshake finished just before a reset of the block is no fault
       if (cold_expected && cycle - reset_cycle > StaleHandshakeWindow)
@@ -780,7 +786,22 @@ module fer_ref_model
         delivered_since[c] = 0;
         growth[c] = 0;
       end
-      if (owned_set) begin
+      if (host_left_earlier_sync()) begin
+        int total;
+        total = 0;
+        for (int c = 0; c < NumClasses; c++) total += owned[c];
+        if (total > SLOT_DEPTH)
+          fail($sformatf("classes own %0d credits of %0d", total, SLOT_DEPTH));
+        if (owned_before_set)
+          for (int c = 0; c < NumClasses; c++)
+          if (owned[c] != owned_before[c])
+            fail($sformatf(
+                 "class %0d owns %0d credits after a resync the block has left again, expected %0d",
+                 c,
+                 owned[c],
+                 owned_before[c]
+                 ));
+      end else if (owned_set) begin
         for (int c = 0; c < NumClasses; c++)
         if (owned[c] != owned_known[c])
           fail($sformatf(
@@ -830,12 +851,47 @@ module fer_ref_model
     owned_set   = 1'b1;
   endfunction
 
+  // The block entered sync in cycle at with a grant frozen at these limits.
+  // The host can still leave the sync period before it, on a control flit
+  // the block sent before it triggered again, so that grant is kept too.
+  function automatic void sync_entered(int limits[NumClasses], longint at);
+    owned_before = owned_known;
+    owned_before_set = owned_set;
+    owned_since = at;
+    set_owned(limits);
+  endfunction
+
+  // The host leaves sync on the last clean control flit it received. That
+  // flit belongs to an earlier sync period if its first word was on the
+  // transmit pins before the block last entered sync.
+  function automatic bit host_left_earlier_sync();
+    for (int i = tb_fer_link.u_host.recv_flit_q.size() - 1; i >= 0; i--) begin
+      fer_tb_pkg::recv_flit_t record;
+      longint sent;
+      record = tb_fer_link.u_host.recv_flit_q[i];
+      if (record.verdict == fer_tb_pkg::VERDICT_UNCORRECTABLE
+          || record.verdict == fer_tb_pkg::VERDICT_CRC
+          || decode_flit(record.flit).kind != FlitControl)
+        continue;
+      sent = module_flit_sent(record.flit, record.map);
+      return sent >= 0 && sent < owned_since;
+    end
+    return 1'b0;
+  endfunction
+
+  // A class whose limit grew while the host was still in sync grows by the
+  // rules from the block's leave, so later limits add to the allowance and
+  // do not replace it.
+  function automatic void allow_growth(int limits[NumClasses]);
+    for (int c = 0; c < NumClasses; c++)
+    if (limits[c] > owned[c] + growth[c]) growth[c] = limits[c] - owned[c];
+  endfunction
+
   // A repartition in the active state keeps the sum checked above, because a
   // withheld credit leaves the class and the freed count alike. A class that
   // grows is returned credits that no slot freed, up to its new limit.
   function automatic void repartition(int limits[NumClasses]);
-    for (int c = 0; c < NumClasses; c++)
-    if (limits[c] > owned[c] + growth[c]) growth[c] = limits[c] - owned[c];
+    allow_growth(limits);
     set_owned(limits);
   endfunction
 
@@ -1040,6 +1096,22 @@ module fer_ref_model
     index--;
     if (index < 0) return -1;
     return tb_fer_link.u_timing.tx_history[lane][index].cycle;
+  endfunction
+
+  // cycle in which the first word of a module flit was taken on the transmit
+  // pins, -1 if it is no longer in the history
+  function automatic longint module_flit_sent(flit_t flit, logic [7:0] map);
+    int width;
+    int lane;
+    logic [WordBits-1:0] first;
+    width = $countones(map);
+    if (width == 0) return -1;
+    lane  = physical_lane(map, 0);
+    first = lane_word(flit, 0, 0, width);
+    for (int i = tb_fer_link.u_timing.tx_history[lane].size() - 1; i >= 0; i--)
+    if (tb_fer_link.u_timing.tx_history[lane][i].word === first && tx_flit_at(flit, map, i))
+      return tb_fer_link.u_timing.tx_history[lane][i].cycle;
+    return -1;
   endfunction
 
   // clean module flits in order as the host received them, with the map

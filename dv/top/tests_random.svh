@@ -89,6 +89,8 @@ int mix_arrival_q[$];
 int mix_received[NumClasses];
 int mix_limits[NumClasses];
 int mix_frozen[NumClasses];
+typedef int mix_limits_t[NumClasses];
+mix_limits_t mix_unseen_limits[$];
 bit mix_deferred_on;
 bit mix_host_active_q;
 int mix_poisoned_seen;
@@ -285,7 +287,11 @@ always @(negedge clk) begin
                        mix_explained_until));
       end
     end
-    if (rst_n && !viral && mix_viral_q) mix_settle(now);
+    if (rst_n && !viral && mix_viral_q) begin
+      mix_settle(now);
+      mix_unseen_limits.delete();
+      mix_unseen_limits.push_back(mix_limits);
+    end
     mix_viral_q = rst_n && viral;
     if (u_model.restarts != mix_restarts_seen) begin
       mix_restarts_seen = u_model.restarts;
@@ -349,6 +355,7 @@ always @(negedge clk) begin
     // ends are active, after the model has taken the grant as its baseline.
     if (mix_deferred_on && host_up && rst_n && !viral && mix_host_active_q) begin
       mix_deferred_on = 1'b0;
+      foreach (mix_unseen_limits[i]) u_model.allow_growth(mix_unseen_limits[i]);
       if (mix_limits != mix_frozen) u_model.repartition(mix_limits);
     end
     // poisoning is compared a cycle after the activation, once the model
@@ -479,6 +486,7 @@ task automatic mix_commit_limits(int limits[NumClasses]);
   if (mix_fence_cycle >= 0 && u_timing.cycle - mix_fence_cycle < MixCommitSettle)
     u_model.owned_set = 1'b0;
   if (!viral && host_active() && rst_n) u_model.repartition(limits);
+  if (!viral && !host_active() && rst_n) mix_unseen_limits.push_back(limits);
 endtask
 
 // where each fence's sequence lies among the host's flits, for triage
@@ -512,7 +520,7 @@ always @(posedge clk)
     mix_frozen = mix_limits;
     $display("mix: cycle %0d, fence accepted, grant %0d %0d %0d expected", u_timing.cycle,
              mix_limits[0], mix_limits[1], mix_limits[2]);
-    u_model.set_owned(mix_limits);
+    u_model.sync_entered(mix_limits, u_timing.cycle + 1);
     if (mix_last_commit >= 0 && u_timing.cycle - mix_last_commit < MixCommitSettle)
       u_model.owned_set = 1'b0;
   end
@@ -1174,6 +1182,7 @@ initial begin
   mix_received_seen = 0;
   mix_arrival_seen = 0;
   mix_deferred_on = 1'b0;
+  mix_unseen_limits.delete();
   mix_host_active_q = 1'b0;
   mix_poisoned_seen = 0;
   mix_dropped_seen = 0;
