@@ -1314,11 +1314,29 @@ that failed, but it keeps the seed.
    * - 184 of the default build
      - The model finds 6 request credits returned with none freed in the
        activation.
-     - Not analysed (``top_random_growth_returns``, known failing).
+     - Model. Limits 56 10 30 were committed while the block was in sync and
+       were in force when it left sync owning its grant 23 81 16, so the
+       request class grew by 8 credits and the block returned them, as
+       *Link protocol* (Credits and repartition) requires. The model allowed
+       growth only under the limits committed last before the host became
+       active (18 10 30), and now allows it under every limit in force since
+       the block left sync. The seed fails on the testbench at b2b9066 and
+       passes there with the fix. On the final testbench its stream no longer
+       reaches the case, and it passes.
    * - 25 of the 4-lane build
      - The request class owns 4 credits after a resync where the model
        expected 31.
-     - Not analysed (``top_random_owned_x4``, known failing).
+     - Model. The block left sync and triggered again in the next cycle, and
+       the host left sync on the block's last control flit of the earlier
+       period (grant 4 45 33) one cycle after the block's next fence had
+       been accepted. The model had already replaced the expected grant by
+       that of the new period (31 45 33) and expected the host's slots of
+       that activation to be delivered. It now places the control flit the
+       host left on at the block's pins, keeps the earlier grant for a flit
+       sent before the block last entered sync, and drops that activation's
+       slots, as *Containment state machine* (Resync) drops them in sync.
+       The seed fails on the final testbench without the fix and passes with
+       it.
 
 An earlier sweep, before the fixes of the reconfiguration unit, the receive
 lanes and the host model's switch rules, failed 23 of 200 seeds:
