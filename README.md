@@ -180,21 +180,25 @@ The block is not yet release 1.0, because these are still open:
 
 Each line is a weakness that is known and not yet fixed.
 
-- Two seeds of the final sweeps fail in the simulator and are not analysed,
-  so each may hide a fault of the block or of the model:
-  `top_random_growth_returns` (seed 184, default build, the model finds six
-  request credits returned with none freed) and `top_random_owned_x4`
-  (seed 25, 4-lane build, the request class owns 4 credits after a resync
-  where the model expected 31). These keep the block from release 1.0.
+- The reference model allows a class to grow after resync by the largest
+  growth that any one set of limits in force since the block left sync
+  allows, rather than adding growth across several sets. A growing, a
+  shrinking and again a growing limit before the host is active could give a
+  false failure, though never hide a fault of the block. For one resync of
+  `top_random_owned_x4` only the total of the host's grant is checked,
+  because a limit commit fell within the mix's settle window after the fence.
 - The four seeds kept from earlier failures (`top_random_credit_excess`,
   `top_random_module_seq`, `top_random_switch_stuck`,
-  `top_random_window_verilator`) were faults of the testbench, not of the
-  block (*Verification*, Random mixed events). The block held exactly the
-  credits the host owned during the host's own unfinished shrink, the host
-  asked for a map with a lane it had not relocked and its lane lock was
-  stricter than *Lane framing and deskew*, and the model kept a switch window
-  open across a reset of the block. All four pass in the simulator after the
-  fixes. They stay in the known-failing list until they pass in Verilator on
+  `top_random_window_verilator`) and the two that failed in the final sweeps
+  (`top_random_growth_returns`, `top_random_owned_x4`) were faults of the
+  testbench, not of the block (*Verification*, Random mixed events and
+  Regression). The block held exactly the credits the host owned during the
+  host's own unfinished shrink, the host asked for a map with a lane it had
+  not relocked and its lane lock was stricter than *Lane framing and
+  deskew*, the model kept a switch window open across a reset of the block,
+  allowed no growth under limits committed while the block was in sync, and
+  mixed the grants of two sync periods when the block fenced again right
+  after leaving sync. All six pass in the simulator after the fixes. They stay in the known-failing list until they pass in Verilator on
   the final testbench.
 - The sweeps are not complete. `make regress` ran 200 seeds of the default
   build and 100 of the 4-lane build in the simulator, the 64-slot build was
@@ -266,6 +270,6 @@ Each line is a weakness that is known and not yet fixed.
   the five-minute limit (two threads on a loaded machine), and the model has
   not been cut down further to fit (*Link protocol*, Model checking).
 - The time of `.ci/run` was measured only on a machine that other builds
-  kept loaded (69 minutes on about 1.4 cores, *Verification*, Continuous
-  integration). Its time against the half hour that CI aims at is not
-  measured.
+  kept loaded (69 and 41 minutes from a fresh clone, *Verification*,
+  Continuous integration). Its time on an unloaded machine, against the half
+  hour that CI aims at, is not measured.
