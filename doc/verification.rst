@@ -1268,6 +1268,40 @@ the final testbench. The make flow of ``main`` was reported
 to build and run ``make -j2 regress SIM=verilator COVERAGE=1
 REGRESS_SEEDS=2`` with no change to the target. It was not run here.
 
+The sweeps were run again on the final testbench and RTL, in both
+simulators, with bursts on alignment markers drawn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - seeds
+     - simulator
+     - Verilator
+     - empty ``mix_cg`` bins (simulator, Verilator)
+   * - 8x128
+     - 1 to 200
+     - none failed
+     - 58 failed (kept as ``top_random_unplaced``)
+     - 1 of 312, 1 of 312
+   * - 8x64
+     - 1 to 100
+     - none failed
+     - none failed
+     - 2 of 312, 3 of 312
+   * - 4x128
+     - 1 to 100
+     - none failed
+     - none failed
+     - 207 of 312, 207 of 312
+
+Seed 58 fails in Verilator only, with no credit-return check run, because
+four block flits of its run could not be placed on the transmit pins by the
+model. ``top_random_marker_burst`` fails in Verilator the same way. Why those
+flits could not be placed has not been analysed. The four seeds kept from
+earlier failures and the CI seeds of ``top_random_mix`` pass in both
+simulators on the final testbench.
+
 Seeds that failed in these sweeps, or in earlier sweeps of this testbench
 during the same work, are listed below with their cause, and each is kept in
 the suite under a name of its cause (``top_random_host_marker``,

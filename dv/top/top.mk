@@ -125,6 +125,8 @@ $(eval $(call top_test,top_random_flit_zero,random_mix,175,8,128))
 $(eval $(call top_test,top_random_limit_timing,random_mix,79 96 138 155 171 183 185,8,128))
 $(eval $(call top_test,top_random_growth_returns,random_mix,184,8,128))
 $(eval $(call top_test,top_random_owned_x4,random_mix,25,4,128))
+# a seed of make regress SIM=verilator whose run leaves a block flit the model cannot place
+$(eval $(call top_test,top_random_unplaced,random_mix,58,8,128))
 
 # The random mix over many seeds, outside CI, lists every failing seed:
 # make regress REGRESS_SEEDS=200 REGRESS_BUILD=8x128

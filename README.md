@@ -106,8 +106,8 @@ one seed, and the simulator's figures are given.
 | silent active lane to the link active on four lanes | | 829 cycles | `make test` (`top_valid_stuck_active`) |
 | end of reset to the link active, one lane dead or silent from reset toward the block, toward the host, or one each way | at most 3,600 cycles | 2,787 (toward the block, lanes 0, 3 and 7), 3,323 (toward the host), 3,326 (each way) | `make test` (`top_bring_dead_rx0`, `top_bring_dead_rx3`, `top_bring_dead_rx7`, `top_bring_silent_rx3`, `top_bring_dead_tx5`, `top_bring_dead_both`) |
 | new map adopted after two bad markers on one of its lanes, from the switch marker on the last lane | the specification's bound, 1,110 cycles | 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) | `make test` (`top_marker_pair`) |
-| random mixed-event test in the simulator, with bursts on alignment markers | every seed passes | default build, 200 seeds: 192 passed; 7 failed on the model's timing of limit commits, since fixed, and pass again, and seed 184 fails (known issue). 4-lane build, 100 seeds: 99 passed, seed 25 fails (known issue). 64-slot build not swept on the final testbench | `make regress`, `make regress REGRESS_BUILD=4x128 REGRESS_SEEDS=100` |
-| random mixed-event test in Verilator | every seed passes | not swept; the kept seeds and the CI seeds ran on the testbench before the model's last limit-timing fixes, and seed 4 of `top_random_mix` and `top_random_marker_burst` failed there | `make regress SIM=verilator` |
+| random mixed-event test in the simulator, with bursts on alignment markers | every seed passes | 200 of 200 (default build), 100 of 100 (64 slots), 100 of 100 (4 lanes) | `make regress`, `make regress REGRESS_BUILD=8x64 REGRESS_SEEDS=100`, `make regress REGRESS_BUILD=4x128 REGRESS_SEEDS=100` |
+| the same in Verilator | every seed passes | 199 of 200 (default build, seed 58 fails, known issue), 100 of 100 (64 slots), 100 of 100 (4 lanes) | `make regress SIM=verilator` with the same settings |
 | worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +97.2 ps (default build), +158.3 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
 | cells and area before placement, default build | | 133,628 cells and 10 register-file macros, 21,920 um2 | `make synth` |
 | layout of the default build: routed nets, router DRC violations | all routed, none | 201,635 of 201,635 nets routed, 0 violations | `make pnr` |
@@ -115,7 +115,7 @@ one seed, and the simulator's figures are given.
 | cells and area after routing | | 199,271 cells (48,935 of them hold buffers) and 10 macros, 27,562 um2 | `make pnr` |
 | routed netlist against the RTL, macros as boxes | proved | proved | `make pnr` |
 | synthesized netlist from unknown values: `top_traffic` (2 seeds) and `top_reset_known` (2 seeds) with every control output known after reset | pass | 4 passed | `make gls` |
-| line and branch coverage of the RTL | 90% | 99.9% of lines, 93.2% of branches | `make coverage` |
+| line and branch coverage of the RTL | 90% | 99.9% of lines, 93.4% of branches, merged from the Verilator runs of `.ci/run` on the final RTL (its gate stopped on `top_random_marker_burst`, since listed as known failing) | `make coverage` |
 | proofs by k-induction, five jobs | all proved | all five proved | `make formal` |
 | protocol models | no error, each within five minutes | switch model 1,226,618 states in 51 s and pipeline model 395,432 states in 137 s, no error; both containment runs stopped by the five-minute limit with no error found (two threads on a loaded machine) | `make model` |
 | mutants killed | 30, at most two proved equivalent | 28 killed, 2 proved equivalent at the ports | `make mutants` |
@@ -168,11 +168,9 @@ synth`, `make pnr`, `make gls`).
 
 The block is not yet release 1.0, because these are still open:
 
-- two random seeds (`top_random_growth_returns`, `top_random_owned_x4`) fail
-  and their cause has not been found, so a fault of the block is not ruled
-  out;
-- the random sweeps have not run on the 64-slot build in the simulator, nor
-  on any build in Verilator, on the final testbench;
+- two random runs (`top_random_marker_burst` and seed 58 of the sweep, kept
+  as `top_random_unplaced`) fail in Verilator and their cause has not been
+  found, so a fault of the block is not ruled out;
 - `make model` fails, because the containment model runs past its time
   limit.
 
@@ -198,13 +196,13 @@ Each line is a weakness that is known and not yet fixed.
   deskew*, the model kept a switch window open across a reset of the block,
   allowed no growth under limits committed while the block was in sync, and
   mixed the grants of two sync periods when the block fenced again right
-  after leaving sync. All six pass in the simulator after the fixes. They stay in the known-failing list until they pass in Verilator on
-  the final testbench.
-- The sweeps are not complete. `make regress` ran 200 seeds of the default
-  build and 100 of the 4-lane build in the simulator, the 64-slot build was
-  not swept on the final testbench, and in Verilator only 31 of 200 seeds
-  ran, on a testbench before the model's last limit-timing fixes (seeds 4 and
-  27 failed its credit-return check there, not yet rerun).
+  after leaving sync. All six pass in both simulators after the fixes.
+- `top_random_marker_burst` (seed 6) and `top_random_unplaced` (seed 58 of
+  the Verilator sweep) pass in the simulator and fail in Verilator. Block
+  flits of each run could not be placed on the transmit pins by the model,
+  which stopped the credit-return check for the only activation of the run.
+  Why those flits could not be placed has not been analysed, so a fault of
+  the block is not ruled out.
 - Two bad markers in a row on a lane of a new map, at the marker before the
   switch and at the one that carries the map, hold its adoption back by one
   to three marker periods (at most 1,110 cycles, *Lane framing and deskew*),
