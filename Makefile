@@ -279,7 +279,7 @@ $(GLS_DIR)/%/status: FORCE
 	  || { echo "error: $$name is not a test of the synthesized build $(SYNTH_BUILD)" >&2; exit 1; }
 	@rm -rf $(@D); mkdir -p $(@D)
 	@rc=0; start=$$(date +%s); \
-	timeout $(GLS_TIMEOUT) $(call gls_run,$(CELL_MODELS),$(call gls_sources,$(call test_name,$*)),$($(call test_name,$*).top),$(notdir $*),$(call run_args,$(@D),$(call test_name,$*)) +check_known) \
+	timeout $(GLS_TIMEOUT) $(call gls_run,$(CELL_MODELS),$(call gls_sources,$(call test_name,$*)),$($(call test_name,$*).top),$(notdir $*),$(call run_args,$(@D),$(call test_name,$*))) \
 	  > $(@D)/sim.log 2>&1 || rc=$$?; \
 	echo $$(($$(date +%s) - start)) > $(@D)/seconds; \
 	$(call judge,$(@D)/sim.log,$(SIM_CHECK_PATTERN)) > $@

@@ -583,9 +583,9 @@ checks run in every test. The list below gives what each test adds.
      - reset is released from unknown state, then bring-up, an APB read and
        30 host slots; every control output (valid and ready of both media
        streams, the commit port, ``viral_o``, ``irq_o``, ``pready_o``,
-       ``pslverr_o`` and ``phy_tx_elec_idle_o``) must be known, neither X nor
-       Z, at every falling edge after reset. Other tests turn the same check
-       on with ``+check_known``
+       ``pslverr_o`` and ``phy_tx_elec_idle_o``) and the transmit lanes must
+       be known, neither X nor Z, at every falling edge after reset. The same
+       check runs in every test
    * - ``flush_stall``
      - the media model stalls behind each flush until it is committed
        (finding R5) with no deadlock
@@ -1524,7 +1524,7 @@ Gate-level runs
 netlist that ``make synth`` wrote for the default build, outside CI. The
 netlist is simulated with the platform's standard-cell models and the
 register-file models of ``rtl/macros``, every register starting unknown, with
-delays and timing checks off and ``+check_known`` set. The testbench is
+delays and timing checks off. The testbench is
 compiled with ``FER_GATE_LEVEL``, which only leaves the parameters off the
 instance of the block, because it never refers into the block's hierarchy.
 A run is judged as in ``make test``. A missing or stale netlist, or a missing

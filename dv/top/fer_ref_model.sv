@@ -1185,9 +1185,9 @@ module fer_ref_model
     cycle <= cycle + 1;
 
     if (!rst_n) begin
-      if (req_valid) fail("request stream valid in reset");
-      if (rsp_ready) fail("response stream ready in reset");
-      if (commit_valid) fail("commit valid in reset");
+      if (req_valid !== 1'b0) fail("request stream valid not low in reset");
+      if (rsp_ready !== 1'b0) fail("response stream ready not low in reset");
+      if (commit_valid !== 1'b0) fail("commit valid not low in reset");
     end
 
     // request stream

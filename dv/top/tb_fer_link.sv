@@ -249,25 +249,21 @@ module tb_fer_link #(
     end
   end
 
-  // set by +check_known or by the test
-  bit check_known;
   int unknown_cycles;
 
   // The checks of known outputs follow the tests, because processes declared
   // ahead of them would change the random streams of every seed.
   `include "tests.svh"
 
-  // control outputs known once reset has ended, from the first falling edge
-  // after its release
-  initial begin
-    check_known = $test$plusargs("check_known");
-    unknown_cycles = 0;
-  end
+  // control outputs and transmit lanes known once reset has ended, from the
+  // first falling edge after its release
+  initial unknown_cycles = 0;
 
   always @(negedge clk) begin
-    if (check_known && rst_n === 1'b1) begin
-      logic [9:0] unknown;
+    if (rst_n === 1'b1) begin
+      logic [10:0] unknown;
       unknown = {
+        $isunknown(phy_tx_data),
         $isunknown(media_req_valid),
         $isunknown(media_rsp_ready),
         $isunknown(commit_valid),
@@ -283,8 +279,9 @@ module tb_fer_link #(
         unknown_cycles++;
         if (unknown_cycles <= 10)
           fail($sformatf(
-               "unknown control output at cycle %0d: media_req_valid %b, media_rsp_ready %b, commit_valid %b, commit_fence %b, commit_cold %b, viral %b, irq %b, pready %b, pslverr %b, phy_tx_elec_idle %b",
+               "unknown output at cycle %0d: phy_tx_data known %b, media_req_valid %b, media_rsp_ready %b, commit_valid %b, commit_fence %b, commit_cold %b, viral %b, irq %b, pready %b, pslverr %b, phy_tx_elec_idle %b",
                u_timing.cycle,
+               !unknown[10],
                media_req_valid,
                media_rsp_ready,
                commit_valid,

@@ -526,7 +526,6 @@ endtask
 // known from then on through bring-up, a register access and a short burst
 // of traffic.
 task automatic test_reset_known();
-  check_known = 1'b1;
   wait_link_up("reset known");
   apb_check(RegId, IdValue);
   host_traffic_on = 1'b1;
