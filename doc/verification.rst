@@ -234,9 +234,10 @@ same number.
        ``rx_verdicts``, ``rx_corrected_symbols``, ``rx_corrected_per_lane``
      - counters
    * - ``switches``, ``switch_rejects``, ``recoveries``, ``lock_losses``,
-       ``partner_errors``
-     - counters; ``partner_errors`` counts markers with a wrong logical lane
-       and resync messages whose next sequence is not their own plus one
+       ``partner_errors``, ``message_errors``
+     - counters; ``partner_errors`` counts markers with a wrong logical lane,
+       and ``message_errors`` resync messages whose next sequence is not their
+       own plus one
    * - ``cycle``
      - rising edges of ``clk`` since time zero; a word is stamped with the edge
        at which it was sampled, which is the time base of the queues
@@ -1090,6 +1091,8 @@ Further checks catch what no invariant names. Every episode of either side
 must start within 3,000 cycles of a fault or of the end of the last episode.
 Every switch at the host must end within 8,000 cycles of its start or of the
 last fault. Once idle, ``LINK_STATUS`` must show no switch or repartition.
+A run in which the host came up again after an episode or a reset must have
+compared the poisoned slots at least once.
 
 The covergroup ``mix_cg`` samples each applied event with the link state and
 width: bring-up (from reset until ``viral_o`` first falls), active,

@@ -13,7 +13,6 @@ fer_tb_pkg::sent_flit_t sent_by_seq[SeqSpace];
 longint tx_cycle_q[$];
 logic [7:0] rx_map;
 logic [7:0] tx_map;
-bit credit_checks_on;
 bit switch_watch;
 logic [7:0] switch_target;
 longint grant_cycle;
@@ -197,7 +196,7 @@ always @(negedge clk) begin
     slot_seen++;
   end
 
-  if (credit_checks_on && host_active() && (becoming_active || (rst_n && !viral))) begin
+  if (host_active() && (becoming_active || (rst_n && !viral))) begin
     int credits[NumClasses];
     host_credits(credits);
     u_model.check_credits(credits, becoming_active);
@@ -452,6 +451,7 @@ task automatic finish_test();
            u_model.credit_checks);
   $display("summary: %0d response slots discarded, %0d lost at episode edges",
            u_model.discarded_rsp, u_model.lost_rsp);
+  report_checks();
   if (errors == 0 && u_model.errors == 0 && u_apb.errors == 0 && u_invariant.errors == 0)
     $display("TEST PASSED");
   else
@@ -465,6 +465,36 @@ task automatic finish_test();
     );
   $finish;
 endtask
+
+// What each checker compared in the run. A run in which the link came up
+// must have run the credit checks of both directions, and every fence the
+// model saw must also have been bounded by the invariant monitor.
+function automatic void report_checks();
+  $display("checks: %0d request slots, %0d host slots, %0d commit tokens, %0d fences bounded",
+           u_model.delivered, u_model.received_host, u_model.tokens, u_invariant.fences_checked);
+  $display("checks: %0d host credit, %0d block credit and %0d balance checks, %0d TX_CREDIT reads",
+           u_model.credit_checks, u_invariant.credit_checks, u_invariant.balance_checks,
+           u_invariant.credit_reads);
+  $display("checks: %0d partner marker errors (%0d markers hit by bursts), %0d message errors",
+           u_host.partner_errors, u_to_host.markers_hit, u_host.message_errors);
+  if (u_model.host_activation > 0)
+    check(u_model.credit_checks > 0 && u_invariant.credit_checks > 0
+            && u_invariant.balance_checks > 0, "the link came up but a credit check never ran");
+  check(u_model.fences == 0 || u_invariant.fences_checked > 0,
+        "fences were accepted but the invariant monitor bounded none");
+  check(u_host.message_errors == 0, $sformatf(
+        "%0d resync messages of the block gave a next sequence other than their own plus one",
+        u_host.message_errors));
+
+  // A burst can leave a marker with a good check byte and a wrong lane.
+  if (u_to_host.markers_hit == 0)
+    check(u_host.partner_errors == 0, $sformatf(
+          "%0d markers of the block gave another logical lane than the lane's rank in the map",
+          u_host.partner_errors));
+  else if (u_host.partner_errors > 0)
+    $display("note: marker lane check not applied, %0d markers were hit by bursts",
+             u_to_host.markers_hit);
+endfunction
 
 // tests
 
@@ -1139,7 +1169,6 @@ initial begin
   slot_seen = 0;
   rx_map = FullMap;
   tx_map = FullMap;
-  credit_checks_on = 1'b1;
   switch_watch = 1'b0;
   grant_cycle = -1;
   module_switch_cycle = -1;

@@ -96,6 +96,7 @@ bit mix_host_active_q;
 int mix_poisoned_seen;
 int mix_dropped_seen;
 int mix_poison_checks;
+int mix_activations_before;
 int mix_resets;
 int mix_resets_with_words;
 bit mix_stuck[8];
@@ -373,7 +374,6 @@ always @(negedge clk) begin
 
     if (mix_dump_due) begin
       mix_dump_due = 1'b0;
-  mix_poison_due = 1'b0;
       fork
         begin
           mix_apb_take();
@@ -964,6 +964,7 @@ task automatic test_random_mix();
   mix_host_active_q = host_active();
   mix_poisoned_seen = u_host.poisoned_q.size();
   mix_dropped_seen = u_model.dropped_meta.size();
+  mix_activations_before = u_model.host_activation;
   mix_apb_take();
   mix_program();
   mix_apb_give();
@@ -1151,6 +1152,8 @@ task automatic mix_report();
            u_model.return_checks, u_model.returns_unplaced);
   check(u_model.credit_checks > 0 && u_invariant.credit_checks > 0
           && u_invariant.balance_checks > 0 && u_model.return_checks > 0, "no credit check ran");
+  check(mix_poison_checks > 0 || u_model.host_activation == mix_activations_before,
+        "the host came up again in the mix, but poisoning was never compared");
   check(mix_resets == 0 || mix_resets_with_words > 0, $sformatf(
         "no reset of %0d had words on the receive lanes in its first cycle", mix_resets));
 endtask
@@ -1187,6 +1190,7 @@ initial begin
   mix_poisoned_seen = 0;
   mix_dropped_seen = 0;
   mix_poison_checks = 0;
+  mix_activations_before = 0;
   mix_resets = 0;
   mix_resets_with_words = 0;
   mix_dump_due = 1'b0;

@@ -56,7 +56,9 @@ module fer_host_bfm
   int unsigned lock_losses;
   string last_trigger;
   bit verbose;
+  // markers naming another lane, and resync messages with a wrong next sequence
   int unsigned partner_errors;
+  int unsigned message_errors;
 
   // queues seen by the tests
   slot_t rx_slot_q[$];
@@ -1055,7 +1057,7 @@ module fer_host_bfm
   task automatic hold_message(input flit_t flit);
     resync_t message = get_resync(flit);
     header_t header = get_header(flit);
-    if (message.next_seq != seq_t'(header.seq + 1'b1)) partner_errors++;
+    if (message.next_seq != seq_t'(header.seq + 1'b1)) message_errors++;
     held = 1'b1;
     partner_next = message.next_seq;
     partner_cold = message.cold_start;

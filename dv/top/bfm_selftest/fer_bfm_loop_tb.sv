@@ -409,8 +409,9 @@ module fer_bfm_loop_tb
       recovery_case("lane recovery", 2);
     end
 
-    if (u_host_a.partner_errors != 0 || u_host_b.partner_errors != 0)
-      fail("partner message errors counted");
+    if (u_host_a.partner_errors != 0 || u_host_b.partner_errors != 0
+        || u_host_a.message_errors != 0 || u_host_b.message_errors != 0)
+      fail("partner marker or message errors counted");
     if (script == "") fail("code check: no +code_check script given");
     else check_code(build_dir, script);
 
