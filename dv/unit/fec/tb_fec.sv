@@ -199,7 +199,7 @@ module tb_fec;
       enc_next_idx = 0;
       enc_took = 1'b0;
     end else if (enc_beat_valid && enc_beat_ready) begin
-      if (enc_beat_idx != BeatIdxW'(enc_next_idx)) begin
+      if (enc_beat_idx !== BeatIdxW'(enc_next_idx)) begin
         fail($sformatf("encoder beat %0d, expected %0d", enc_beat_idx, enc_next_idx));
       end
       if (enc_strict && enc_took && cycle != enc_last_take + 1) begin
@@ -212,7 +212,7 @@ module tb_fec;
       if (enc_beat_idx == BeatIdxW'(BeatsPerFlit - 1)) begin
         if (enc_expected.size() == 0) begin
           fail("encoder flit without a flit sent");
-        end else if (FlitBits'(enc_beats) != enc_expected[0]) begin
+        end else if (FlitBits'(enc_beats) !== enc_expected[0]) begin
           fail($sformatf(
                "encoder flit %0d differs from galois\n got  %h\n want %h",
                enc_checked,
@@ -276,6 +276,12 @@ module tb_fec;
     wait (dec_expected.size() == 0);
   endtask
 
+  // handshakes known out of reset
+  always @(posedge clk) begin
+    if (rst_n && $isunknown({enc_flit_ready, enc_beat_valid, dec_flit_valid}))
+      fail("an encoder or decoder handshake output is unknown");
+  end
+
   // decoder results against the generator, at a fixed latency
   always @(posedge clk) begin
     if (rst_n && dec_beat_valid && dec_beat_idx == BeatIdxW'(BeatsPerFlit - 1)) begin
@@ -297,11 +303,11 @@ module tb_fec;
         if (cycle != beat_cycle + DecLatency) begin
           fail($sformatf("decoder flit %0d after %0d cycles", dec_checked, cycle - beat_cycle));
         end
-        if (dec_flit_data != want.flit) begin
+        if (dec_flit_data !== want.flit) begin
           fail($sformatf(
                "decoder flit %0d data\n got  %h\n want %h", dec_checked, dec_flit_data, want.flit));
         end
-        if (dec_uncorrectable != want.uncorrectable) begin
+        if (dec_uncorrectable !== want.uncorrectable) begin
           fail($sformatf(
                "decoder flit %0d uncorrectable %0b, want %0b",
                dec_checked,
@@ -309,7 +315,7 @@ module tb_fec;
                want.uncorrectable
                ));
         end
-        if (dec_report != want.report) begin
+        if (dec_report !== want.report) begin
           fail($sformatf(
                "decoder flit %0d report\n got  %h\n want %h", dec_checked, dec_report, want.report
                ));

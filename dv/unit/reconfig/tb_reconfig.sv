@@ -291,12 +291,14 @@ module tb_reconfig;
 
   // the window counts against the model, before every verdict
   bit window_check_on;
+  int window_checks;
 
   always @(negedge clk) begin
     if (rst_n && window_check_on && cycle == last_verdict_cycle + 3) begin
+      window_checks++;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         check(
-            int'(u_dut.u_health.window[lane]) == model_window(lane), $sformatf(
+            u_dut.u_health.window[lane] === model_window(lane), $sformatf(
             "lane %0d window %0d, model %0d", lane, u_dut.u_health.window[lane], model_window(lane)
             ));
       end
@@ -1480,6 +1482,7 @@ module tb_reconfig;
   initial begin
     errors = 0;
     checks = 0;
+    window_checks = 0;
     rst_n  = 1'b0;
     test_windows();
     test_threshold();
@@ -1495,7 +1498,9 @@ module tb_reconfig;
     test_recovery();
     test_lock_bound();
     $display("x8 to x4 from grant to done: at most %0d cycles", worst_degrade);
-    $display("%0d checks, %0d errors", checks, errors);
+    $display("%0d checks, %0d errors, windows compared before %0d verdicts", checks, errors,
+             window_checks);
+    if (window_checks == 0) check(1'b0, "the windows were never compared with the model");
     if (errors == 0 && checks > 100) $display("TEST PASSED");
     else $error("reconfiguration unit test failed");
     $finish;

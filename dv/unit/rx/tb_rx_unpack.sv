@@ -171,8 +171,8 @@ module tb_rx_unpack #(
 
     // credit outputs
     for (int c = 0; c < NumClasses; c++) begin
-      if (int'(class_room[c]) != room[c] || int'(return_pending[c]) != pending[c]
-          || int'(resync_grant[c]) != grant[c]) begin
+      if (class_room[c] !== room[c] || return_pending[c] !== pending[c]
+          || resync_grant[c] !== grant[c]) begin
         fail($sformatf(
              "class %0d: room %0d pending %0d grant %0d, model %0d %0d %0d",
              c,

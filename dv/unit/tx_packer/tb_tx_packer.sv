@@ -487,6 +487,12 @@ module tb_tx_packer;
     rst_n = 1'b1;
   endtask
 
+  // handshakes and events known out of reset
+  always @(posedge clk) begin
+    if (rst_n && $isunknown({media_rsp_ready, flit_valid, flit_sent, return_take}))
+      fail("a handshake or event output is unknown");
+  end
+
   // A counter of discarded slots samples discarded_o at the clock edge, so the
   // pulse is checked there too, from the first edge after reset.
   logic slot_discarded_q;
