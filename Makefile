@@ -95,7 +95,8 @@ run_args = +build_dir=$(1) $($(2).args)
 
 # A run passes only on a zero exit, no failed check in its log and the line
 # TEST PASSED. The verdict goes into its status file, so one failing run
-# never stops the others.
+# never stops the others. A run listed as known failing is excused only when
+# a check failed, never when it crashed, timed out or did not build.
 judge = if [ $$rc -eq 124 ]; then echo timeout; \
   elif grep -Eq '$(or $(2),$(CHECK_PATTERN))' $(1); then echo check; \
   elif [ $$rc -ne 0 ]; then echo error; \
@@ -116,7 +117,7 @@ test: $(ALL_RUNS)
 	  if [ "$$result" = pass ]; then passed=$$((passed + 1)); \
 	    [ $$known = no ] || echo "PASS $$run, listed as known failing"; \
 	  else failed=$$((failed + 1)); \
-	    if [ $$known = yes ]; then echo "FAIL $$run ($$result), known failing"; \
+	    if [ $$known = yes ] && [ "$$result" = check ]; then echo "FAIL $$run ($$result), known failing"; \
 	    else unexpected=$$((unexpected + 1)); echo "FAIL $$run ($$result), see $${status%/status}"; fi; \
 	  fi; \
 	done; \
