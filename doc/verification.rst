@@ -41,6 +41,27 @@ commit token, and the test reached its end. A cycle watchdog (400,000 cycles
 unless ``+watchdog=`` says otherwise) ends a run that hangs with a fatal
 error.
 
+Every run also reports what its checkers compared, in lines that begin with
+``checks:``. They give the slots compared on the request stream and toward
+the host, the commit tokens, the fences bounded by the invariant monitor, the
+credit checks of each direction, the ``TX_CREDIT`` reads and the protocol
+faults that the host model counted in the block's markers and resync
+messages. A run fails when a check that it depends on never ran. A run in
+which the link came up must have checked the host's credits, the block's
+transmit credits and the balance toward the host at least once, and a run
+with an accepted fence must have bounded it. A resync message whose next
+sequence is not its own plus one always fails the run. A marker with another
+logical lane than the lane's rank in the map fails it too, unless a burst hit
+a marker toward the host, which can leave a wrong lane number behind a good
+check byte. The control outputs and the transmit lanes must be known from the
+end of every reset, so that an unknown valid or ready can neither pass a
+comparison nor skip it, and payloads are compared with ``!==``. The random mix
+adds its own end-of-run conditions (Random mixed events). The unit
+testbenches print their counts, and those driven by random stimulus fail when
+too few items were compared. ``make test`` excuses a run listed in
+``dv/known_failing.txt`` only when it failed by a check. A crash, a time-out
+or a build error of such a run still fails the target.
+
 Host BFM and channel
 --------------------
 
