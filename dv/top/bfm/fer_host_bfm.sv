@@ -18,6 +18,7 @@ module fer_host_bfm
 
   localparam bit [7:0] FullMap = 8'((1 << NUM_LANES) - 1);
   localparam int LostLockMarkers = 3;
+  localparam int DeskewWords = 8;
   localparam int EpochWindow = 64;
   localparam int OldSlotDistance = SeqModulus / 2;
   localparam int MaxReturn = 255;
@@ -891,13 +892,31 @@ module fer_host_bfm
     return 1'b1;
   endfunction
 
+  // A map is adopted at the boundary of the markers that carried it, while
+  // the start words of that period are still in the deskew FIFOs of its
+  // lanes or yet to come.
+  function automatic bit start_words_kept(bit [7:0] map);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      bit kept = 1'b0;
+      if (!map[lane] || lane_epoch[lane] != global_epoch || lane_position[lane] == 0) continue;
+      if (lane_position[lane] > DeskewWords) return 1'b0;
+      for (int index = 0; index < lane_q[lane].size(); index++)
+      if (lane_q[lane][index].epoch == global_epoch && lane_q[lane][index].index == 0) begin
+        kept = 1'b1;
+        break;
+      end
+      if (!kept) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task automatic assemble_step();
     if (!aligned) begin
       bit [7:0] map = agreed_map();
       if (map == 0) return;
       aligned = 1'b1;
       adopted = 1'b1;
-      align_epoch = global_epoch + 1;
+      align_epoch = start_words_kept(map) ? global_epoch : global_epoch + 1;
       align_index = 0;
       rx_map = map;
       rx_flit_word = 0;
