@@ -1254,6 +1254,7 @@ initial begin
     "bring_die_adopt": test_bring_die_adopt();
     "bring_short": test_bring_short();
     "bring_short_tx": test_bring_short_tx();
+    "bring_block_reset": test_bring_block_reset();
     "switch_dropped": test_switch_dropped();
     "marker_pair": test_marker_pair();
     default: run_protocol_test();

@@ -619,3 +619,95 @@ task automatic mix_dead_lane_end(int lane);
   u_to_module.release_lane(lane);
   mix_disturb(u_timing.cycle + MixLaneFaultReach);
 endtask
+
+// Reset of the block alone while the host sends on an x4 map, with a lane of
+// that map dead toward the block from the reset. The host keeps its map, so
+// the block locks on x4 markers, counts the lane lost after the lock bound
+// and asks the host for a map without it. The reset ends at the data word of
+// the host's marker period given by +reset_phase.
+localparam logic [7:0] BlockResetHostMap = 8'h0F;
+localparam int BlockResetDeadLane = 2;
+localparam int BlockResetWait = 2 * BringActiveBound;
+
+// data words the host has sent since its last marker, from its last flit
+// started
+function automatic int host_marker_phase();
+  fer_tb_pkg::sent_flit_t started;
+  int words;
+  int period;
+  longint marker;
+  started = u_host.tx_started;
+  words   = fer_tb_pkg::FlitBytes / (8 * $countones(started.map));
+  period  = 1 + fer_tb_pkg::FlitsPerMarker * words;
+  marker  = longint'(started.first_word) - longint'(started.position * words) - 1;
+  return int'((longint'(u_host.tx_words_taken) - marker - 1) % period);
+endfunction
+
+task automatic test_bring_block_reset();
+  logic [7:0] dark;
+  int phase;
+  int period;
+  int cold_before;
+  longint took;
+  logic [31:0] recoveries;
+  dark = 8'(1 << BlockResetDeadLane);
+  period = 1 +
+      fer_tb_pkg::FlitsPerMarker * fer_tb_pkg::FlitBytes / (8 * $countones(BlockResetHostMap));
+  if (!$value$plusargs("reset_phase=%d", phase)) phase = -1;
+  if (phase < 0 || phase >= period - 1) begin
+    fail($sformatf("+reset_phase=%0d is not a data word of the host's marker period", phase));
+    return;
+  end
+  wait_link_up("block reset on x4");
+  full_load();
+  cycles(1000);
+  switch_untimed(BlockResetHostMap);
+  cycles(1000);
+
+  // The block's reset darkens every lane toward the host. A recovery request
+  // of the host's own would switch the block's transmitter to x4 as well,
+  // which is not the case measured here.
+  u_host.recovery_delay = 0;
+  cold_before = u_model.cold_fences;
+  u_media.set_request_pace(PaceAlways);
+  u_media.set_response_pace(PaceAlways);
+  rst_n <= 1'b0;
+  u_to_module.kill_lane(BlockResetDeadLane);
+  cycles(4);
+  while (host_marker_phase() != phase) tick();
+  check(u_host.tx_map == BlockResetHostMap, $sformatf(
+        "host sends on %b at the block's reset", u_host.tx_map));
+  rst_n <= 1'b1;
+  bring_release_cycle = u_timing.cycle;
+  measure("host_marker_phase_words", phase);
+
+  // measured past the bound, so that a miss still gives its figure
+  took = -1;
+  while (!(host_active() && !viral) && u_timing.cycle - bring_release_cycle <= BlockResetWait)
+    tick();
+  if (host_active() && !viral) took = u_timing.cycle - bring_release_cycle;
+  measure("reset_to_active_cycles", took);
+  check(took >= 0, $sformatf(
+        "link not active %0d cycles after the block's reset (host %s)",
+        BlockResetWait,
+        u_host.state.name()
+        ));
+  if (took < 0) return;
+  check(took <= BringActiveBound, $sformatf(
+        "link active %0d cycles after the block's reset at host marker phase %0d, the limit is %0d",
+        took,
+        phase,
+        BringActiveBound
+        ));
+  check(u_model.cold_fences == cold_before + 1, $sformatf(
+        "%0d cold fences at the block's reset", u_model.cold_fences - cold_before));
+  check_bring_maps(dark, '0, "block reset on x4");
+  check_lane_status(dark, '0, 1'b0, "block reset on x4");
+  check_irq_status(IrqLaneLost | IrqLanesShort | IrqLinkUp, IrqLaneLost | IrqLinkUp,
+                   "block reset on x4");
+  apb_read(RegCountRecovery, recoveries);
+  check(recoveries == 1, $sformatf("%0d recovery remaps counted since the reset", recoveries));
+  bring_traffic("block reset on x4");
+  bring_release_all(dark, '0, "block reset on x4");
+  bring_traffic("block reset on x4, back at x8");
+endtask

@@ -102,6 +102,12 @@ $(eval $(call top_test,top_bring_short_x4,bring_short,1,4,128))
 top_bring_short_x4.args += +dead_rx=04
 $(eval $(call top_test,top_bring_short_tx,bring_short_tx,1,8,128))
 top_bring_short_tx.args += +dead_tx=76
+# reset of the block alone with the host on 0x0f and lane 2 dead toward the
+# block, one test for each data word of the host's marker period at which the
+# reset ends (2 gave the longest bring-up of a sweep of the period)
+BLOCK_RESET_PHASES := 0 2 64 128 192 256 320 384 448
+$(foreach p,$(BLOCK_RESET_PHASES),$(eval $(call top_test,top_bring_block_reset_$(p),bring_block_reset,1,8,128)))
+$(foreach p,$(BLOCK_RESET_PHASES),$(eval top_bring_block_reset_$(p).args += +reset_phase=$(p)))
 $(eval $(call top_test,top_switch_dropped,switch_dropped,1,8,128))
 $(eval $(call top_test,top_marker_pair,marker_pair,1 2,8,128))
 $(eval $(call top_test,top_random_mix,random_mix,3 4 6 7 8 9,8,128))
