@@ -75,7 +75,10 @@ Receive
    on a lane of that map, its logical lane matches. Markers that arrive within
    64 cycles of each other on different lanes start the same marker period,
    which removes the skew. The receive map is taken from the markers once
-   every lane of it is locked and carries it, and from then on at every period.
+   every lane of it is locked and carries it. It applies from the first word
+   after those markers when no lane of the map has received more than 8 data
+   words since its marker, as in the block's deskew FIFOs, and otherwise from
+   the next marker. From then on it is taken at every period.
    A lane whose marker is bad after a good one is stale: it agrees with any
    map, offers none, and takes the map and spacing of the period in which
    the reader starts, so a burst on the marker that carries a new map costs
@@ -786,12 +789,15 @@ The bring-up tests keep lanes dark from before reset: dead (block lock low
 and electrical idle high, ``+dead_rx=`` and ``+dead_tx=``) or silent (valid
 low with block lock high, ``+silent_rx=``), each a hex mask of physical
 lanes, toward the block (``rx``) or toward the host (``tx``). Their test names
-begin with ``bring_``, so both resets end in the same cycle, as the
-specification's bring-up figure assumes, and the host asks for recovery after
-512 cycles, as the block does, and before its first adoption after the lock
-bound. Each run measures the cycles from the first rising edge out of reset to
-the first falling edge at which the block has ``viral_o`` low and the host is
-active (``reset_to_active_cycles``). The maps each side comes up on are
+begin with ``bring_``, so both resets end in the same cycle, and the host asks
+for recovery after 512 cycles, as the block does, and before its first
+adoption after the lock bound. The specification's bring-up figure asks only
+that the host leaves reset no later than the block, which also holds when the
+block alone is reset while the host runs. The ``bring_block_reset`` tests
+measure that case with the host on an x4 map. Each run measures the cycles
+from the first rising edge out of the block's reset to the first falling edge
+at which the block has ``viral_o`` low and the host is active
+(``reset_to_active_cycles``). The maps each side comes up on are
 predicted by the reference model from the lanes that locked: all of them, or
 else the four lowest-numbered, which is the choice of lane health while every
 window count is zero.
@@ -850,6 +856,19 @@ window count is zero.
        in sync with the resync time-out as its first cause and in
        ``IRQ_STATUS``, and its lane status is clear. Lane 1 is then released,
        the host asks for 0x8B, and the link comes up with no reset
+   * - ``bring_block_reset_N``
+     - the link comes up and is switched to 0x0F under full load, then the
+       block alone is reset, and lane 2 toward the block is dead from that
+       reset on. The host keeps sending on 0x0F with no recovery delay of
+       its own, and the reset ends when the host has sent ``N`` data words
+       (``+reset_phase=``) since its last marker. The block locks on the
+       host's x4 markers, counts lane 2 lost after the lock bound and asks
+       for 0x1B, which the host answers at its next marker. The link must be
+       active within 3,600 cycles with one cold fence, the block receiving
+       on 0x1B and sending on 0xFF, lane 2 shown as never locked and one
+       recovery counted. Traffic then runs, the lane is released and
+       software takes the link back to x8.
+       The test waits up to 7,200 cycles, so that a miss is measured
    * - ``switch_dropped``
      - ``EVENT_STATUS.SWITCH_DROPPED`` stays clear for software requests
        refused for their map (the maps in use, three lanes) or for the link
@@ -874,13 +893,21 @@ window count is zero.
 
 Every ``bring_`` test and ``switch_dropped`` run on the default build and
 seed 1, except ``bring_short_x4`` on the 4-lane build, and ``marker_pair``
-runs on seeds 1 and 2. The random mixed-event test also
+runs on seeds 1 and 2. ``bring_block_reset`` runs at the host marker phases
+0, 2, 64, 128, 192, 256, 320, 384 and 448 (``BLOCK_RESET_PHASES`` in the test
+list). The random mixed-event test also
 keeps a receive lane dead from every other reset (see ``MixReset`` below).
 
 ``make test`` and ``make test SIM=verilator`` ran these tests on the design
 with the lock bound, the lane status and the dropped-switch flag, and every
-run passed in both simulators with the same figures, given below. Each
-``reset_to_active_cycles`` counts from the first rising edge out of reset.
+run passed in both simulators. With the host model's adoption at the marker
+that carries the map, the ``bring_`` tests were run again in both simulators
+and ``switch_dropped`` and ``marker_pair`` in the simulator. Every run passed
+with the same figures in both, given below, except three phases of
+``bring_block_reset``, which miss the 3,600 cycles (see below). Verilator
+stops a run at its first failed check, so the later checks of those three
+ran in the simulator only. Each ``reset_to_active_cycles`` counts from the
+first rising edge out of the block's reset.
 
 .. list-table::
    :header-rows: 1
@@ -896,7 +923,7 @@ run passed in both simulators with the same figures, given below. Each
      - at most 3,600
    * - the same, lane toward the host dead, and one lane dead each way
      - ``bring_dead_tx5``, ``bring_dead_both``
-     - 3,323 and 3,326 cycles
+     - 2,784 and 2,792 cycles
      - at most 3,600
    * - the same, lane dead after its first marker
      - ``bring_die_adopt``
@@ -908,14 +935,33 @@ run passed in both simulators with the same figures, given below. Each
      - no figure
    * - relock of enough lanes to the link active
      - ``bring_short``, ``bring_short_x4``, ``bring_short_tx``
-     - 907, 905 and 1,568 cycles
+     - 907, 905 and 1,029 cycles
      - no figure
+   * - end of reset of the block alone to the link active, host on 0x0F,
+       lane 2 toward the block dead from the reset
+     - ``bring_block_reset_N`` at the nine phases above
+     - 3,336 (phase 0), 3,881 (2), 3,815 (64), 3,199 (128), 3,131 (192),
+       3,610 (256), 3,542 (320), 2,927 (384) and 2,858 (448) cycles
+     - at most 3,600, missed at phases 2, 64 and 256
    * - new map adopted after two bad markers, from the switch marker on the
        last lane
      - ``marker_pair``
      - 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) cycles on both
        seeds, one episode each
      - within 1,110
+
+``bring_block_reset_2``, ``bring_block_reset_64`` and ``bring_block_reset_256``
+miss the specification's 3,600 cycles and are listed as known failing. Every
+other check of those runs passed. The time after the reset is the lock on two
+x4 markers of the host, the lock bound of 2,048 cycles, the wait for the
+block's next x8 marker, which carries the recovery request, the wait for the
+host's next x4 marker, which carries the answer, and the handshake. The three
+waits for a marker depend on the host's marker phase. A sweep outside CI, ``make test`` with
+``BLOCK_RESET_PHASES`` set to 65 phases (0 to 15, 16 to 496 in steps of 16,
+241 to 255, 497, 505 and 511) and ``TESTS_ONLY`` naming the matching tests,
+gave 2,806 to 3,881 cycles in the simulator. Of the phases run, those from 2
+to 112 and from 244 to 256 missed 3,600, about a quarter of the period. No
+directed test measures a reset of the block alone with the host on x8.
 
 Random mixed events
 -------------------
@@ -1676,7 +1722,11 @@ specification* requires. In the simulator every run passed except
 ``top_random_credit_excess``, which is listed as known failing. The runs that
 fail in Verilator are listed as known failing with that reason. The figures
 below come from the simulator's runs, and the latencies were the same in
-Verilator.
+Verilator. Once the host model adopted a map at the marker that carries it,
+``make test`` ran again in the simulator, 227 runs with the
+``bring_block_reset`` tests. Every run passed except three phases of
+``bring_block_reset``, which are listed as known failing, and of the figures
+below only those of ``recovery`` and ``recovery_x4`` changed.
 
 .. list-table::
    :header-rows: 1
@@ -1715,7 +1765,7 @@ Verilator.
      - within 1,000 for x8 to x4
    * - stuck lane to the link active on the recovery map
      - ``recovery``, ``recovery_x4``
-     - 1,869 and 3,046 cycles
+     - 1,322 and 2,499 cycles
      - no figure
 
 The tests of the protocol counterexamples and of the sync restart rule, from
