@@ -81,7 +81,6 @@ type
     held: boolean;
     ack_sent: boolean;
     partner_next: seq_t;
-    partner_ack: boolean;
     partner_grant: credits_t;
     credits: credits_t;
     owned: credits_t;
@@ -189,27 +188,36 @@ begin
   return n;
 end;
 
+function write_outstanding(): boolean;
+begin
+  return exists c: class_t do exists i: write_id_t do writes[c][i].view = V_OUT end end;
+end;
+
 -- containment entry
 
 procedure enter_contain(s: side_t; episode: episode_t);
 begin
   alias e: link[s] do
-    if e.state = ACTIVE & s = HOST then
+    if e.state = ACTIVE & s = HOST & write_outstanding() then
       e.stop_seq := e.tx_seq;
     end;
     e.state := CONTAIN;
     e.fence_wait := 0;
     damaged[1 - s] := false;
-    e.last_clean := prev_seq(e.rx_expected);
+    if s = MODULE & !e.cold then
+      e.last_clean := prev_seq(e.rx_expected);
+    end;
     e.episode := episode;
     e.held := false;
     e.ack_sent := false;
     undefine e.partner_next;
-    undefine e.partner_ack;
     undefine e.partner_grant;
     undefine e.credits;
     undefine e.frozen;
     undefine e.rx_expected;
+    for c: class_t do
+      e.pending[c] := 0;
+    end;
   end;
 end;
 
@@ -252,10 +260,13 @@ begin
                 assert w.state = W_DONE "write taken as persistent was not committed";
                 w.view := V_PERSIST;
               end;
+              undefine w.seq;
+              undefine w.old;
             end;
           end;
         end;
       end;
+      undefine e.stop_seq;
     end;
   end;
 end;
@@ -264,9 +275,10 @@ procedure leave_sync(s: side_t);
 begin
   alias e: link[s] do
     e.state := ACTIVE;
-    e.cold := false;
     if s = HOST then
       e.credits := e.partner_grant;
+    else
+      e.cold := false;
     end;
     e.rx_expected := e.partner_next;
     if !FREEZE_GRANT then
@@ -275,7 +287,6 @@ begin
     e.held := false;
     e.ack_sent := false;
     undefine e.partner_next;
-    undefine e.partner_ack;
     undefine e.partner_grant;
     undefine e.frozen;
     undefine e.last_clean;
@@ -304,7 +315,9 @@ begin
       e.fill := e.fill + 1;
       writes[f.slot_class][f.slot_id].state := W_BUFFER;
     end;
-    e.commit := true;
+    if s = MODULE then
+      e.commit := true;
+    end;
   end;
 end;
 
@@ -354,7 +367,6 @@ begin
         if f.episode = e.episode | !EPISODES then
           e.held := true;
           e.partner_next := next_seq(f.seq);
-          e.partner_ack := f.ack;
           if s = HOST then
             e.partner_grant := f.grant;
           end;
@@ -403,18 +415,22 @@ begin
     f.bad := false;
     f.slot_valid := false;
     if kind = CONTROL then
-      f.cold := e.cold;
-      if !e.cold then
-        f.last_clean := e.last_clean;
-      end;
       f.ack := e.held;
       f.episode := e.episode;
-      if FREEZE_GRANT then
-        f.grant := e.frozen;
-      else
-        f.grant := e.limit;
-      end;
       e.ack_sent := e.ack_sent | e.held;
+
+      -- the module has no writes of its own in the model, so it reads only the ack and episode of the host
+      if s = MODULE then
+        f.cold := e.cold;
+        if !e.cold then
+          f.last_clean := e.last_clean;
+        end;
+        if FREEZE_GRANT then
+          f.grant := e.frozen;
+        else
+          f.grant := e.limit;
+        end;
+      end;
     else
       for k: class_t do
         f.returns[k] := 0;
@@ -542,15 +558,12 @@ ruleset s: side_t do
     rule "flit corrupted"
       s = MODULE & i < wire[s].fill & faults < MAX_FAULTS & !wire[s].flits[i].bad
     ==>
-    var f: flit_t;
     begin
       faults := faults + 1;
       damaged[s] := true;
       drop_flit(wire[s].flits[i]);
-      f := wire[s].flits[i];
       undefine wire[s].flits[i];
       wire[s].flits[i].bad := true;
-      wire[s].flits[i].seq := f.seq;
     end;
 
     rule "flit lost"
@@ -644,7 +657,6 @@ begin
       undefine e;
       e.state := DRAIN;
       e.fence_wait := 0;
-      e.cold := true;
       e.tx_seq := 0;
       e.episode := 0;
       e.held := false;
@@ -662,6 +674,7 @@ begin
     wire[s].fill := 0;
     damaged[s] := false;
   end;
+  link[MODULE].cold := true;
   for c: class_t do
     delivered[c] := 0;
     for i: write_id_t do
