@@ -32,7 +32,6 @@ type
 var
   state: state_t;
   expected: seq_t;
-  last_clean: seq_t;
   gap: 0..FLIT_CYCLES;
   tx_phase: 0..FLIT_CYCLES-1;
   triggers: 0..MAX_TRIGGERS;
@@ -51,7 +50,6 @@ var
   partner_credits: credits_t;
 
   commit_valid: boolean;
-  commit_seq: seq_t;
   fence_valid: boolean;
 
 function staged_count(c: class_t): count_t;
@@ -107,6 +105,7 @@ begin
 end;
 
 procedure enter_contain();
+var last_clean: seq_t;
 begin
   state := CONTAIN;
   last_clean := (expected + SEQ_MOD - 1) % SEQ_MOD;
@@ -213,7 +212,6 @@ ruleset verdict: 0..2; p: pattern_t; request: boolean; ready: boolean; land: boo
         end;
       end;
       commit_valid := true;
-      commit_seq := expected;
       expected := (expected + 1) % SEQ_MOD;
     elsif verdict = 2 & state = ACTIVE then
       enter_contain();
@@ -237,7 +235,6 @@ rule "media accepts commit"
 ==>
 begin
   commit_valid := false;
-  undefine commit_seq;
 end;
 
 rule "media accepts fence, resync completes"
@@ -247,7 +244,6 @@ begin
   assert fill = 0 & staged_empty() "fence accepted with slots still to deliver";
   fence_valid := false;
   commit_valid := false;
-  undefine commit_seq;
   state := ACTIVE;
   owned := limit;
   partner_credits := limit;
@@ -255,7 +251,6 @@ begin
     pending[c] := 0;
     returns_wire[c] := 0;
   end;
-  undefine last_clean;
 end;
 
 ruleset c: class_t do
@@ -280,7 +275,6 @@ startstate
 begin
   state := ACTIVE;
   expected := 0;
-  undefine last_clean;
   gap := 0;
   tx_phase := 0;
   triggers := 0;
@@ -298,7 +292,6 @@ begin
     partner_credits[c] := DEPTH / CLASSES;
   end;
   commit_valid := false;
-  undefine commit_seq;
   fence_valid := false;
 end;
 

@@ -87,6 +87,7 @@ begin
     e.switch_seq := switch_point(e.tx_seq);
     e.switched := false;
     e.announced := false;
+    undefine e.request;
   end;
 end;
 
@@ -98,6 +99,7 @@ begin
     undefine e.switch_seq;
     undefine e.switched;
     undefine e.announced;
+    undefine e.request;
   end;
 end;
 
@@ -153,6 +155,7 @@ begin
         e.role := SWITCHING;
         e.switch_seq := switch_point(e.tx_seq);
         e.switched := false;
+        undefine e.request;
       end;
     case OP_SWITCH:
       if e.role = GRANTED & e.target = f.op_map then
@@ -179,6 +182,8 @@ begin
       e.switched := true;
       if (e.role = SWITCHING | e.announced) & settled(e) then
         finish(s);
+      elsif e.role = SWITCHING then
+        undefine e.switch_seq;
       end;
     end;
 
