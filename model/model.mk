@@ -59,7 +59,7 @@ model-variants: model-rumur
 	  cmp -s $(MODEL_DIR)$$m.m $$out.m && { echo "$$v: constant not found"; exit 1; }; \
 	  $(RUMUR) $(RUMUR_FLAGS) --output $$out.c $$out.m || exit 1; \
 	  gcc $(MODEL_CFLAGS) -o $$out.bin $$out.c -lpthread || exit 1; \
-	  timeout $(MODEL_TIMEOUT) $$out.bin > $$out.log 2>&1; rc=$$?; \
+	  rc=0; timeout $(MODEL_TIMEOUT) $$out.bin > $$out.log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 124 ] || ! grep -qa 'error(s) found' $$out.log; then echo "$$v: no counterexample"; exit 1; fi; \
-	  echo "$$v: $$(grep -a -m1 'failed\|violated' $$out.log | sed 's/^[[:space:]]*//')"; \
+	  echo "$$v: $$(grep -a -m1 'failed\|violated\|deadlock' $$out.log | sed 's/^[[:space:]]*//')"; \
 	done
