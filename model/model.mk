@@ -5,6 +5,7 @@ MODEL_DIR := $(dir $(MODEL_MAKEFILE))
 MODEL_BUILD := build/model
 MODEL_NAMES := contain contain_live switch pipeline
 MODEL_TIMEOUT := 300
+MODEL_LONG_TIMEOUT := 1200
 MODEL_THREADS ?= 2
 MODEL_CFLAGS := -O2 -mcx16
 RUMUR ?= rumur
@@ -19,7 +20,7 @@ MODEL_VARIANTS := contain:FENCE_BY_DELIVERY contain:SYNC_RESTART contain:EPISODE
   switch:REQUEST_NUMBERED switch:MARKER_ANNOUNCES pipeline:FENCE_WAITS_FOR_WRITES \
   pipeline:FREE_AT_BOUNDARY_KEPT
 
-.PHONY: model model-variants model-rumur
+.PHONY: model model-variants model-rumur model-liveness-full
 
 model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .log,$(MODEL_NAMES)))
 
@@ -34,12 +35,23 @@ $(MODEL_BUILD)/%.c: $(MODEL_DIR)%.m $(MODEL_MAKEFILE) | model-rumur
 # search, so liveness runs on one class with no limit change, and the full
 # configuration checks safety and deadlock.
 LIVE_SETTINGS := CLASSES:1 MAX_REPARTITIONS:0 CHECK_LIVENESS:true
+FULL_LIVE_SETTINGS := CHECK_LIVENESS:true
+
+# constants NAME:VALUE, source, copy
+define set_constants
+sed $(foreach s,$(1),-e 's/^  $(word 1,$(subst :, ,$(s))): [a-z0-9]*;/  $(word 1,$(subst :, ,$(s))): $(word 2,$(subst :, ,$(s)));/') $(2) > $(3)
+for s in $(1); do grep -q "^  $${s%%:*}: $${s#*:};" $(3) || { echo "$$s not set"; exit 1; }; done
+endef
 
 $(MODEL_BUILD)/contain_live.c: $(MODEL_DIR)contain.m $(MODEL_MAKEFILE) | model-rumur
 	@mkdir -p $(MODEL_BUILD)
-	sed $(foreach s,$(LIVE_SETTINGS),-e 's/^  $(word 1,$(subst :, ,$(s))): [a-z0-9]*;/  $(word 1,$(subst :, ,$(s))): $(word 2,$(subst :, ,$(s)));/') $< > $(MODEL_BUILD)/contain_live.m
-	for s in $(LIVE_SETTINGS); do grep -q "^  $${s%%:*}: $${s#*:};" $(MODEL_BUILD)/contain_live.m || { echo "$$s not set"; exit 1; }; done
+	$(call set_constants,$(LIVE_SETTINGS),$<,$(MODEL_BUILD)/contain_live.m)
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $(MODEL_BUILD)/contain_live.m
+
+$(MODEL_BUILD)/contain_full_live.c: $(MODEL_DIR)contain.m $(MODEL_MAKEFILE) | model-rumur
+	@mkdir -p $(MODEL_BUILD)
+	$(call set_constants,$(FULL_LIVE_SETTINGS),$<,$(MODEL_BUILD)/contain_full_live.m)
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $(MODEL_BUILD)/contain_full_live.m
 
 $(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
 	gcc $(MODEL_CFLAGS) -o $@ $< -lpthread
@@ -50,6 +62,12 @@ $(MODEL_BUILD)/%.log: $(MODEL_BUILD)/%.bin
 	grep -q 'No error found' $@.tmp
 	mv $@.tmp $@
 	@grep -a 'states,' $@
+
+# liveness of the containment model at full size, beyond the time limit of make model
+model-liveness-full: $(MODEL_BUILD)/contain_full_live.bin
+	timeout $(MODEL_LONG_TIMEOUT) $< > $(MODEL_BUILD)/contain_full_live.log 2>&1 || { tail -n 40 $(MODEL_BUILD)/contain_full_live.log; exit 1; }
+	grep -q 'No error found' $(MODEL_BUILD)/contain_full_live.log
+	@grep -a 'states,' $(MODEL_BUILD)/contain_full_live.log
 
 model-variants: model-rumur
 	@mkdir -p $(MODEL_BUILD)
