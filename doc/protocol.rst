@@ -339,7 +339,7 @@ While its recovery request is up, a side chooses the map again when a lane of th
 Model checking
 --------------
 
-The protocol was model-checked with three Murphi models, run by ``make model`` outside CI. Each run must report no error within five minutes. The containment model runs twice, because its liveness check does not finish in that time at full size: once at the sizes below for safety and deadlock, and once cut down for liveness. Each rule choice is a boolean constant in its model. ``make model-variants`` sets each one to false in a copy, which restores the rule of the plan or of an earlier draft, and requires a counterexample, so every rule below is shown to matter. The switch model's ``BUSY_UNTIL_RECEIVED`` is the exception. Set to false, it lets a side go idle once its own transmitter has switched. The invariant of an idle side with one map in both of its directions is then not checked, and the other properties still hold, because the rule is chosen for the checks of later requests. It is therefore not among the variants.
+The protocol was model-checked with three Murphi models, run by ``make model`` outside CI. Each run must report no error within five minutes on two verifier threads. The containment model runs twice, once at the sizes below for safety and deadlock, and once with one class and no limit change for liveness. The verifier proves liveness in a pass on one thread after the search, and at full size that pass takes the run past five minutes. Each rule choice is a boolean constant in its model. ``make model-variants`` sets each one to false in a copy, which restores the rule of the plan or of an earlier draft, and requires a counterexample, so every rule below is shown to matter. The switch model's ``BUSY_UNTIL_RECEIVED`` is the exception. Set to false, it lets a side go idle once its own transmitter has switched. The invariant of an idle side with one map in both of its directions is then not checked, and the other properties still hold, because the rule is chosen for the checks of later requests. It is therefore not among the variants.
 
 .. list-table::
    :header-rows: 1
@@ -351,7 +351,7 @@ The protocol was model-checked with three Murphi models, run by ``make model`` o
    * - ``contain.m``
      - bring-up, containment, fence, resync, episodes, credit returns and repartition, host writes and their completion
      - 2 classes, 4 slots, 2 credits per class, sequence modulo 8, episode modulo 4, 1 host write in the first class, 1 flit in flight per direction, skew of 1 flit, either 1 uncorrectable flit from module to host or 1 lost flit from host to module, 1 software request at the module, 1 limit change while the module is in sync, at most 2 flits sent between a trigger and the fence
-     - in-order exactly-once delivery, poisoned writes never committed, persistent writes committed, credit conservation, owned credits within the buffer, episodes within one, no deadlock; return to active from every state in a second run with 1 class, no limit change and at most 1 flit sent between a trigger and the fence
+     - in-order exactly-once delivery, poisoned writes never committed, persistent writes committed, credit conservation, owned credits within the buffer, episodes within one, no deadlock; return to active from every state in a second run with 1 class and no limit change
    * - ``switch.m``
      - request, grant, reject, announcement, collision, uncorrectable flits and containment during the switchover
      - 3 lane maps, marker every 2 flits, margin 1, sequence modulo 4, 1 request per side, 2 uncorrectable flits
@@ -361,29 +361,84 @@ The protocol was model-checked with three Murphi models, run by ``make model`` o
      - 2 classes, 4 slots, 2 slots per flit, a flit every 3 cycles, 2 triggers
      - no slot after ``L`` staged, fence only with nothing left to write, credit conservation cycle by cycle, return to active
 
-The models leave out the following: the locking state and lane lock, lanes that never lock and the lock bound, mid-traffic reset of one side (bring-up is checked from reset of both), slot payloads and metadata, the module's own writes to the host, responses (a write completes at the host only through resync), writes in the second class, software requests at the host, uncorrectable flits from host to module and lost flits from module to host (the rules are the same at both ends), reads, the third class, recovery remap through the markers (before and after the first adoption), slow fences (the containment model sends at most two viral flits before the fence is accepted), the timeouts and sequence widths above the model sizes. The containment model uses a lost-range and ageing threshold of 7 flits in a sequence space of 8 in place of 2048 in 4096. This is sound because ``L`` is at least one flit behind the payload stop whenever a write is outstanding, and the model finds no misclassified write at that size. Limit changes in the active state are checked only in the pipeline model. The switch model replaces the resync handshake with one step once both sides are in contain.
+The models leave out the following: the locking state and lane lock, lanes that never lock and the lock bound, mid-traffic reset of one side (bring-up is checked from reset of both), slot payloads and metadata, the module's own writes to the host (and with them the last clean sequence, cold-start flag and grant in the host's control flits), responses (a write completes at the host only through resync), writes in the second class, software requests at the host, uncorrectable flits from host to module and lost flits from module to host (the rules are the same at both ends), reads, the third class, recovery remap through the markers (before and after the first adoption), slow fences (the containment model sends at most two viral flits before the fence is accepted), the timeouts and sequence widths above the model sizes. The containment model uses a lost-range and ageing threshold of 7 flits in a sequence space of 8 in place of 2048 in 4096. This is sound because ``L`` is at least one flit behind the payload stop whenever a write is outstanding, and the model finds no misclassified write at that size. At a sequence space of 4 with a threshold of 3, a lost range of two flits and ``L`` one flit past the stop give the same difference, and the model takes a lost write as persistent, so the sequence space stays at 8. Limit changes in the active state are checked only in the pipeline model. The switch model replaces the resync handshake with one step once both sides are in contain.
 
-The lock bound and the recovery request before the first adoption change none of the rules that the models hold, because the models leave out lane lock and the recovery remap, so the models were not rerun for them.
+The liveness run of the containment model leaves out the second class and the limit change in sync, which the safety run holds. Within ``make model`` a return to active is therefore not checked with a second class growing its credits, with a limit change waiting to be applied after resync, or with a grant frozen at changed limits. It keeps the two flits between a trigger and the fence. ``make model-liveness-full`` runs the liveness check on the full configuration with a limit of 20 minutes, outside ``make model``.
 
-The latest results are below. The switch and pipeline figures were measured by ``make model``. The containment figure comes from the same verifier run with a longer time limit, because its run does not end within five minutes.
+The lock bound and the recovery request before the first adoption change none of the rules that the models hold, because the models leave out lane lock and the recovery remap.
+
+A field that a state does not use is left undefined (for example the payload stop and the sequence of a write once the write is completed, and the pending returns in contain), so that states differing only in such a field count once. Nothing that a rule or property reads is removed this way, and the verifier stops on any read of an undefined field. This took the containment model from about 74.6 million states to 15,110,930 and the switch model from 1,226,618 to 586,550, at the same sizes.
+
+The results below were measured by ``make model`` with two verifier threads, on a machine shared with other builds (load average about 20 on 8 cores), and by ``make model-liveness-full`` on the same machine. Times are the verifier's own.
 
 .. list-table::
    :header-rows: 1
 
-   * - Model
+   * - Run
      - States
+     - Time
      - Result
-   * - ``contain.m``
-     - about 74.6 million
-     - no assertion or invariant failure over the whole state space (452 s of search on a shared machine), liveness check not finished, so ``make model`` fails on this model
+   * - ``contain.m``, safety and deadlock
+     - 15,110,930
+     - 264 s
+     - no error
+   * - ``contain.m``, liveness
+     - 3,322,152
+     - 95 s
+     - no error, liveness included
    * - ``switch.m``
-     - 1,226,618
+     - 586,550
+     - 5 s
      - no error, liveness included
    * - ``pipeline.m``
      - 395,432
+     - 51 s
+     - no error, liveness included
+   * - ``contain.m``, liveness at full size
+     - 15,110,930
+     - 436 s
      - no error, liveness included
 
-The variants of the switch and pipeline models each gave their counterexample. The variants of the containment model were not run at its final size. Their counterexamples were found at earlier sizes of that model.
+The safety run of ``contain.m`` is the longest run of ``make model`` and its time depends on the load. The verifier that ``make model`` builds, run again under ``time`` at a load average of about 32, took 292 s with 269 s of processor time over its two threads. On two free cores it should take about half that processor time, which was not measured.
+
+``make model-variants`` was run at the same sizes, and every variant gave a counterexample. The containment variants run without the liveness check, so a variant whose case is a hang shows the first error that the hang leads to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Case
+     - Counterexample
+   * - ``contain.m``, ``FENCE_BY_DELIVERY``
+     - fence after a wrap
+     - write taken as persistent was not committed
+   * - ``contain.m``, ``SYNC_RESTART``
+     - last acknowledge lost
+     - write taken as persistent was not committed (the module stays in sync and drops the host's flits until the host's sequence wraps to the announced one, and a write sent meanwhile is lost)
+   * - ``contain.m``, ``EPISODES``
+     - quick fence
+     - credits not conserved (after a quick fence the host never sees the second episode and keeps its credits, while the module leaves sync owning its new limits)
+   * - ``contain.m``, ``FREEZE_GRANT``
+     - limit change in sync
+     - credits not conserved
+   * - ``switch.m``, ``MARKER_ALIGNED``
+     - unaligned switch
+     - flit decoded with another lane map than it was sent with
+   * - ``switch.m``, ``GRANT_UNTIL_ANNOUNCED``
+     - grant lost
+     - an idle side with its two directions on different maps
+   * - ``switch.m``, ``REQUEST_NUMBERED``
+     - reject crossed by a grant
+     - an idle side with its two directions on different maps
+   * - ``switch.m``, ``MARKER_ANNOUNCES``
+     - announcement lost
+     - the switch never settles
+   * - ``pipeline.m``, ``FENCE_WAITS_FOR_WRITES``
+     - fence before the last writes
+     - fence accepted with slots still to deliver
+   * - ``pipeline.m``, ``FREE_AT_BOUNDARY_KEPT``
+     - free at a flit boundary
+     - credits not conserved
 
 Counterexamples
 ---------------
