@@ -380,19 +380,19 @@ The results below were measured by ``make model`` with two verifier threads, on 
      - Result
    * - ``contain.m``, safety and deadlock
      - 15,110,930
-     - 264 s
+     - 209 s
      - no error
    * - ``contain.m``, liveness
      - 3,322,152
-     - 95 s
+     - 70 s
      - no error, liveness included
    * - ``switch.m``
      - 586,550
-     - 5 s
+     - 4 s
      - no error, liveness included
    * - ``pipeline.m``
      - 395,432
-     - 51 s
+     - 29 s
      - no error, liveness included
    * - ``contain.m``, liveness at full size
      - 15,110,930
