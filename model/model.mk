@@ -1,11 +1,18 @@
 # model checking of the link protocol, run outside CI
 
-MODEL_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+MODEL_MAKEFILE := $(lastword $(MAKEFILE_LIST))
+MODEL_DIR := $(dir $(MODEL_MAKEFILE))
 MODEL_BUILD := build/model
 MODEL_NAMES := contain contain_live switch pipeline
 MODEL_TIMEOUT := 300
+MODEL_LONG_TIMEOUT := 1200
+MODEL_THREADS ?= 2
 MODEL_CFLAGS := -O2 -mcx16
 RUMUR ?= rumur
+
+# the verifier takes its thread count from the generating host unless told, and
+# unpacked states cost some memory but about a fifth less time
+RUMUR_FLAGS := --deadlock-detection stuck --threads $(MODEL_THREADS) --pack-state off
 
 # each rule choice, set false in a copy, must give a counterexample
 MODEL_VARIANTS := contain:FENCE_BY_DELIVERY contain:SYNC_RESTART contain:EPISODES \
@@ -13,24 +20,38 @@ MODEL_VARIANTS := contain:FENCE_BY_DELIVERY contain:SYNC_RESTART contain:EPISODE
   switch:REQUEST_NUMBERED switch:MARKER_ANNOUNCES pipeline:FENCE_WAITS_FOR_WRITES \
   pipeline:FREE_AT_BOUNDARY_KEPT
 
-.PHONY: model model-variants
+.PHONY: model model-variants model-rumur model-liveness-full
 
 model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .log,$(MODEL_NAMES)))
 
-$(MODEL_BUILD)/%.c: $(MODEL_DIR)%.m
-	@mkdir -p $(MODEL_BUILD)
-	$(RUMUR) --deadlock-detection stuck --output $@ $<
+model-rumur:
+	@command -v $(RUMUR) > /dev/null || { echo "error: $(RUMUR) not found, install the Debian package rumur" >&2; exit 1; }
 
-# The full containment model takes too long for its liveness check within the
-# time limit, so liveness runs on one class, no limit change and a one-flit
-# fence wait, and the full configuration checks safety and deadlock.
-LIVE_SETTINGS := CLASSES:1 MAX_REPARTITIONS:0 MAX_FENCE_WAIT:1 CHECK_LIVENESS:true
-
-$(MODEL_BUILD)/contain_live.c: $(MODEL_DIR)contain.m
+$(MODEL_BUILD)/%.c: $(MODEL_DIR)%.m $(MODEL_MAKEFILE) | model-rumur
 	@mkdir -p $(MODEL_BUILD)
-	sed $(foreach s,$(LIVE_SETTINGS),-e 's/^  $(word 1,$(subst :, ,$(s))): [a-z0-9]*;/  $(word 1,$(subst :, ,$(s))): $(word 2,$(subst :, ,$(s)));/') $< > $(MODEL_BUILD)/contain_live.m
-	for s in $(LIVE_SETTINGS); do grep -q "^  $${s%%:*}: $${s#*:};" $(MODEL_BUILD)/contain_live.m || { echo "$$s not set"; exit 1; }; done
-	$(RUMUR) --deadlock-detection stuck --output $@ $(MODEL_BUILD)/contain_live.m
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+
+# The liveness pass of the verifier runs on one thread and takes longer than the
+# search, so liveness runs on one class with no limit change, and the full
+# configuration checks safety and deadlock.
+LIVE_SETTINGS := CLASSES:1 MAX_REPARTITIONS:0 CHECK_LIVENESS:true
+FULL_LIVE_SETTINGS := CHECK_LIVENESS:true
+
+# constants NAME:VALUE, source, copy
+define set_constants
+sed $(foreach s,$(1),-e 's/^  $(word 1,$(subst :, ,$(s))): [a-z0-9]*;/  $(word 1,$(subst :, ,$(s))): $(word 2,$(subst :, ,$(s)));/') $(2) > $(3)
+for s in $(1); do grep -q "^  $${s%%:*}: $${s#*:};" $(3) || { echo "$$s not set"; exit 1; }; done
+endef
+
+$(MODEL_BUILD)/contain_live.c: $(MODEL_DIR)contain.m $(MODEL_MAKEFILE) | model-rumur
+	@mkdir -p $(MODEL_BUILD)
+	$(call set_constants,$(LIVE_SETTINGS),$<,$(MODEL_BUILD)/contain_live.m)
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $(MODEL_BUILD)/contain_live.m
+
+$(MODEL_BUILD)/contain_full_live.c: $(MODEL_DIR)contain.m $(MODEL_MAKEFILE) | model-rumur
+	@mkdir -p $(MODEL_BUILD)
+	$(call set_constants,$(FULL_LIVE_SETTINGS),$<,$(MODEL_BUILD)/contain_full_live.m)
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $(MODEL_BUILD)/contain_full_live.m
 
 $(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
 	gcc $(MODEL_CFLAGS) -o $@ $< -lpthread
@@ -42,15 +63,21 @@ $(MODEL_BUILD)/%.log: $(MODEL_BUILD)/%.bin
 	mv $@.tmp $@
 	@grep -a 'states,' $@
 
-model-variants:
+# liveness of the containment model at full size, beyond the time limit of make model
+model-liveness-full: $(MODEL_BUILD)/contain_full_live.bin
+	timeout $(MODEL_LONG_TIMEOUT) $< > $(MODEL_BUILD)/contain_full_live.log 2>&1 || { tail -n 40 $(MODEL_BUILD)/contain_full_live.log; exit 1; }
+	grep -q 'No error found' $(MODEL_BUILD)/contain_full_live.log
+	@grep -a 'states,' $(MODEL_BUILD)/contain_full_live.log
+
+model-variants: model-rumur
 	@mkdir -p $(MODEL_BUILD)
 	@for v in $(MODEL_VARIANTS); do \
 	  m=$${v%%:*}; c=$${v#*:}; out=$(MODEL_BUILD)/$$m-$$c; \
 	  sed "s/^  $$c: true;/  $$c: false;/" $(MODEL_DIR)$$m.m > $$out.m; \
 	  cmp -s $(MODEL_DIR)$$m.m $$out.m && { echo "$$v: constant not found"; exit 1; }; \
-	  $(RUMUR) --deadlock-detection stuck --output $$out.c $$out.m || exit 1; \
+	  $(RUMUR) $(RUMUR_FLAGS) --output $$out.c $$out.m || exit 1; \
 	  gcc $(MODEL_CFLAGS) -o $$out.bin $$out.c -lpthread || exit 1; \
-	  timeout $(MODEL_TIMEOUT) $$out.bin > $$out.log 2>&1; rc=$$?; \
+	  rc=0; timeout $(MODEL_TIMEOUT) $$out.bin > $$out.log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 124 ] || ! grep -qa 'error(s) found' $$out.log; then echo "$$v: no counterexample"; exit 1; fi; \
-	  echo "$$v: $$(grep -a -m1 'failed\|violated' $$out.log | sed 's/^[[:space:]]*//')"; \
+	  echo "$$v: $$(grep -a -m1 'failed\|violated\|deadlock' $$out.log | sed 's/^[[:space:]]*//')"; \
 	done
