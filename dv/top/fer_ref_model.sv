@@ -176,7 +176,20 @@ module fer_ref_model
   bit prev_module_known;
   int return_checks;
   int return_errors;
-  int returns_unplaced;
+
+  // Clean block flits whose returns are not checked. The first two reasons
+  // are faults that the credit rules allow for, and any other is an error.
+  typedef enum int {
+    UnplacedAfterLoss,
+    UnplacedPastHistory,
+    UnplacedError,
+    UnplacedReasons
+  } unplaced_e;
+
+  localparam longint FormedNotSent = -1;
+  localparam longint FormedPastHistory = -2;
+
+  int returns_unplaced[UnplacedReasons];
 
   // lane switch, seen from the host's end of the link
   typedef struct {
@@ -270,7 +283,7 @@ module fer_ref_model
     prev_module_known = 1'b0;
     return_checks = 0;
     return_errors = 0;
-    returns_unplaced = 0;
+    foreach (returns_unplaced[reason]) returns_unplaced[reason] = 0;
     foreach (log_cycle[i]) log_cycle[i] = -1;
     for (int c = 0; c < NumClasses; c++) begin
       rx_limit[c] = default_limit(SLOT_DEPTH, c);
@@ -1021,7 +1034,9 @@ module fer_ref_model
 
   // The block leaves sync owning its frozen grant with nothing pending. The
   // grant is known from its last control flit once that reaches the host,
-  // and the cycles since are then run again from the log.
+  // and the cycles since are then run again from the log. A flit formed in
+  // the first cycle with viral low carries what was pending at the end of
+  // the cycle before, which is nothing.
   function automatic void rx_credit_start();
     rx_on = 1'b1;
     rx_grant_known = 1'b0;
@@ -1030,20 +1045,19 @@ module fer_ref_model
     for (int c = 0; c < NumClasses; c++) begin
       pending_made[c] = 0;
       returns_seen[c] = 0;
+      pending_at[(cycle-1)%CreditLog][c] = 0;
     end
   endfunction
 
-  function automatic void rx_grant_found();
+  // 0 if the leave is older than the log
+  function automatic bit rx_grant_found();
     rx_owned = last_block_grant;
     rx_grant_known = 1'b1;
     for (longint at = rx_start; at < cycle; at++) begin
-      if (log_cycle[at%CreditLog] != at) begin
-        returns_unplaced++;
-        rx_credit_stop();
-        return;
-      end
+      if (log_cycle[at%CreditLog] != at) return 1'b0;
       credit_step(at);
     end
+    return 1'b1;
   endfunction
 
   function automatic void rx_credit_stop();
@@ -1088,14 +1102,40 @@ module fer_ref_model
     for (int i = tb_fer_link.u_timing.tx_history[lane].size() - 1; i >= 0 && index < 0; i--)
     if (tb_fer_link.u_timing.tx_history[lane][i].word === first && tx_flit_at(flit, map, i))
       index = i;
-    if (index < 0) return -1;
+    if (index < 0) return FormedNotSent;
     index--;
     if (index >= 0 && tb_fer_link.u_timing.tx_history[lane][index].word[63:32] == 32'h4F1D_B7A2)
       index--;
     if (prev_width == 4) index--;
     index--;
-    if (index < 0) return -1;
+    if (index < 0) return FormedPastHistory;
     return tb_fer_link.u_timing.tx_history[lane][index].cycle;
+  endfunction
+
+  function automatic string unplaced_name(unplaced_e reason);
+    case (reason)
+      UnplacedAfterLoss: return "after a lost flit";
+      UnplacedPastHistory: return "past the history";
+      default: return "in error";
+    endcase
+  endfunction
+
+  function automatic string unplaced_summary();
+    string text;
+    text = "";
+    for (int reason = 0; reason < UnplacedReasons; reason++)
+      text = {text, reason > 0 ? ", " : "", $sformatf(
+          "%0d %s", returns_unplaced[reason], unplaced_name(unplaced_e'(reason)))};
+    return text;
+  endfunction
+
+  // A flit that is not checked ends the check for the activation, because
+  // its returns would be missing from every later comparison.
+  function automatic void returns_not_placed(unplaced_e reason, seq_t seq, string why);
+    returns_unplaced[reason]++;
+    if (reason == UnplacedError)
+      fail($sformatf("cycle %0d: returns of module flit %0d cannot be placed, %s", cycle, seq, why));
+    rx_credit_stop();
   endfunction
 
   // cycle in which the first word of a module flit was taken on the transmit
@@ -1138,22 +1178,42 @@ module fer_ref_model
       return;
     end
     if (fields.kind == FlitControl || fields.viral) return;
+
+    // the flit before it was lost on the lanes or could not be read
+    if (!follows) begin
+      returns_not_placed(UnplacedAfterLoss, fields.seq, "");
+      return;
+    end
+
     if (!rx_grant_known) begin
       if (!last_block_grant_known) begin
-        returns_unplaced++;
-        rx_credit_stop();
+        returns_not_placed(UnplacedError, fields.seq, "no control flit of the block has reached the host");
         return;
       end
-      rx_grant_found();
-      if (!rx_on) return;
+      if (!rx_grant_found()) begin
+        returns_not_placed(UnplacedPastHistory, fields.seq, "");
+        return;
+      end
     end
-    formed = follows ? module_flit_formed(flit, map, prev_width) : -1;
-    if (formed - 1 < rx_start || formed - 1 > rx_done
-        || log_cycle[(formed-1)%CreditLog] != formed - 1) begin
-      // a flit that cannot be placed ends the check, because its returns
-      // would be missing from every later comparison
-      returns_unplaced++;
-      rx_credit_stop();
+
+    formed = module_flit_formed(flit, map, prev_width);
+    if (formed == FormedPastHistory) begin
+      returns_not_placed(UnplacedPastHistory, fields.seq, "");
+      return;
+    end
+    if (formed == FormedNotSent) begin
+      returns_not_placed(UnplacedError, fields.seq, $sformatf(
+                         "its words on map %h are not on the transmit pins", map));
+      return;
+    end
+    if (formed < rx_start || formed - 1 > rx_done) begin
+      returns_not_placed(UnplacedError, fields.seq, $sformatf(
+                         "formed in cycle %0d, outside the activation from cycle %0d to %0d",
+                         formed, rx_start, rx_done + 1));
+      return;
+    end
+    if (log_cycle[(formed-1)%CreditLog] != formed - 1) begin
+      returns_not_placed(UnplacedPastHistory, fields.seq, "");
       return;
     end
     for (int c = 0; c < NumClasses; c++) begin

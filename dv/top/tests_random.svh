@@ -1147,8 +1147,8 @@ task automatic mix_report();
            u_model.credit_checks, u_invariant.credit_checks);
   $display("summary: %0d balance checks toward the host, %0d TX_CREDIT reads checked, %0d not",
            u_invariant.balance_checks, u_invariant.credit_reads, u_invariant.credit_reads_skipped);
-  $display("summary: returns of %0d module flits checked, %0d flits not placed",
-           u_model.return_checks, u_model.returns_unplaced);
+  $display("summary: returns of %0d module flits checked, not placed: %s", u_model.return_checks,
+           u_model.unplaced_summary());
   check(u_model.credit_checks > 0 && u_invariant.credit_checks > 0
           && u_invariant.balance_checks > 0 && u_model.return_checks > 0, "no credit check ran");
   check(mix_resets == 0 || mix_resets_with_words > 0, $sformatf(
