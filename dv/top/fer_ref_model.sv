@@ -1135,6 +1135,9 @@ module fer_ref_model
     returns_unplaced[reason]++;
     if (reason == UnplacedError)
       fail($sformatf("cycle %0d: returns of module flit %0d cannot be placed, %s", cycle, seq, why));
+    else
+      $display("model: cycle %0d, returns of module flit %0d not checked, %s", cycle, seq,
+               unplaced_name(reason));
     rx_credit_stop();
   endfunction
 
