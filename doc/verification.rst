@@ -416,10 +416,22 @@ Credits
    before it was formed, at most 255. A flit is formed in the cycle in which
    the framer takes the last beat of the flit before it, which the model
    finds on the transmit pins as the cycle in which the word ahead of that
-   beat was taken. The check stops when ``viral_o`` rises, at a reset and at
-   a block flit that the host cannot read, and starts again at the next
-   activation. A flit that cannot be placed on the pins also ends it for
-   that activation, and the runs count such flits.
+   beat was taken. A flit formed in the first cycle with ``viral_o`` low
+   carries nothing, because the block left sync with nothing pending. The
+   check stops when ``viral_o`` rises, at a reset and at a block flit that
+   the host cannot read, and starts again at the next activation.
+
+   Two other cases also end the check for the activation, because the
+   flit's returns cannot be compared: a flit that follows one the host
+   never received (lost on the lanes, or sent while the host had lost its
+   alignment), and a flit formed before the oldest cycle the model keeps
+   (2,048 cycles of transmit words and 1,024 cycles of credit events). Any
+   other flit that cannot be placed is an error, reported with the cycle and
+   the flit's sequence number. Such a flit is one whose words are not on the
+   transmit pins with the map the host framed it with, one formed before
+   ``viral_o`` fell, or one of an activation for which no control flit of
+   the block has reached the host. Each run of the random mix prints the
+   count for each case.
 
    The model also keeps, per class, the host's transmit credits plus the
    slots the host has built into flits and the block has not delivered,
@@ -1122,8 +1134,7 @@ suite as a test of its own that runs that seed, and is listed in
 ``dv/known_failing.txt`` while it fails in either simulator. The tests below
 each failed in one of the simulators during development. The last column
 gives the cause. All of them pass in the simulator (``make test``) on the
-final testbench, and all passed in Verilator on the testbench at 9ccc95c
-except ``top_random_marker_burst`` (see Regression below).
+final testbench and in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -1147,7 +1158,22 @@ except ``top_random_marker_burst`` (see Regression below).
      - A correctable burst on the marker that carries a new map, or on the
        marker before it, cost a flit one period after the switch, and the
        block raised viral with a sequence error.
-     - Fixed in the receive lanes. Passes in both.
+     - Fixed in the receive lanes. The seed then failed in Verilator only,
+       with no credit return checked, because the one activation of its run
+       began in cycle 596 and the block formed its first NOP flit (sequence
+       137, x8) in that same cycle. The model took returns only from flits
+       formed at least a cycle after ``viral_o`` fell, so it left that flit
+       unplaced and stopped the check. It now expects such a flit to carry
+       nothing, which it does, and the seed passes in both.
+   * - ``top_random_unplaced``
+     - seed 58 of ``make regress SIM=verilator``, every event
+     - No credit return checked, with four block flits left unplaced.
+     - Model, the cause of ``top_random_marker_burst``. Each flit was the
+       first of its activation and was formed in the cycle ``viral_o`` fell
+       (sequences 137, 773, 3463 and 709, on maps 0xFF, 0x0F, 0x8B and 0x1B),
+       and each carries no returns. The same seed left four such flits
+       unplaced in the simulator too, where other activations were checked.
+       Passes in both.
    * - ``top_random_window_reject``, ``top_random_window_request``
      - seeds 30 and 107, every event
      - The reference model's switch-window check fired on a request of the
@@ -1258,15 +1284,16 @@ flit than the model had pending, next to a limit commit, which may be the
 limit timing fixed afterwards, and ``top_random_marker_burst`` failed
 because the one block flit of its run that could not be placed on the pins
 stopped the return check for the whole run, and the run requires at least
-one checked flit. Why that flit could not be placed has not been analysed.
-Neither has been run in Verilator since, and both are listed as known
-failing. ``make regress SIM=verilator`` then ran on the same build until the end of
-this work and finished 31 of the 200 seeds of the default build, of which
+one checked flit. That flit was formed in the cycle in which ``viral_o``
+fell, a case the model did not allow for (see the kept seeds above).
+``make regress SIM=verilator`` then ran on the same build until the end of
+that work and finished 31 of the 200 seeds of the default build, of which
 seeds 4 and 27 failed on the model's credit-return check, both in the same
-way as seed 4 of ``top_random_mix``. No seed has been run in Verilator on
-the final testbench. The make flow of ``main`` was reported
+way as seed 4 of ``top_random_mix``. The make flow of ``main`` was reported
 to build and run ``make -j2 regress SIM=verilator COVERAGE=1
-REGRESS_SEEDS=2`` with no change to the target. It was not run here.
+REGRESS_SEEDS=2`` with no change to the target. It was not run here. Seed 4
+of ``top_random_mix`` and ``top_random_marker_burst`` pass in Verilator on
+the final testbench.
 
 The sweeps were run again on the final testbench and RTL, in both
 simulators, with bursts on alignment markers drawn.
@@ -1295,10 +1322,13 @@ simulators, with bursts on alignment markers drawn.
      - none failed
      - 207 of 312, 207 of 312
 
-Seed 58 fails in Verilator only, with no credit-return check run, because
-four block flits of its run could not be placed on the transmit pins by the
-model. ``top_random_marker_burst`` fails in Verilator the same way. Why those
-flits could not be placed has not been analysed. The four seeds kept from
+Seed 58 failed in Verilator only, with no credit-return check run, because
+the model left four block flits of its run unplaced, and
+``top_random_marker_burst`` failed in Verilator the same way. Each of those
+flits was the first of its activation and was formed in the cycle in which
+``viral_o`` fell, while the model took returns only from flits formed
+later. The model now checks such a flit, which must carry no returns, and
+both runs pass in both simulators. The four seeds kept from
 earlier failures and the CI seeds of ``top_random_mix`` pass in both
 simulators on the final testbench.
 
@@ -1802,5 +1832,6 @@ mutants passed, and the simulator ran 212 runs with none failing. In
 Verilator 211 runs passed and ``top_random_marker_burst`` failed, because the
 one block flit of its run that the model could not place on the pins left no
 checked return (see Regression), so ``coverage`` stopped before its summary.
-That test was then listed as known failing. Neither run was on an unloaded
+That test was listed as known failing until the fault, which was the
+model's, was found (see Random mixed events). Neither run was on an unloaded
 machine, so whether ``.ci/run`` fits the half hour there is not measured.
