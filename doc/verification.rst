@@ -1332,6 +1332,13 @@ both runs pass in both simulators. The four seeds kept from
 earlier failures and the CI seeds of ``top_random_mix`` pass in both
 simulators on the final testbench.
 
+With that fix, ``make regress SIM=verilator`` ran seeds 1 to 200 of the
+default build again, and none failed. The runs checked the returns of
+1,010,295 block flits. They left 11 flits unchecked, each because it
+followed a flit that the host never received, and none for any other
+reason. The one empty bin was a reset during a switch at x8. The 64-slot and
+4-lane builds were not swept again.
+
 Seeds that failed in these sweeps, or in earlier sweeps of this testbench
 during the same work, are listed below with their cause, and each is kept in
 the suite under a name of its cause (``top_random_host_marker``,
