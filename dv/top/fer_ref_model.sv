@@ -1134,7 +1134,8 @@ module fer_ref_model
   function automatic void returns_not_placed(unplaced_e reason, seq_t seq, string why);
     returns_unplaced[reason]++;
     if (reason == UnplacedError)
-      fail($sformatf("cycle %0d: returns of module flit %0d cannot be placed, %s", cycle, seq, why));
+      fail($sformatf(
+           "cycle %0d: returns of module flit %0d cannot be placed, %s", cycle, seq, why));
     else
       $display("model: cycle %0d, returns of module flit %0d not checked, %s", cycle, seq,
                unplaced_name(reason));
@@ -1190,7 +1191,8 @@ module fer_ref_model
 
     if (!rx_grant_known) begin
       if (!last_block_grant_known) begin
-        returns_not_placed(UnplacedError, fields.seq, "no control flit of the block has reached the host");
+        returns_not_placed(UnplacedError, fields.seq,
+                           "no control flit of the block has reached the host");
         return;
       end
       if (!rx_grant_found()) begin
