@@ -129,11 +129,12 @@ $(eval $(call top_test,top_random_owned_x4,random_mix,25,4,128))
 $(eval $(call top_test,top_random_unplaced,random_mix,58,8,128))
 
 # The random mix over many seeds, outside CI, lists every failing seed:
-# make regress REGRESS_SEEDS=200 REGRESS_BUILD=8x128
+# make regress REGRESS_FIRST=1 REGRESS_SEEDS=200 REGRESS_BUILD=8x128
+REGRESS_FIRST ?= 1
 REGRESS_SEEDS ?= 200
 REGRESS_BUILD ?= 8x128
 ifneq ($(filter regress,$(MAKECMDGOALS)),)
-$(eval $(call top_test,top_random_sweep_$(REGRESS_BUILD),random_mix,$(shell seq 1 $(REGRESS_SEEDS)),$(call lanes_of,$(REGRESS_BUILD)),$(call slots_of,$(REGRESS_BUILD))))
+$(eval $(call top_test,top_random_sweep_$(REGRESS_BUILD),random_mix,$(shell seq $(REGRESS_FIRST) $$(($(REGRESS_FIRST) + $(REGRESS_SEEDS) - 1))),$(call lanes_of,$(REGRESS_BUILD)),$(call slots_of,$(REGRESS_BUILD))))
 endif
 
 .PHONY: regress
@@ -145,7 +146,9 @@ regress: $$(foreach s,$$(top_random_sweep_$(REGRESS_BUILD).seeds),$$(RUN_DIR)/to
 	    echo "FAIL seed $$seed ($$result), see $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/$$seed"; fi; \
 	done; \
 	echo "$$failed of $(words $(top_random_sweep_$(REGRESS_BUILD).seeds)) seeds failed on $(REGRESS_BUILD)"; \
-	cat $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/*/sim.log | awk '/^COVER / { bin = $$2 " " $$3 " " $$4; \
+	for seed in $(top_random_sweep_$(REGRESS_BUILD).seeds); do \
+	  log=$(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/$$seed/sim.log; [ ! -f $$log ] || cat $$log; \
+	done | awk '/^COVER / { bin = $$2 " " $$3 " " $$4; \
 	  hits[bin] += $$5 } END { for (bin in hits) if (hits[bin] == 0) { print "HOLE " bin; holes++ } \
 	  print holes + 0 " of " length(hits) " event, state and width bins never hit" }' \
 	  > $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/holes.txt; tail -1 $(RUN_DIR)/top_random_sweep_$(REGRESS_BUILD)/holes.txt; \
