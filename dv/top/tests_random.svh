@@ -406,7 +406,10 @@ endfunction
 
 // At each activation the host has poisoned exactly the slots the block
 // dropped since the last one, or a superset after a cold start, which
-// poisons every outstanding slot.
+// poisons every outstanding slot. The cold start counts even when a later
+// episode came before the activation, so it is counted in the host.
+int mix_cold_resolves_seen;
+
 function automatic void mix_check_poisoned();
   bit poisoned[logic [SlotMetaBits-1:0]];
   bit dropped[logic [SlotMetaBits-1:0]];
@@ -422,8 +425,9 @@ function automatic void mix_check_poisoned();
   foreach (poisoned[meta]) if (!dropped.exists(meta)) extra++;
   if (missing != 0)
     fail($sformatf("%0d slots dropped by the block were not poisoned at the host", missing));
-  if (extra != 0 && !u_host.partner_cold)
+  if (extra != 0 && u_host.cold_resolves == mix_cold_resolves_seen)
     fail($sformatf("the host poisoned %0d slots that the block did not drop", extra));
+  mix_cold_resolves_seen = u_host.cold_resolves;
   mix_poisoned_seen = u_host.poisoned_q.size();
   mix_dropped_seen = u_model.dropped_meta.size();
   mix_poison_checks++;
@@ -963,6 +967,7 @@ task automatic test_random_mix();
   mix_host_episodes_seen = u_host.episodes;
   mix_host_active_q = host_active();
   mix_poisoned_seen = u_host.poisoned_q.size();
+  mix_cold_resolves_seen = u_host.cold_resolves;
   mix_dropped_seen = u_model.dropped_meta.size();
   mix_apb_take();
   mix_program();
@@ -1185,6 +1190,7 @@ initial begin
   mix_unseen_limits.delete();
   mix_host_active_q = 1'b0;
   mix_poisoned_seen = 0;
+  mix_cold_resolves_seen = 0;
   mix_dropped_seen = 0;
   mix_poison_checks = 0;
   mix_resets = 0;

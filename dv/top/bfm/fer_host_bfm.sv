@@ -128,6 +128,7 @@ module fer_host_bfm
   seq_t partner_next;
   seq_t partner_clean;
   bit partner_cold;
+  int cold_resolves;
   int partner_grant[NumClasses];
 
   // reconfiguration
@@ -322,6 +323,7 @@ module fer_host_bfm
   task automatic resolve_outstanding();
     seq_t window = seq_distance(partner_clean, stop_seq);
     bit window_valid = window < seq_t'(OldSlotDistance);
+    int poisoned_before = poisoned_q.size();
     foreach (outstanding_q[index]) begin
       seq_t offset = seq_distance(partner_clean, outstanding_q[index].seq);
       bit lost = partner_cold || (window_valid && offset != 0 && offset < window);
@@ -333,6 +335,11 @@ module fer_host_bfm
         poisoned_q.push_back(entry);
       end
     end
+    if (partner_cold) cold_resolves++;
+    if (verbose)
+      $display("%m: cycle %0d, episode %0d, %0d of %0d outstanding slots poisoned%s", cycle,
+               episode, poisoned_q.size() - poisoned_before, outstanding_q.size(),
+               partner_cold ? " on a cold start" : "");
     outstanding_q.delete();
   endtask
 
@@ -1292,6 +1299,7 @@ module fer_host_bfm
   initial begin
     cycle = 0;
     episodes = 0;
+    cold_resolves = 0;
     rx_drain_rate = 100;
     verbose = $test$plusargs("host_verbose");
     last_trigger = "";
