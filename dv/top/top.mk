@@ -129,6 +129,8 @@ $(eval $(call top_test,top_random_owned_x4,random_mix,25,4,128))
 $(eval $(call top_test,top_random_unplaced,random_mix,58,8,128))
 # a seed of make regress REGRESS_FIRST=201 whose host restarted after holding a cold message
 $(eval $(call top_test,top_random_cold_poison,random_mix,244,8,128))
+# a seed of make regress SIM=verilator whose block reader waited on a lane of a new map
+$(eval $(call top_test,top_random_reader_wait,random_mix,343,8,128))
 
 # The random mix over many seeds, outside CI, lists every failing seed:
 # make regress REGRESS_FIRST=1 REGRESS_SEEDS=200 REGRESS_BUILD=8x128
