@@ -1115,10 +1115,11 @@ CI runs ``top_random_mix`` on seeds 3, 4 and 6 to 9 at 8 lanes and 128
 slots, ``top_random_mix_x4`` on seeds 1 to 4 at 4 lanes and
 ``top_random_mix_d64`` on seeds 1 to 5 at 64 slots. Verilator draws other
 random numbers from the same seed, so a seed that passes in one simulator can
-fail in the other. ``make regress`` runs seeds 1 to ``REGRESS_SEEDS`` (200)
-of the build ``REGRESS_BUILD`` (8x128) outside CI, prints each failing seed
-and the count, and fails if any seed fails. A failing seed is kept in the
-suite as a test of its own that runs that seed, and is listed in
+fail in the other. ``make regress`` runs ``REGRESS_SEEDS`` seeds (200) from
+``REGRESS_FIRST`` (1) of the build ``REGRESS_BUILD`` (8x128) outside CI,
+prints each failing seed and the count, lists the empty bins of those seeds,
+and fails if any seed fails. A failing seed is kept in the suite as a test
+of its own that runs that seed, and is listed in
 ``dv/known_failing.txt`` while it fails in either simulator. The tests below
 each failed in one of the simulators during development. The last column
 gives the cause. All of them pass in the simulator (``make test``) on the
@@ -1202,11 +1203,11 @@ except ``top_random_marker_burst`` (see Regression below).
 Regression
 ----------
 
-``make regress`` runs seeds 1 to ``REGRESS_SEEDS`` of ``REGRESS_BUILD`` in
-the simulator, and ``make regress SIM=verilator`` runs them in Verilator on
-one build of the testbench for the chosen build, with no change to the make
-flow. The sweeps below ran in the simulator on the RTL of ``main`` as merged
-at 7b2edd6. The testbench moved between them, and each row names the
+``make regress`` runs ``REGRESS_SEEDS`` seeds from ``REGRESS_FIRST`` of
+``REGRESS_BUILD`` in the simulator, and ``make regress SIM=verilator`` runs
+them in Verilator on one build of the testbench for the chosen build, with no
+change to the make flow. The sweeps below ran in the simulator on the RTL of
+``main`` as merged at 7b2edd6. The testbench moved between them, and each row names the
 testbench it ran.
 
 .. list-table::
@@ -1302,12 +1303,58 @@ flits could not be placed has not been analysed. The four seeds kept from
 earlier failures and the CI seeds of ``top_random_mix`` pass in both
 simulators on the final testbench.
 
+Later seeds were swept on the same RTL and on the testbench at 2cdd2c2,
+which differs from the final one above only in ``make regress``. The
+64-slot and 4-lane sweeps ran on the testbench at 5acd3cf, with the poison
+check fixed as described below. Bursts on alignment markers were drawn. The Verilator
+sweep ran in twelve parts of 25 seeds (``make regress SIM=verilator
+REGRESS_FIRST=201 REGRESS_SEEDS=25``, then 226 and on to 476), and its
+empty bins were summed over all 300 runs with the same count as the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - seeds
+     - simulator
+     - Verilator
+     - empty ``mix_cg`` bins (simulator, Verilator)
+     - command
+   * - 8x128
+     - 201 to 500
+     - 244 failed (kept as ``top_random_cold_poison``)
+     - 343 failed (kept as ``top_random_reader_wait``)
+     - 1 of 312, none of 312
+     - ``make regress REGRESS_FIRST=201 REGRESS_SEEDS=300``, with
+       ``SIM=verilator`` in parts
+   * - 8x64
+     - 101 to 200
+     - none failed
+     - not run
+     - 2 of 312, not run
+     - ``make regress REGRESS_BUILD=8x64 REGRESS_FIRST=101 REGRESS_SEEDS=100``
+   * - 4x128
+     - 101 to 200
+     - none failed
+     - not run
+     - 207 of 312, not run
+     - ``make regress REGRESS_BUILD=4x128 REGRESS_FIRST=101 REGRESS_SEEDS=100``
+
+The empty bin of the default build in the simulator is a reset while a
+switch is in progress at x8. Seed 343 of the Verilator sweep stopped at its
+failure before it printed its counts, so the Verilator count covers the 299
+other seeds. The empty bins of the 64-slot build are a CRC error in either
+direction while a switch is in progress at x8. The 207 of the 4-lane build
+are those that build cannot reach, as in the earlier sweeps. Verilator was
+not run on the 64-slot and 4-lane builds for lack of time.
+
 Seeds that failed in these sweeps, or in earlier sweeps of this testbench
 during the same work, are listed below with their cause, and each is kept in
 the suite under a name of its cause (``top_random_host_marker``,
 ``top_random_host_marker_d64``, ``top_random_flit_zero``,
 ``top_random_limit_timing``, ``top_random_growth_returns``,
-``top_random_owned_x4``). A fix of the
+``top_random_owned_x4``, ``top_random_cold_poison``,
+``top_random_reader_wait``). A fix of the
 testbench moves the random stream, so such a test no longer runs the events
 that failed, but it keeps the seed.
 
@@ -1371,6 +1418,35 @@ that failed, but it keeps the seed.
        slots, as *Containment state machine* (Resync) drops them in sync.
        The seed fails on the final testbench without the fix and passes with
        it.
+   * - 244 of the default build, in the simulator
+     - At the host's activation at cycle 9,169, the host had poisoned 627
+       slots that the block had not dropped.
+     - Testbench. The host held the block's cold-start message first in
+       episode 1 and poisoned all 710 outstanding slots, as *Link protocol*
+       (Completion of outstanding transactions) requires. It then restarted
+       in sync and left on a message of episode 2 without the cold-start
+       flag. The check allowed extra poisoned slots only when the last
+       message held was cold. The host now counts the cold starts it
+       completes on, and the check allows them after any cold start since
+       the last activation. The seed passes with the fix
+       (``top_random_cold_poison``), and so do the other mix tests in the
+       simulator. Not run in Verilator.
+   * - 343 of the default build, in Verilator
+     - Block flit 711, formed in cycle 40,037, returns no credit of class 1,
+       where the model expects the 3 credits grown by limits 104 18 6,
+       committed in cycle 40,024.
+     - Model, not fixed. A valid-low fault of 2 cycles on lane 6 toward the
+       block in cycle 38,964 put that standby lane out of step. The host's
+       switch to 01001110 took it into the map 999 cycles later, within the
+       three x4 marker periods in which such a lane stays locked. The
+       block's reader waited at that boundary, as *Lane framing and deskew*
+       (Marker lock) allows, so it gave no verdict and delivered no slot
+       from cycle 39,980 on. It raised viral in cycle
+       40,519, fenced at 1346, the last flit before the switch, and recovered
+       on a map without lane 6. The model applied the commit at the verdict
+       it expects 6 cycles after a host flit's last word reaches the pins
+       (cycle 40,027), which never came. The seed passes in the simulator
+       and is listed as known failing (``top_random_reader_wait``).
 
 An earlier sweep, before the fixes of the reconfiguration unit, the receive
 lanes and the host model's switch rules, failed 23 of 200 seeds:
