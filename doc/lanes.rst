@@ -320,10 +320,11 @@ the receive direction waits for and that are not locked:
 
 ``missing_o`` is registered, so it follows a change of ``lane_locked_o`` one
 cycle later. The reader itself does not change: it keeps waiting at each
-boundary until a map that names only locked lanes is carried by the markers.
-The lock bound, the recovery request and the lane status built on
-``missing_o`` are in *Reconfiguration and lane health*, section *Lanes lost
-before the first adoption*.
+boundary until a map that names only locked lanes is carried by the markers,
+and ``map_locked_o`` is high only with at least four locked lanes in the
+adopted map (assertion ``rx_map_locked_four_a``). The lock bound, the recovery
+request and the lane status built on ``missing_o`` are in *Reconfiguration and
+lane health*, section *Lanes lost before the first adoption*.
 
 Latency
 -------

@@ -321,9 +321,19 @@ lock. A recovery delay of zero turns this request off as well, and the 4-lane
 build never makes it. If no four healthy lanes exist, no request is made until
 they do.
 
+Assertions keep a count of their own and check the rule against it:
+``lock_bound_lost_a`` (the lost lanes in the cycle after the bound, and none
+before it), ``lock_bound_requests_a`` and ``lock_bound_not_early_a`` (the
+request in that cycle, and never earlier), and ``short_stays_locking_a`` (a
+link in locking with fewer than four locked receive lanes is still in locking
+in the next cycle).
+
 The partner's recovery request is answered in every link state, as given in
 *Recovery remap*, so a host that lost a lane toward it from reset is answered
-in bring-up.
+in bring-up. ``recovery_answer_any_state_a`` checks that such a request is
+taken in the next cycle whatever the link state, ``recovery_answer_marker_a``
+that the next marker carries its map, and ``recovery_answer_lands_a`` that the
+answer ends at that marker.
 
 Lane status
 -----------
@@ -349,7 +359,8 @@ Lane status
 Both outputs are registered. ``lane_lost_o[l]`` rises in the cycle after
 lane ``l`` counts as lost, and ``lanes_short_o`` at most 3 cycles after the
 lock bound has passed. Each falls at most 2 cycles after the lock of a lane
-that ends its condition.
+that ends its condition. ``lanes_short_bound_a`` checks ``lanes_short_o``
+against a count of its own.
 The 4-lane build needs all four lanes, so a lane dead from reset there shows
 in both outputs and the link stays in bring-up.
 

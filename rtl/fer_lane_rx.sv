@@ -347,5 +347,6 @@ module fer_lane_rx
   `FER_ASSERT(rx_missing_unlocked_a, (missing_q & $past(locked)) == '0)
   `FER_ASSERT_IMPLY(rx_missing_active_a, active_lost_o, ##1 (missing_q != '0))
   `FER_COVER(rx_missing_unadopted_c, (map_q == '0) && (missing_q != '0))
+  `FER_ASSERT_IMPLY(rx_map_locked_four_a, map_locked_o, map_width(map_q & locked) >= 4'd4)
 
 endmodule

@@ -536,14 +536,83 @@ module fer_reconfig
   `FER_COVER(reject_again_c, partner_request && rejected_before)
   `FER_COVER(recovery_answered_c, answer_done)
   `FER_ASSERT(lost_was_missing_a, (lane_lost_o & ~$past(rx_missing_i)) == '0)
-  `FER_ASSERT_IMPLY(lock_late_requests_a,
-                    lock_late && (recovery_delay_i != '0) && (health_map != '0) && (NUM_LANES == 8),
-                    ##1 tx_recovery_req_o)
   `FER_COVER(lock_late_c, lock_late)
   `FER_COVER(lanes_short_c, lanes_short_o)
   `FER_COVER(sw_request_dropped_c, sw_rcfg_dropped_o)
   `FER_ASSERT_IMPLY(
       sw_dropped_not_started_a, sw_rcfg_dropped_o,
       $past(sw_rcfg_req_i && !((state_q == SWITCH_IDLE) && (state_d == SWITCH_REQUEST))))
+
+  // lock bound and short lanes, counted apart from the design
+`ifndef FER_NO_ASSERT
+  logic      [LockWaitW-1:0] missing_run_q;
+  logic      [LockWaitW-1:0] short_run_q;
+  logic                      lost_checked_q;
+  logic      [NUM_LANES-1:0] lost_expected_q;
+  logic                      bound_reached;
+  logic                      request_due;
+  logic                      few_lanes;
+  logic                      short_due;
+  lane_map_t                 locked_lanes;
+  logic                      locking_few;
+  logic                      answer_due;
+
+  assign bound_reached = (rx_map_i == '0) && (rx_missing_i != '0)
+      && (missing_run_q == LockWaitW'(LockBound));
+  assign request_due = bound_reached && (recovery_delay_i != '0) && (health_map != '0)
+      && (NUM_LANES == 8);
+  assign few_lanes = map_width(usable_lanes) < 4'd4;
+  assign short_due = few_lanes && (short_run_q == LockWaitW'(LockBound));
+
+  always_comb begin
+    locked_lanes = '0;
+    locked_lanes[NUM_LANES-1:0] = rx_lane_locked_i;
+  end
+
+  assign locking_few = (link_state_i == LINK_LOCKING) && (map_width(locked_lanes) < 4'd4);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      missing_run_q <= '0;
+      short_run_q <= '0;
+      lost_checked_q <= 1'b0;
+      lost_expected_q <= '0;
+    end else begin
+      if ((rx_map_i != '0) || (rx_missing_i == '0)) begin
+        missing_run_q <= '0;
+      end else if (missing_run_q != LockWaitW'(LockBound)) begin
+        missing_run_q <= missing_run_q + LockWaitW'(1);
+      end
+      if (!few_lanes) begin
+        short_run_q <= '0;
+      end else if (short_run_q != LockWaitW'(LockBound)) begin
+        short_run_q <= short_run_q + LockWaitW'(1);
+      end
+      lost_checked_q  <= rx_map_i == '0;
+      lost_expected_q <= bound_reached ? rx_missing_i : '0;
+    end
+  end
+
+  // the partner's recovery request, in any link state
+  assign answer_due = rx_recovery_req_i && map_usable(
+      rx_recovery_map_i, enabled_lanes, NUM_LANES
+  ) && (rx_recovery_map_i != tx_map_i) &&
+      (!(answer_q || answered_q) || (answer_map_q != rx_recovery_map_i));
+`endif
+
+  `FER_ASSERT_IMPLY(lock_bound_lost_a, lost_checked_q, lane_lost_o == lost_expected_q)
+  `FER_ASSERT_IMPLY(lock_bound_requests_a, request_due, ##1 tx_recovery_req_o)
+  `FER_ASSERT_IMPLY(lock_bound_not_early_a, !tx_recovery_req_o && (rx_map_i == '0),
+                    ##1 (!tx_recovery_req_o || $past(bound_reached)))
+  `FER_ASSERT(lanes_short_bound_a, lanes_short_o == $past(short_due, 2))
+  `FER_ASSERT_IMPLY(short_stays_locking_a, locking_few, ##1 (link_state_i == LINK_LOCKING))
+  `FER_ASSERT_IMPLY(recovery_answer_any_state_a, answer_due,
+                    ##1 (answer_q && (answer_map_q == $past(rx_recovery_map_i))))
+  `FER_ASSERT_IMPLY(recovery_answer_marker_a, answer_q, tx_next_map_o == answer_map_q)
+  `FER_ASSERT_IMPLY(recovery_answer_lands_a, answer_q && tx_marker_i && !answer_start,
+                    ##1 !answer_q)
+  `FER_COVER(answer_unadopted_c, answer_start && (rx_map_i == '0))
+  `FER_COVER(answer_in_sync_c, answer_start && (link_state_i == LINK_SYNC))
+  `FER_COVER(answer_in_contain_c, answer_start && (link_state_i == LINK_CONTAIN))
 
 endmodule
