@@ -1250,6 +1250,7 @@ initial begin
     "random_mix": test_random_mix();
     "reset_known": test_reset_known();
     "bring_dead": test_bring_dead();
+    "bring_slip": test_bring_slip();
     "bring_die_drain": test_bring_die_drain();
     "bring_die_adopt": test_bring_die_adopt();
     "bring_short": test_bring_short();

@@ -22,11 +22,16 @@ localparam int HostRecoveryDelay = 512;
 // slack for the register read and the interrupt's two register stages
 localparam int StatusSlack = 8;
 
+// words by which a slipped lane trails the others, well past the 8-word FIFO
+localparam int SlipWords = 14;
+localparam logic [31:0] IrqSkewError = 32'h0000_0200;
+
 // lanes dead (block lock low, electrical idle high) or silent (valid low,
 // block lock high) from before reset, by +dead_rx, +silent_rx and +dead_tx
 bit [7:0] bring_dead_rx;
 bit [7:0] bring_silent_rx;
 bit [7:0] bring_dead_tx;
+bit [7:0] bring_slip_rx;
 bit bring_together;
 longint bring_release_cycle;
 
@@ -38,15 +43,18 @@ task automatic bring_setup();
   bring_dead_rx   = '0;
   bring_silent_rx = '0;
   bring_dead_tx   = '0;
+  bring_slip_rx   = '0;
   bring_together  = test_name.substr(0, 5) == "bring_";
   if (bring_together) u_host.recovery_delay = HostRecoveryDelay;
   if ($value$plusargs("dead_rx=%h", mask)) bring_dead_rx = 8'(mask) & FullMap;
   if ($value$plusargs("silent_rx=%h", mask)) bring_silent_rx = 8'(mask) & FullMap;
   if ($value$plusargs("dead_tx=%h", mask)) bring_dead_tx = 8'(mask) & FullMap;
+  if ($value$plusargs("slip_rx=%h", mask)) bring_slip_rx = 8'(mask) & FullMap;
   for (int lane = 0; lane < NUM_LANES; lane++) begin
     if (bring_dead_rx[lane]) u_to_module.kill_lane(lane);
     if (bring_silent_rx[lane]) u_to_module.stop_valid(lane);
     if (bring_dead_tx[lane]) u_to_host.kill_lane(lane);
+    if (bring_slip_rx[lane]) u_to_module.slip_lane(lane, SlipWords);
   end
 endtask
 
@@ -261,6 +269,61 @@ task automatic test_bring_die_adopt();
   check_irq_status(IrqLaneLost | IrqLanesShort, IrqLaneLost, "lane dead after its first marker");
   bring_traffic("lane dead after its first marker");
   bring_release_all(8'(1 << Lane), '0, "lane dead after its first marker");
+endtask
+
+// Lanes toward the block that trail the others by more than the FIFO from
+// reset, alone or beside a dead lane. They lock on their markers but can
+// never be read with the others, so they must count as lost and stay out of
+// the recovery map. The link comes up within the bound for a dead lane, the
+// status names them while the block waits, and once back in step they join
+// as standby lanes for the switch back to x8.
+task automatic test_bring_slip();
+  logic [7:0] slipped;
+  logic [7:0] dark;
+  logic [7:0] lost_seen;
+  logic [7:0] receive;
+  logic [31:0] data;
+  longint took;
+  slipped = bring_slip_rx;
+  dark = bring_dead_rx | bring_slip_rx;
+  lost_seen = '0;
+  check(slipped != 0, "the test needs a slipped lane");
+  while (!(host_active() && !viral) && u_timing.cycle - bring_release_cycle <= BringActiveBound)
+  begin
+    apb_read(RegLaneStatus, data);
+    lost_seen |= data[LaneStatusLostShift+:8];
+    cycles(40);
+  end
+  bring_wait_active("slipped lane from reset", BringActiveBound, took);
+  measure("reset_to_active_cycles", took);
+  if (took < 0) return;
+  check((lost_seen & slipped) == slipped, $sformatf(
+        "slipped lanes %b not all reported lost in bring-up, lost seen %b", slipped, lost_seen));
+  check(u_model.episodes == 0, $sformatf("%0d episodes in bring-up", u_model.episodes));
+  check(u_model.cold_fences == 1, $sformatf("%0d cold fences", u_model.cold_fences));
+  receive = u_model.bring_map(FullMap & ~dark, FullMap);
+  apb_read(RegMapStatus, data);
+  check(data[15:8] == receive && data[7:0] == FullMap, $sformatf(
+        "block receives on %b and sends on %b, expected %b and %b",
+        data[15:8],
+        data[7:0],
+        receive,
+        FullMap
+        ));
+  check((data[16+:NUM_LANES] & ~NUM_LANES'(slipped)) == NUM_LANES'(FullMap & ~dark), $sformatf(
+        "lanes locked %b, expected %b besides the slipped lanes",
+        data[16+:NUM_LANES],
+        FullMap & ~dark
+        ));
+  check(u_host.tx_map == receive, $sformatf("host sends on %b", u_host.tx_map));
+  check_irq_status(IrqLaneLost | IrqLanesShort | IrqSkewError | IrqLinkUp,
+                   IrqLaneLost | IrqSkewError | IrqLinkUp, "after bring-up");
+  bring_traffic("slipped lane");
+
+  for (int lane = 0; lane < NUM_LANES; lane++) if (slipped[lane]) u_to_module.slip_lane(lane, 0);
+  bring_release_all(dark, '0, "slipped lanes back in step");
+  bring_traffic("back at x8");
+  check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
 endtask
 
 // Fewer than four receive lanes usable. The link stays in bring-up, and the

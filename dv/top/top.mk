@@ -94,6 +94,10 @@ $(eval $(call top_test,top_bring_dead_tx5,bring_dead,1,8,128))
 top_bring_dead_tx5.args += +dead_tx=20
 $(eval $(call top_test,top_bring_dead_both,bring_dead,1,8,128))
 top_bring_dead_both.args += +dead_rx=04 +dead_tx=40
+$(eval $(call top_test,top_bring_slip_rx4,bring_slip,1,8,128))
+top_bring_slip_rx4.args += +slip_rx=10
+$(eval $(call top_test,top_bring_slip_dead,bring_slip,1,8,128))
+top_bring_slip_dead.args += +dead_rx=08 +slip_rx=10
 $(eval $(call top_test,top_bring_die_drain,bring_die_drain,1,8,128))
 $(eval $(call top_test,top_bring_die_adopt,bring_die_adopt,1,8,128))
 $(eval $(call top_test,top_bring_short,bring_short,1,8,128))

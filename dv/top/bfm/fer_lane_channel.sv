@@ -111,6 +111,15 @@ module fer_lane_channel #(
     dead[lane] = 1'b1;
   endtask
 
+  // A lane out of step by more than the deskew window, as after a slip in
+  // the PHY. Queued words are dropped, so a lane set back to zero falls out
+  // of its marker spacing and relocks in step.
+  task automatic slip_lane(input int lane, input int words);
+    skew[lane] = words;
+    words_lost[lane] += longint'(lane_q[lane].size());
+    lane_q[lane].delete();
+  endtask
+
   task automatic release_lane(input int lane);
     stuck[lane] = 1'b0;
     valid_stopped[lane] = 1'b0;
