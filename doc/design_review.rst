@@ -4,9 +4,9 @@ Design review
 The plan was reviewed against the requirements before any design work, by
 working concrete cases through it: operations meeting on the same state, full
 queues, and errors and resets in mid-operation. A second reading added the
-cases S1 to S6. The cases T1 to T16 come from later work: the transmit ready
-taken a cycle ahead, loss of lock by silence and the switch window were
-reviewed in the same way, and the others were found by directed tests, the
+cases S1 to S6. The cases T1 to T17 come from later work: the transmit ready
+taken a cycle ahead, loss of lock by silence, the switch window and the lock
+bound were reviewed in the same way, and the others were found by directed tests, the
 random mixed-event test and the layout. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. Tests are named as the
 make flow names them, and ``make model`` and ``make formal`` are the protocol
@@ -277,3 +277,15 @@ models and the proofs.
      - A setup repair margin of 60 ps in the layout settings. The clock is
        unchanged.
      - ``make pnr``
+   * - T17
+     - A lane toward the block that locks on good markers but trails the
+       others by more than its FIFO. Its start word always comes after the
+       others have discarded theirs, so no map is adopted, the lane is never
+       missing because it is locked, and the link stays in locking with no
+       status. Chosen into a recovery map beside a dead lane, it holds the
+       link the same way.
+     - medium
+     - The reader marks such a lane late at the boundary where another lane
+       overruns, and a late lane counts as unlocked until it loses lock, so
+       the lock bound, the recovery delay and the recovery map leave it out.
+     - ``top_bring_slip_rx4``, ``top_bring_slip_dead``

@@ -606,8 +606,10 @@ control flits with the cold-start flag, and runs the resync handshake. Fence
 and resync time-outs are set in the registers. When one expires the link
 stays where it is, logs the cause and raises the interrupt.
 
-A host-to-module lane that is dead or silent from reset does not hold the link
-in bring-up. Once the lanes that lock have named it in their markers for the
+A host-to-module lane that is dead or silent from reset, or that locks but
+trails the other lanes by more than the deskew FIFOs cover, does not hold the
+link in bring-up. A trailing lane raises ``SKEW_ERROR`` and is then treated as
+unlocked. Once the lanes that lock have named it in their markers for the
 lock bound of *Link protocol*, the block counts it as lost, asks the host for
 a map of four locked lanes through its own markers, and adopts that map when
 the host's markers carry it. The block answers a host that asks for a

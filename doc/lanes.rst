@@ -219,6 +219,25 @@ waits at a boundary. While waiting, a lane whose FIFO fills discards its
 oldest word. The beat stream can therefore stop inside a flit, and the next
 beat delivered has index 0.
 
+A lane can stay locked on good markers and still trail the others by more
+than its FIFO holds, for example after a slip in the PHY. Its start word then
+arrives after the other lanes have discarded theirs, so no map that names it
+can ever be read, and nothing would drop its lock. Such a lane is marked late.
+At a boundary with no read, when a lane of the compared set is full with its
+start word at the head, every lane of that set that holds no start word at
+its head and has not just discarded its own is marked late, provided the lanes
+that hold a start word are at least as many. The compared set is the agreed
+candidate, or every locked lane while no candidate is agreed, so a late lane
+is found before a recovery map can be chosen. The size rule matters because,
+once the early lanes have discarded their start words, the late lane overruns
+in turn. A late lane raises ``skew_error_o`` once, keeps its lock and its
+markers, and counts as out of lock for the candidate, ``lane_locked_o``,
+``missing_o`` and ``active_lost_o`` until it loses lock. Before the first
+adoption it is therefore missing for the lock bound, after it a lost lane of
+the active map, and a recovery map never names it. Once the link runs on a map
+without it, it is a standby lane, and the skew window check drops its lock,
+after which it relocks and can join a later map if it is back in step.
+
 .. list-table::
    :header-rows: 1
 
@@ -237,7 +256,7 @@ beat delivered has index 0.
      - a lane of the active map, or of a map announced by a locked lane of
        the active map, is not locked
    * - ``lane_locked_o``
-     - per lane, ``LANE_LOCKED``
+     - per lane, ``LANE_LOCKED`` and not late
    * - ``missing_o``
      - per lane, a lane that the receive direction waits for is not locked
        (see *Lanes that never lock*)
@@ -309,8 +328,8 @@ Lanes that never lock
 ---------------------
 
 Before the first adoption there is no active map, so ``active_lost_o`` stays
-low, and a lane that is dead or silent from reset keeps every map that names
-it from being agreed. ``missing_o`` therefore shows, per lane, the lanes that
+low, and a lane that is dead or silent from reset, or locked but late (see
+*Deskew and map adoption*), keeps every map that names it from being agreed. ``missing_o`` therefore shows, per lane, the lanes that
 the receive direction waits for and that are not locked:
 
 * before the first adoption, a lane named by the map of the last good marker

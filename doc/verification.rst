@@ -831,6 +831,20 @@ window count is zero.
      - lane 6 dies after the first marker that the block can have seen on it
        and before the map is adopted; the link is active within 3,600 cycles
        of reset on 0x0F, with the lane shown as never locked
+   * - ``bring_slip_rx4``
+     - lane 4 toward the block delivers every word 14 words after the other
+       lanes from reset, markers intact, so it locks but can never be read
+       with them. ``LANE_STATUS`` reports it lost before the link comes up,
+       the link is active within 3,600 cycles of reset (the specification's
+       figure for a dead lane) on 0x0F with no episode, the lanes locked are
+       the seven others (lane 4 is ignored there, because it relocks as a
+       standby lane), and ``IRQ_STATUS`` has ``LANE_LOST``, ``SKEW_ERROR`` and
+       ``LINK_UP`` and not ``LANES_SHORT``. Traffic then runs both ways, the
+       lane is put back in step, relocks, and software takes the link back to
+       x8
+   * - ``bring_slip_dead``
+     - the same with lane 3 also dead from reset, so the recovery map must
+       leave out both lanes (0x27)
    * - ``bring_short``
      - lanes 1, 2, 4, 5 and 6 toward the block dead from reset, so three
        lanes are usable; 2,000 cycles past the lock bound the link is still
@@ -902,6 +916,11 @@ run passed in both simulators with the same figures, given below. Each
      - ``bring_die_adopt``
      - 2,787 cycles
      - at most 3,600
+   * - the same, lane toward the block 14 words behind the others, alone and
+       beside a dead lane
+     - ``bring_slip_rx4``, ``bring_slip_dead``
+     - 3,066 and 2,814 cycles, in the simulator only
+     - no figure (at most 3,600 for a dead lane)
    * - the same, lane dead in a drain held 3,000 cycles
      - ``bring_die_drain``
      - 3,041 cycles

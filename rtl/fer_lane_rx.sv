@@ -37,6 +37,7 @@ module fer_lane_rx
 
   // lane status
   logic        [   MaxLanes-1:0]                                     locked;
+  lane_map_t                                                         in_step;
   lane_map_t   [   MaxLanes-1:0]                                     lane_map;
   logic        [   MaxLanes-1:0]                                     lane_recovery_req;
   lane_map_t   [   MaxLanes-1:0]                                     lane_recovery_map;
@@ -82,6 +83,18 @@ module fer_lane_rx
   logic                                                              stall;
   logic                                                              stuck;
   lane_map_t                                                         named;
+  lane_map_t                                                         head_first;
+  lane_map_t                                                         group;
+  lane_map_t                                                         dropping;
+  lane_map_t                                                         empty;
+  lane_map_t                                                         overran_q;
+  lane_map_t                                                         with_start;
+  lane_map_t                                                         without_start;
+  logic                                                              overrun;
+  logic        [      LaneIdW:0]                                     start_count;
+  logic        [      LaneIdW:0]                                     late_count;
+  lane_map_t                                                         late_set;
+  lane_map_t                                                         late_q;
   lane_map_t                                                         awaited;
   lane_map_t                                                         missing_q;
   logic        [   BeatBits-1:0]                                     beat_d;
@@ -148,10 +161,10 @@ module fer_lane_rx
   always_comb begin
     cand_map_d = '0;
     for (int lane = int'(MaxLanes) - 1; lane >= 0; lane--) begin
-      agree[lane] = locked[lane] && !stale[lane] && map_legal(lane_map[lane], NUM_LANES);
+      agree[lane] = in_step[lane] && !stale[lane] && map_legal(lane_map[lane], NUM_LANES);
       for (int other = 0; other < int'(MaxLanes); other++) begin
         if (lane_map[lane][other]
-            && !(locked[other] && (stale[other] || (lane_map[other] == lane_map[lane])))) begin
+            && !(in_step[other] && (stale[other] || (lane_map[other] == lane_map[lane])))) begin
           agree[lane] = 1'b0;
         end
       end
@@ -232,7 +245,7 @@ module fer_lane_rx
   always_comb begin
     named = map_q;
     for (int lane = 0; lane < int'(MaxLanes); lane++) begin
-      if (map_q[lane] && locked[lane]) named = named | lane_map[lane];
+      if (map_q[lane] && in_step[lane]) named = named | lane_map[lane];
     end
   end
 
@@ -242,7 +255,7 @@ module fer_lane_rx
     awaited = named;
     if (map_q == '0) begin
       for (int lane = 0; lane < int'(MaxLanes); lane++) begin
-        if (locked[lane]) awaited = awaited | lane_map[lane];
+        if (in_step[lane]) awaited = awaited | lane_map[lane];
       end
     end
   end
@@ -251,9 +264,45 @@ module fer_lane_rx
     if (!rst_ni) begin
       missing_q <= '0;
     end else begin
-      missing_q <= awaited & ~locked;
+      missing_q <= awaited & ~in_step;
     end
   end
+
+  // lanes behind the deskew window
+  // A locked lane whose start word has not come when another lane overruns
+  // its FIFO at a boundary can never be read with the others, and it keeps
+  // its lock. It is therefore held out as if unlocked, so that the lock bound
+  // and the recovery delay can remap around it, until it loses lock. The
+  // lanes compared are those of the agreed candidate, or every lane in step
+  // while none is agreed, so a late lane is found before it can be chosen
+  // for a recovery map. A lane that has just dropped its own start word is
+  // not late, and only the smaller group is held out, because once the early
+  // lanes have dropped their start words the late ones overrun in turn.
+  for (genvar lane = 0; lane < MaxLanes; lane++) begin : g_head
+    assign head_first[lane] = head_start[lane][0];
+    assign empty[lane] = fill[lane] == '0;
+  end
+
+  assign group = cand_ok_q ? (gate & in_step) : in_step;
+  assign dropping = (at_boundary && !read) ? (locked & full & head_first) : '0;
+  assign with_start = group & head_first;
+  assign without_start = group & ~head_first & ~overran_q;
+  assign overrun = (with_start & dropping) != '0;
+  assign start_count = map_width(with_start);
+  assign late_count = map_width(without_start);
+  assign late_set = (overrun && (start_count >= late_count)) ? without_start : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+      overran_q <= '0;
+    end else begin
+      late_q <= (late_q | late_set) & locked;
+      overran_q <= (overran_q | dropping) & locked & ~empty;
+    end
+  end
+
+  assign in_step = locked & ~late_q;
 
   // remap to logical lanes and gather the beat
   for (genvar slot = 0; slot < MaxLanes; slot++) begin : g_slot
@@ -284,7 +333,7 @@ module fer_lane_rx
       for (int lane = int'(MaxLanes) - 1; lane >= 0; lane--) begin
         if (lane_recovery_req[lane] && locked[lane]) recovery_map_q <= lane_recovery_map[lane];
       end
-      skew_error_q <= (skew_fault != '0) || stall;
+      skew_error_q <= (skew_fault != '0) || stall || (late_set != '0);
     end
   end
 
@@ -297,9 +346,9 @@ module fer_lane_rx
   assign beat_idx_o = beat_idx_q;
   assign beat_map_o = beat_map_q;
   assign map_o = map_q;
-  assign lane_locked_o = locked[NUM_LANES-1:0];
+  assign lane_locked_o = in_step[NUM_LANES-1:0];
   assign map_locked_o = run && !lost;
-  assign active_lost_o = (named & ~locked) != '0;
+  assign active_lost_o = (named & ~in_step) != '0;
   assign missing_o = missing_q[NUM_LANES-1:0];
   assign recovery_req_o = recovery_req_q;
   assign recovery_map_o = recovery_map_q;
@@ -344,9 +393,12 @@ module fer_lane_rx
                     run && !at_boundary && (&(~gate | (locked & enough & aligned))), read)
   `FER_ASSERT_IMPLY(rx_beat_lanes_locked_a, read, (gate & ~locked) == '0)
   `FER_ASSERT_KNOWN(rx_status_known_a, {beat_valid_o, map_locked_o, lane_locked_o, skew_error_o})
-  `FER_ASSERT(rx_missing_unlocked_a, (missing_q & $past(locked)) == '0)
+  `FER_ASSERT(rx_missing_unlocked_a, (missing_q & $past(in_step)) == '0)
   `FER_ASSERT_IMPLY(rx_missing_active_a, active_lost_o, ##1 (missing_q != '0))
   `FER_COVER(rx_missing_unadopted_c, (map_q == '0) && (missing_q != '0))
   `FER_ASSERT_IMPLY(rx_map_locked_four_a, map_locked_o, map_width(map_q & locked) >= 4'd4)
+  `FER_ASSERT_IMPLY(rx_late_not_read_a, read, (gate & late_q) == '0)
+  `FER_ASSERT(rx_late_not_candidate_a, (cand_map_d & late_q) == '0)
+  `FER_COVER(rx_late_c, late_set != '0)
 
 endmodule
