@@ -315,8 +315,10 @@ writing their FIFOs, and one of them can fill about when the limit is reached:
 * At a boundary, or while no map is adopted, a full FIFO sends the reader
   (or keeps it) waiting for the next boundary, and no lane is dropped. Each
   full FIFO, on an active or a standby lane, then discards its oldest word,
-  so it never holds more than 8, and its lane stays locked. The silence
-  limit drops the silent lane.
+  so it never holds more than 8, and its lane stays locked. A silent lane
+  that lacks its start word when the first FIFO fills is marked late (see
+  *Deskew and map adoption*), so ``lane_locked_o`` can fall a few cycles
+  before the silence limit drops it.
 
 No FIFO is written while it is full without a read or a discard in the same
 cycle. A discarded word never reaches a beat, because after either event the

@@ -845,6 +845,12 @@ window count is zero.
    * - ``bring_slip_dead``
      - the same with lane 3 also dead from reset, so the recovery map must
        leave out both lanes (0x27)
+   * - ``slip_active``
+     - lane 4 of the active x8 map falls 14 words behind under full load. The
+       host must send on four lanes without it within 10,000 cycles, the link
+       comes back with one episode, one recovery counted and ``SKEW_ERROR``
+       in ``IRQ_STATUS``, and traffic resumes. Put back in step, the lane
+       relocks and software takes the link back to x8
    * - ``bring_short``
      - lanes 1, 2, 4, 5 and 6 toward the block dead from reset, so three
        lanes are usable; 2,000 cycles past the lock bound the link is still
@@ -886,8 +892,8 @@ window count is zero.
        that shows the map, and the link must come back. Each round checks
        that the two words were markers of the old and the new map
 
-Every ``bring_`` test and ``switch_dropped`` run on the default build and
-seed 1, except ``bring_short_x4`` on the 4-lane build, and ``marker_pair``
+Every ``bring_`` test, ``slip_active`` and ``switch_dropped`` run on the
+default build and seed 1, except ``bring_short_x4`` on the 4-lane build, and ``marker_pair``
 runs on seeds 1 and 2. The random mixed-event test also
 keeps a receive lane dead from every other reset (see ``MixReset`` below).
 
@@ -921,6 +927,10 @@ run passed in both simulators with the same figures, given below. Each
      - ``bring_slip_rx4``, ``bring_slip_dead``
      - 3,066 and 2,814 cycles, in the simulator only
      - no figure (at most 3,600 for a dead lane)
+   * - active lane slipped under traffic to the host sending without it
+     - ``slip_active``
+     - 1,555 cycles, in the simulator only
+     - no figure
    * - the same, lane dead in a drain held 3,000 cycles
      - ``bring_die_drain``
      - 3,041 cycles

@@ -1251,6 +1251,7 @@ initial begin
     "reset_known": test_reset_known();
     "bring_dead": test_bring_dead();
     "bring_slip": test_bring_slip();
+    "slip_active": test_slip_active();
     "bring_die_drain": test_bring_die_drain();
     "bring_die_adopt": test_bring_die_adopt();
     "bring_short": test_bring_short();

@@ -326,6 +326,58 @@ task automatic test_bring_slip();
   check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
 endtask
 
+// A lane of the active x8 map slips past its FIFO under traffic. It drops
+// out, relocks on its markers behind the others and must then count as lost,
+// so the recovery delay remaps around it and the link comes back after one
+// episode. Back in step, it joins the switch to x8 again.
+task automatic test_slip_active();
+  localparam int Lane = 4;
+  localparam int SlipRecoveryLimit = 10000;
+  logic [31:0] recoveries_before;
+  logic [31:0] data;
+  int episodes_before;
+  int delivered_before;
+  int waited;
+  wait_link_up("slip on an active lane");
+  full_load();
+  cycles(2000);
+  apb_read(RegCountRecovery, recoveries_before);
+  apb_write(RegIrqStatus, IrqSkewError);
+  episodes_before = u_model.episodes;
+  u_to_module.slip_lane(Lane, SlipWords);
+
+  waited = 0;
+  while (waited < SlipRecoveryLimit && !(host_active() && rst_n && !viral && !u_host.tx_map[Lane]))
+  begin
+    tick();
+    waited++;
+  end
+  measure("slip_recovery_cycles", waited);
+  check(!u_host.tx_map[Lane] && $countones(u_host.tx_map) == 4, $sformatf(
+        "host still sends on %b after lane %0d slipped", u_host.tx_map, Lane));
+  wait_link_up("resync after the recovery");
+  apb_read(RegMapStatus, data);
+  check(data[15:8] == u_host.tx_map && data[7:0] == u_host.rx_map, $sformatf(
+        "block maps %h, host sends on %b and receives on %b",
+        data[15:0],
+        u_host.tx_map,
+        u_host.rx_map
+        ));
+  check_counter(RegCountRecovery, recoveries_before + 1, "recovery");
+  check_irq_status(IrqSkewError, IrqSkewError, "slipped active lane");
+  check(u_model.episodes == episodes_before + 1, $sformatf(
+        "%0d episodes for one slipped lane", u_model.episodes - episodes_before));
+  delivered_before = u_model.delivered;
+  cycles(3000);
+  check(u_model.delivered > delivered_before + 100, $sformatf(
+        "only %0d slots delivered after the link came back", u_model.delivered - delivered_before));
+
+  u_to_module.slip_lane(Lane, 0);
+  wait_locked(FullMap, "slipped lane back in step");
+  switch_untimed(FullMap);
+  bring_traffic("back at x8 after the slip");
+endtask
+
 // Fewer than four receive lanes usable. The link stays in bring-up, and the
 // lane status and the interrupt say why while the registers keep working.
 // Lanes that lock later bring the link up with no reset.
