@@ -625,6 +625,13 @@ up with no reset. ``LANE_STATUS.NEVER_LOCKED`` shows each lane that has not
 locked since reset. The 4-lane build needs all four lanes and cannot come up
 with one of them dead.
 
+``RECOVERY_DELAY`` at zero turns the recovery remap off, the one before the
+first adoption included. A lane dead from reset then holds the link in
+locking by configuration. Once the lock bound has passed, ``LANE_STATUS.LOST``
+names the lane and ``LANE_LOST`` is raised, and the link stays in locking until
+the lane locks or a nonzero delay is written, after which the block asks for
+a recovery map at once.
+
 Reconfiguration
 ---------------
 

@@ -197,7 +197,7 @@ After the first adoption the rules of *Lane switch* apply in every link state, b
 
 A side with fewer than four usable receive lanes (locked and enabled) cannot name a recovery map. It stays in bring-up and asks for a map as soon as four lanes are usable, with no reset. A side cannot see its own transmit lanes. When the partner loses one of them from reset, the side adopts the partner's map, enters sync and waits there until the partner's recovery request arrives, which it answers as in any other state. If the partner has fewer than four usable receive lanes, the side waits in sync until the partner has four, and its resync time-out reports the wait.
 
-Both ends follow these rules. The host must apply the same lock bound to its own receive lanes, and must answer a recovery request from the module in every link state, before its own first adoption included.
+Both ends follow these rules. The host must apply the same lock bound to its own receive lanes, and must answer a recovery request from the module in every link state, before its own first adoption included. A side whose recovery remap is turned off (for the module, ``RECOVERY_DELAY`` at zero) makes no request, so a lane that never locks then holds it in bring-up until the lane locks or recovery is turned on.
 
 Timeouts
 --------

@@ -106,7 +106,7 @@ Register map
    * - 0x024
      - ``RECOVERY_DELAY``
      - RW
-     - cycles an active lane stays lost before a recovery remap
+     - cycles an active lane stays lost before a recovery remap, 0 for none
    * - 0x028
      - ``FENCE_TIMEOUT``
      - RW
@@ -317,7 +317,9 @@ Control
      - 15:0
      - RW
      - 512
-     - cycles
+     - cycles, 0 turns off every recovery request of the block, also the one
+       for a lane that never locks (see *Interface specification*, section
+       *Bring-up after reset*)
    * - ``FENCE_TIMEOUT``
      - 15:0
      - RW

@@ -851,6 +851,12 @@ window count is zero.
        comes back with one episode, one recovery counted and ``SKEW_ERROR``
        in ``IRQ_STATUS``, and traffic resumes. Put back in step, the lane
        relocks and software takes the link back to x8
+   * - ``bring_no_recovery``
+     - lane 3 toward the block dead from reset with ``RECOVERY_DELAY`` written
+       to 0. 2,000 cycles past the lock bound the link is still in locking,
+       ``LANE_STATUS`` has lane 3 never locked and lost and ``SHORT`` clear,
+       and ``IRQ_STATUS`` has ``LANE_LOST`` only. With 512 written again the
+       link comes up on 0x17 with no reset, within 3,600 cycles of the write
    * - ``bring_short``
      - lanes 1, 2, 4, 5 and 6 toward the block dead from reset, so three
        lanes are usable; 2,000 cycles past the lock bound the link is still
@@ -930,6 +936,11 @@ run passed in both simulators with the same figures, given below. Each
    * - active lane slipped under traffic to the host sending without it
      - ``slip_active``
      - 1,555 cycles, in the simulator only
+     - no figure
+   * - nonzero ``RECOVERY_DELAY`` written to the link active, lane dead from
+       reset
+     - ``bring_no_recovery``
+     - 374 cycles, in the simulator only
      - no figure
    * - the same, lane dead in a drain held 3,000 cycles
      - ``bring_die_drain``

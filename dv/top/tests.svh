@@ -1252,6 +1252,7 @@ initial begin
     "bring_dead": test_bring_dead();
     "bring_slip": test_bring_slip();
     "slip_active": test_slip_active();
+    "bring_no_recovery": test_bring_no_recovery();
     "bring_die_drain": test_bring_die_drain();
     "bring_die_adopt": test_bring_die_adopt();
     "bring_short": test_bring_short();

@@ -18,6 +18,7 @@ localparam int CauseResyncTimeout = 10;
 // specification's limit
 localparam int BringActiveBound = 3600;
 localparam int HostRecoveryDelay = 512;
+localparam int RecoveryDelayReset = 512;
 
 // slack for the register read and the interrupt's two register stages
 localparam int StatusSlack = 8;
@@ -324,6 +325,36 @@ task automatic test_bring_slip();
   bring_release_all(dark, '0, "slipped lanes back in step");
   bring_traffic("back at x8");
   check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
+endtask
+
+// RECOVERY_DELAY at zero turns the recovery remap off, so a lane dead from
+// reset holds the link in locking with the lane shown as lost. With the
+// delay set again the block asks for a map at once, and the link comes up
+// with no reset.
+task automatic test_bring_no_recovery();
+  logic [7:0] dark;
+  logic [31:0] data;
+  longint took;
+  dark = bring_dead_rx;
+  check(dark != 0, "the test needs a dead lane");
+  apb_write(RegRecoveryDelay, 0);
+  cycles(u_host.lock_bound + 2000);
+  check(!host_active() && viral, "the link left bring-up with recovery off");
+  apb_read(RegLinkStatus, data);
+  check(data[2:0] == StateLocking, $sformatf("link state %0d, expected locking", data[2:0]));
+  check_lane_status(dark, dark, 1'b0, "recovery off");
+  check_irq_status(IrqLaneLost | IrqLanesShort | IrqLinkUp, IrqLaneLost, "recovery off");
+
+  apb_write(RegRecoveryDelay, RecoveryDelayReset);
+  bring_release_cycle = u_timing.cycle;
+  bring_wait_active("recovery turned on", BringActiveBound, took);
+  measure("recovery_on_to_active_cycles", took);
+  if (took < 0) return;
+  check(u_model.cold_fences == 1, $sformatf("%0d cold fences", u_model.cold_fences));
+  check(u_model.episodes == 0, $sformatf("%0d episodes in bring-up", u_model.episodes));
+  check_bring_maps(dark, '0, "recovery turned on");
+  bring_traffic("recovery turned on");
+  bring_release_all(dark, '0, "recovery turned on");
 endtask
 
 // A lane of the active x8 map slips past its FIFO under traffic. It drops

@@ -99,6 +99,8 @@ top_bring_slip_rx4.args += +slip_rx=10
 $(eval $(call top_test,top_bring_slip_dead,bring_slip,1,8,128))
 top_bring_slip_dead.args += +dead_rx=08 +slip_rx=10
 $(eval $(call top_test,top_slip_active,slip_active,1,8,128))
+$(eval $(call top_test,top_bring_no_recovery,bring_no_recovery,1,8,128))
+top_bring_no_recovery.args += +dead_rx=08
 $(eval $(call top_test,top_bring_die_drain,bring_die_drain,1,8,128))
 $(eval $(call top_test,top_bring_die_adopt,bring_die_adopt,1,8,128))
 $(eval $(call top_test,top_bring_short,bring_short,1,8,128))
