@@ -617,11 +617,12 @@ recovery map before its own first adoption in the same way as in the active
 state, by switching its transmitter at its next marker. With one lane dead in
 each direction, on different lanes, both remaps run at once.
 
-With fewer than four usable receive lanes the link stays in locking. The
-block reports it in ``LANE_STATUS`` (``SHORT``, and ``LOST`` for the lanes
-counted as lost) and in the interrupt causes ``LANES_SHORT`` and ``LANE_LOST``,
-and the APB port works as usual. When enough lanes lock again, the link comes
-up with no reset. ``LANE_STATUS.NEVER_LOCKED`` shows each lane that has not
+With fewer than four usable receive lanes after reset the link stays in
+locking, and after a containment episode it stays in sync, where the resync
+time-out reports the wait. The block reports it in ``LANE_STATUS``
+(``SHORT``, and ``LOST`` for the lanes counted as lost) and in the interrupt
+causes ``LANES_SHORT`` and ``LANE_LOST``, and the APB port works as usual.
+When enough lanes lock again, the link comes up with no reset. ``LANE_STATUS.NEVER_LOCKED`` shows each lane that has not
 locked since reset. The 4-lane build needs all four lanes and cannot come up
 with one of them dead.
 

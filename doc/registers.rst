@@ -523,9 +523,12 @@ next reset, whatever the lock does later. It is kept by the register block
 itself, and a lane disabled in ``LANE_EN`` still reports. ``LOST`` and
 ``SHORT`` show their inputs as they are in the setup phase of the read, like
 the other status fields. A ``LOST`` bit names a physical lane of the active
-receive map, or before the first map adoption a lane of the map announced in
-the markers of the locked lanes. While ``SHORT`` is set the link stays in
-bring-up.
+receive map or of the map that the lanes of the active map announce in their
+markers, or before the first map adoption a lane of the map announced in the
+markers of the locked lanes. ``SHORT`` can be set in every link state but
+active. While it is set the link does not reach active: after reset it stays
+in locking, and after a containment episode in sync, until four lanes are
+usable.
 
 .. list-table:: ``EVENT_STATUS``, 0x090
    :header-rows: 1
