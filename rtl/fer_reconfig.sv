@@ -335,12 +335,13 @@ module fer_reconfig
   // so the request goes out in the markers, which the partner reads lane by
   // lane. A delay of zero turns recovery off.
   logic      [DelayW-1:0] lost_cycles_q;
+  logic                   past_delay;
   logic                   overdue;
   lane_map_t              recovery_map_q;
   logic                   own_recovered;
 
-  assign overdue = rx_active_lost_i && (recovery_delay_i != '0)
-      && (lost_cycles_q >= recovery_delay_i);
+  assign past_delay = rx_active_lost_i && (lost_cycles_q >= recovery_delay_i);
+  assign overdue = past_delay && (recovery_delay_i != '0);
 
   // Before the first adoption no lane is active, so a lane that the locked
   // lanes name and that never locks is counted against the lock bound instead.
@@ -475,9 +476,6 @@ module fer_reconfig
   logic                 few_q;
   logic [LockWaitW-1:0] short_wait_q;
   logic                 lanes_short_q;
-  logic                 past_delay;
-
-  assign past_delay = rx_active_lost_i && (lost_cycles_q >= recovery_delay_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
