@@ -422,13 +422,24 @@ one of those markers delays it.
    * - ``lanes_dead_narrow``
      - the same on the 4-lane build, where no map is adopted until the lane
        returns
+   * - ``lanes_late``
+     - a random lane 14 words behind the others from reset: after five
+       markers no map is adopted, ``lane_locked_o`` has every lane but that
+       one, ``missing_o`` names it alone and a skew error was raised, then an
+       x4 map without it is adopted with no lane missing, and x8 once the
+       lane is back in step
+   * - ``lanes_late_narrow``
+     - the same on the 4-lane build, where no map is adopted until the lane
+       is back in step
 
 The first six tests were run with the lane modules alone, on seeds 1 to 3, in
 the simulator and in Verilator. Every run passed, with a latency of exactly 2
 cycles on every beat (between 1,790 and 8,953 beats per run). ``make test``
-runs all eleven with the full RTL list in the simulator, ``lanes_silence`` on
-seeds 1 to 6, ``lanes_dead`` on seeds 1 to 4 and ``lanes_dead_narrow`` on
-seeds 1 and 2, and every run passed with a latency of exactly 2 cycles.
+runs all thirteen with the full RTL list in the simulator, ``lanes_silence`` on
+seeds 1 to 6, ``lanes_dead`` on seeds 1 to 4, ``lanes_dead_narrow`` on
+seeds 1 and 2, ``lanes_late`` on seeds 1 to 6 and ``lanes_late_narrow`` on
+seeds 1 to 4, and every run passed with a latency of exactly 2 cycles. The two
+``lanes_late`` tests ran in the simulator only.
 ``lanes_marker_pair`` (``make test TESTS_ONLY=lanes_marker_pair``, seeds 1 to
 3, in the simulator) measured the adoption at 551 or 552 cycles for x4 to x4,
 825 or 826 for x4 to x8 and 1,098 or 1,099 for x8 to x4.

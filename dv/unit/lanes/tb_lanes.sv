@@ -998,6 +998,54 @@ module tb_lanes
     wait_markers(6);
   endtask
 
+  // A lane that trails the others by more than its FIFO from reset locks on
+  // its markers but can never be read with them. It must count as unlocked
+  // and missing, and a map without it must be adopted.
+  task automatic scenario_late_from_reset;
+    int lane;
+    lane_map_t late;
+    lane_map_t map_a;
+    lane = $urandom_range(0, NUM_LANES - 1);
+    late = '0;
+    late[lane] = 1'b1;
+    u_channel.skew[lane] = 14;
+    $display("lane %0d 14 words late from reset", lane);
+
+    settle(5);
+    check(rx_map == '0 && !rx_map_locked, "a map naming the late lane was adopted");
+    check(lane_map_t'(rx_lane_locked) == (FullMap & ~late), $sformatf(
+          "locked lanes %b with lane %0d late", rx_lane_locked, lane));
+    check(lane_map_t'(rx_missing) == late, $sformatf("missing %b, expected %b", rx_missing, late));
+    check(skew_errors != 0, "the late lane raised no skew error");
+
+    if (NUM_LANES == 8) begin
+      map_a = narrow_map(lane, 1'b0, '0);
+      next_map = map_a;
+      wait_markers(1);
+      wait_map_locked(map_a, 1500);
+      check(sb_syncs == 1, "the first adoption did not start the beats");
+      wait_cycles(2);
+      check(rx_missing == '0 && !rx_active_lost, "a lane missing on the map without it");
+    end else begin
+      settle(3);
+      check(rx_map == '0 && lane_map_t'(rx_missing) == late,
+            "the 4-lane build adopted a map with a late lane");
+    end
+
+    // back in step, which drops the words the lane held back
+    u_channel.skew[lane] = 0;
+    u_channel.dropout_until[lane] = cycle + 20;
+    if (NUM_LANES == 8) begin
+      wait_relock(lane, "late lane back in step");
+      switch_map(FullMap);
+    end else begin
+      wait_map_locked(FullMap, 2500);
+      check(sb_syncs == 1, "the first adoption did not start the beats");
+    end
+    check(rx_missing == '0, "a lane missing at x8 with every lane in step");
+    wait_markers(6);
+  endtask
+
   initial begin
     int max_skew;
     errors = 0;
@@ -1053,6 +1101,7 @@ module tb_lanes
       "silence": scenario_silence();
       "marker_switch": scenario_marker_switch();
       "dead_from_reset": scenario_dead_from_reset();
+      "late_from_reset": scenario_late_from_reset();
       "marker_pair": scenario_marker_pair();
       default: begin
         errors++;

@@ -65,3 +65,16 @@ lanes_marker_pair.files := dv/unit/lanes/tb.f
 lanes_marker_pair.top := tb_lanes
 lanes_marker_pair.seeds := 1 2 3
 lanes_marker_pair.args := +scenario=marker_pair
+
+TESTS += lanes_late
+lanes_late.files := dv/unit/lanes/tb.f
+lanes_late.top := tb_lanes
+lanes_late.seeds := 1 2 3 4 5 6
+lanes_late.args := +scenario=late_from_reset
+
+TESTS += lanes_late_narrow
+lanes_late_narrow.files := dv/unit/lanes/tb.f
+lanes_late_narrow.top := tb_lanes
+lanes_late_narrow.seeds := 1 2 3 4
+lanes_late_narrow.params := NUM_LANES=4
+lanes_late_narrow.args := +scenario=late_from_reset
