@@ -288,4 +288,5 @@ models and the proofs.
      - The reader marks such a lane late at the boundary where another lane
        overruns, and a late lane counts as unlocked until it loses lock, so
        the lock bound, the recovery delay and the recovery map leave it out.
-     - ``top_bring_slip_rx4``, ``top_bring_slip_dead``
+     - ``lanes_late``, ``lanes_late_narrow``, ``top_bring_slip_rx4``,
+       ``top_bring_slip_dead``, ``top_slip_active``

@@ -225,8 +225,10 @@ arrives after the other lanes have discarded theirs, so no map that names it
 can ever be read, and nothing would drop its lock. Such a lane is marked late.
 At a boundary with no read, when a lane of the compared set is full with its
 start word at the head, every lane of that set that holds no start word at
-its head and has not just discarded its own is marked late, provided the lanes
-that hold a start word are at least as many. The compared set is the agreed
+its head is marked late, provided the lanes that hold a start word are at
+least as many. Only the first such overrun in 8 cycles is judged, because the
+early lanes overrun within a few cycles of each other and a lane that has just
+discarded its start word is not late. The compared set is the agreed
 candidate, or every locked lane while no candidate is agreed, so a late lane
 is found before a recovery map can be chosen. The size rule matters because,
 once the early lanes have discarded their start words, the late lane overruns

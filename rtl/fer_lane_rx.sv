@@ -86,8 +86,6 @@ module fer_lane_rx
   lane_map_t                                                         head_first;
   lane_map_t                                                         group;
   lane_map_t                                                         dropping;
-  lane_map_t                                                         empty;
-  lane_map_t                                                         overran_q;
   lane_map_t                                                         with_start;
   lane_map_t                                                         without_start;
   logic                                                              overrun;
@@ -269,36 +267,39 @@ module fer_lane_rx
   end
 
   // lanes behind the deskew window
-  // A locked lane whose start word has not come when another lane overruns
-  // its FIFO at a boundary can never be read with the others, and it keeps
-  // its lock. It is therefore held out as if unlocked, so that the lock bound
-  // and the recovery delay can remap around it, until it loses lock. The
-  // lanes compared are those of the agreed candidate, or every lane in step
-  // while none is agreed, so a late lane is found before it can be chosen
-  // for a recovery map. A lane that has just dropped its own start word is
-  // not late, and only the smaller group is held out, because once the early
-  // lanes have dropped their start words the late ones overrun in turn.
+  // A locked lane whose start word comes after another lane has overrun its
+  // FIFO at a boundary can never be read, yet keeps its lock, so it is held
+  // out as unlocked until it loses lock. With no agreed candidate every lane
+  // in step is compared, so that a late lane is found before a recovery map
+  // is chosen. Only the first overrun in DeskewDepth cycles is judged and only
+  // the smaller group is held out, because the early lanes overrun together
+  // and the late ones overrun in turn after them.
+  logic [DeskewCountW-1:0] round_q;
+
   for (genvar lane = 0; lane < MaxLanes; lane++) begin : g_head
     assign head_first[lane] = head_start[lane][0];
-    assign empty[lane] = fill[lane] == '0;
   end
 
   assign group = cand_ok_q ? (gate & in_step) : in_step;
   assign dropping = (at_boundary && !read) ? (locked & full & head_first) : '0;
   assign with_start = group & head_first;
-  assign without_start = group & ~head_first & ~overran_q;
-  assign overrun = (with_start & dropping) != '0;
+  assign without_start = group & ~head_first;
+  assign overrun = (round_q == '0) && ((with_start & dropping) != '0);
   assign start_count = map_width(with_start);
   assign late_count = map_width(without_start);
   assign late_set = (overrun && (start_count >= late_count)) ? without_start : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_q <= '0;
-      overran_q <= '0;
+      late_q  <= '0;
+      round_q <= '0;
     end else begin
       late_q <= (late_q | late_set) & locked;
-      overran_q <= (overran_q | dropping) & locked & ~empty;
+      if (overrun) begin
+        round_q <= DeskewCountW'(DeskewDepth);
+      end else if (round_q != '0) begin
+        round_q <= round_q - DeskewCountW'(1);
+      end
     end
   end
 
