@@ -41,6 +41,27 @@ commit token, and the test reached its end. A cycle watchdog (400,000 cycles
 unless ``+watchdog=`` says otherwise) ends a run that hangs with a fatal
 error.
 
+Every run also reports what its checkers compared, in lines that begin with
+``checks:``. They give the slots compared on the request stream and toward
+the host, the commit tokens, the fences bounded by the invariant monitor, the
+credit checks of each direction, the ``TX_CREDIT`` reads and the protocol
+faults that the host model counted in the block's markers and resync
+messages. A run fails when a check that it depends on never ran. A run in
+which the link came up must have checked the host's credits, the block's
+transmit credits and the balance toward the host at least once, and a run
+with an accepted fence must have bounded it. A resync message whose next
+sequence is not its own plus one always fails the run. A marker with another
+logical lane than the lane's rank in the map fails it too, unless a burst hit
+a marker toward the host, which can leave a wrong lane number behind a good
+check byte. The control outputs and the transmit lanes must be known from the
+end of every reset, so that an unknown valid or ready can neither pass a
+comparison nor skip it, and payloads are compared with ``!==``. The random mix
+adds its own end-of-run conditions (Random mixed events). The unit
+testbenches print their counts, and those driven by random stimulus fail when
+too few items were compared. ``make test`` excuses a run listed in
+``dv/known_failing.txt`` only when it failed by a check. A crash, a time-out
+or a build error of such a run still fails the target.
+
 Host BFM and channel
 --------------------
 
@@ -75,7 +96,10 @@ Receive
    on a lane of that map, its logical lane matches. Markers that arrive within
    64 cycles of each other on different lanes start the same marker period,
    which removes the skew. The receive map is taken from the markers once
-   every lane of it is locked and carries it, and from then on at every period.
+   every lane of it is locked and carries it. It applies from the first word
+   after those markers when no lane of the map has received more than 8 data
+   words since its marker, as in the block's deskew FIFOs, and otherwise from
+   the next marker. From then on it is taken at every period.
    A lane whose marker is bad after a good one is stale: it agrees with any
    map, offers none, and takes the map and spacing of the period in which
    the reader starts, so a burst on the marker that carries a new map costs
@@ -234,9 +258,10 @@ same number.
        ``rx_verdicts``, ``rx_corrected_symbols``, ``rx_corrected_per_lane``
      - counters
    * - ``switches``, ``switch_rejects``, ``recoveries``, ``lock_losses``,
-       ``partner_errors``
-     - counters; ``partner_errors`` counts markers with a wrong logical lane
-       and resync messages whose next sequence is not their own plus one
+       ``partner_errors``, ``message_errors``
+     - counters; ``partner_errors`` counts markers with a wrong logical lane,
+       and ``message_errors`` resync messages whose next sequence is not their
+       own plus one
    * - ``cycle``
      - rising edges of ``clk`` since time zero; a word is stamped with the edge
        at which it was sampled, which is the time base of the queues
@@ -583,9 +608,9 @@ checks run in every test. The list below gives what each test adds.
      - reset is released from unknown state, then bring-up, an APB read and
        30 host slots; every control output (valid and ready of both media
        streams, the commit port, ``viral_o``, ``irq_o``, ``pready_o``,
-       ``pslverr_o`` and ``phy_tx_elec_idle_o``) must be known, neither X nor
-       Z, at every falling edge after reset. Other tests turn the same check
-       on with ``+check_known``
+       ``pslverr_o`` and ``phy_tx_elec_idle_o``) and the transmit lanes must
+       be known, neither X nor Z, at every falling edge after reset. The same
+       check runs in every test
    * - ``flush_stall``
      - the media model stalls behind each flush until it is committed
        (finding R5) with no deadlock
@@ -786,12 +811,15 @@ The bring-up tests keep lanes dark from before reset: dead (block lock low
 and electrical idle high, ``+dead_rx=`` and ``+dead_tx=``) or silent (valid
 low with block lock high, ``+silent_rx=``), each a hex mask of physical
 lanes, toward the block (``rx``) or toward the host (``tx``). Their test names
-begin with ``bring_``, so both resets end in the same cycle, as the
-specification's bring-up figure assumes, and the host asks for recovery after
-512 cycles, as the block does, and before its first adoption after the lock
-bound. Each run measures the cycles from the first rising edge out of reset to
-the first falling edge at which the block has ``viral_o`` low and the host is
-active (``reset_to_active_cycles``). The maps each side comes up on are
+begin with ``bring_``, so both resets end in the same cycle, and the host asks
+for recovery after 512 cycles, as the block does, and before its first
+adoption after the lock bound. The specification's bring-up figure asks only
+that the host leaves reset no later than the block, which also holds when the
+block alone is reset while the host runs. The ``bring_block_reset`` tests
+measure that case with the host on an x4 map. Each run measures the cycles
+from the first rising edge out of the block's reset to the first falling edge
+at which the block has ``viral_o`` low and the host is active
+(``reset_to_active_cycles``). The maps each side comes up on are
 predicted by the reference model from the lanes that locked: all of them, or
 else the four lowest-numbered, which is the choice of lane health while every
 window count is zero.
@@ -876,6 +904,19 @@ window count is zero.
        in sync with the resync time-out as its first cause and in
        ``IRQ_STATUS``, and its lane status is clear. Lane 1 is then released,
        the host asks for 0x8B, and the link comes up with no reset
+   * - ``bring_block_reset_N``
+     - the link comes up and is switched to 0x0F under full load, then the
+       block alone is reset, and lane 2 toward the block is dead from that
+       reset on. The host keeps sending on 0x0F with no recovery delay of
+       its own, and the reset ends when the host has sent ``N`` data words
+       (``+reset_phase=``) since its last marker. The block locks on the
+       host's x4 markers, counts lane 2 lost after the lock bound and asks
+       for 0x1B, which the host answers at its next marker. The link must be
+       active within 3,600 cycles with one cold fence, the block receiving
+       on 0x1B and sending on 0xFF, lane 2 shown as never locked and one
+       recovery counted. Traffic then runs, the lane is released and
+       software takes the link back to x8.
+       The test waits up to 7,200 cycles, so that a miss is measured
    * - ``switch_dropped``
      - ``EVENT_STATUS.SWITCH_DROPPED`` stays clear for software requests
        refused for their map (the maps in use, three lanes) or for the link
@@ -899,14 +940,22 @@ window count is zero.
        that the two words were markers of the old and the new map
 
 Every ``bring_`` test, ``slip_active`` and ``switch_dropped`` run on the
-default build and seed 1, except ``bring_short_x4`` on the 4-lane build, and ``marker_pair``
-runs on seeds 1 and 2. The random mixed-event test also
+default build and seed 1, except ``bring_short_x4`` on the 4-lane build, and
+``marker_pair`` runs on seeds 1 and 2. ``bring_block_reset`` runs at the host
+marker phases 0, 2, 64, 128, 192, 256, 320, 384 and 448
+(``BLOCK_RESET_PHASES`` in the test list). The random mixed-event test also
 keeps a receive lane dead from every other reset (see ``MixReset`` below).
 
 ``make test`` and ``make test SIM=verilator`` ran these tests on the design
 with the lock bound, the lane status and the dropped-switch flag, and every
-run passed in both simulators with the same figures, given below. Each
-``reset_to_active_cycles`` counts from the first rising edge out of reset.
+run passed in both simulators. With the host model's adoption at the marker
+that carries the map, the ``bring_`` tests were run again in both simulators
+and ``switch_dropped`` and ``marker_pair`` in the simulator. Every run passed
+with the same figures in both, given below, except three phases of
+``bring_block_reset``, which miss the 3,600 cycles (see below). Verilator
+stops a run at its first failed check, so the later checks of those three
+ran in the simulator only. Each ``reset_to_active_cycles`` counts from the
+first rising edge out of the block's reset.
 
 .. list-table::
    :header-rows: 1
@@ -922,7 +971,7 @@ run passed in both simulators with the same figures, given below. Each
      - at most 3,600
    * - the same, lane toward the host dead, and one lane dead each way
      - ``bring_dead_tx5``, ``bring_dead_both``
-     - 3,323 and 3,326 cycles
+     - 2,784 and 2,792 cycles
      - at most 3,600
    * - the same, lane dead after its first marker
      - ``bring_die_adopt``
@@ -948,14 +997,33 @@ run passed in both simulators with the same figures, given below. Each
      - no figure
    * - relock of enough lanes to the link active
      - ``bring_short``, ``bring_short_x4``, ``bring_short_tx``
-     - 907, 905 and 1,568 cycles
+     - 907, 905 and 1,029 cycles
      - no figure
+   * - end of reset of the block alone to the link active, host on 0x0F,
+       lane 2 toward the block dead from the reset
+     - ``bring_block_reset_N`` at the nine phases above
+     - 3,336 (phase 0), 3,881 (2), 3,815 (64), 3,199 (128), 3,131 (192),
+       3,610 (256), 3,542 (320), 2,927 (384) and 2,858 (448) cycles
+     - at most 3,600, missed at phases 2, 64 and 256
    * - new map adopted after two bad markers, from the switch marker on the
        last lane
      - ``marker_pair``
      - 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) cycles on both
        seeds, one episode each
      - within 1,110
+
+``bring_block_reset_2``, ``bring_block_reset_64`` and ``bring_block_reset_256``
+miss the specification's 3,600 cycles and are listed as known failing. Every
+other check of those runs passed. The time after the reset is the lock on two
+x4 markers of the host, the lock bound of 2,048 cycles, the wait for the
+block's next x8 marker, which carries the recovery request, the wait for the
+host's next x4 marker, which carries the answer, and the handshake. The three
+waits for a marker depend on the host's marker phase. A sweep outside CI, ``make test`` with
+``BLOCK_RESET_PHASES`` set to 65 phases (0 to 15, 16 to 496 in steps of 16,
+241 to 255, 497, 505 and 511) and ``TESTS_ONLY`` naming the matching tests,
+gave 2,806 to 3,881 cycles in the simulator. Of the phases run, those from 2
+to 112 and from 244 to 256 missed 3,600, about a quarter of the period. No
+directed test measures a reset of the block alone with the host on x8.
 
 Random mixed events
 -------------------
@@ -1130,6 +1198,8 @@ Further checks catch what no invariant names. Every episode of either side
 must start within 3,000 cycles of a fault or of the end of the last episode.
 Every switch at the host must end within 8,000 cycles of its start or of the
 last fault. Once idle, ``LINK_STATUS`` must show no switch or repartition.
+A run in which the host came up again after an episode or a reset must have
+compared the poisoned slots at least once.
 
 The covergroup ``mix_cg`` samples each applied event with the link state and
 width: bring-up (from reset until ``viral_o`` first falls), active,
@@ -1564,7 +1634,7 @@ Gate-level runs
 netlist that ``make synth`` wrote for the default build, outside CI. The
 netlist is simulated with the platform's standard-cell models and the
 register-file models of ``rtl/macros``, every register starting unknown, with
-delays and timing checks off and ``+check_known`` set. The testbench is
+delays and timing checks off. The testbench is
 compiled with ``FER_GATE_LEVEL``, which only leaves the parameters off the
 instance of the block, because it never refers into the block's hierarchy.
 A run is judged as in ``make test``. A missing or stale netlist, or a missing
@@ -1716,7 +1786,11 @@ specification* requires. In the simulator every run passed except
 ``top_random_credit_excess``, which is listed as known failing. The runs that
 fail in Verilator are listed as known failing with that reason. The figures
 below come from the simulator's runs, and the latencies were the same in
-Verilator.
+Verilator. Once the host model adopted a map at the marker that carries it,
+``make test`` ran again in the simulator, 227 runs with the
+``bring_block_reset`` tests. Every run passed except three phases of
+``bring_block_reset``, which are listed as known failing, and of the figures
+below only those of ``recovery`` and ``recovery_x4`` changed.
 
 .. list-table::
    :header-rows: 1
@@ -1755,7 +1829,7 @@ Verilator.
      - within 1,000 for x8 to x4
    * - stuck lane to the link active on the recovery map
      - ``recovery``, ``recovery_x4``
-     - 1,869 and 3,046 cycles
+     - 1,322 and 2,499 cycles
      - no figure
 
 The tests of the protocol counterexamples and of the sync restart rule, from
