@@ -21,8 +21,8 @@ package fer_lane_pkg;
   localparam int unsigned SilenceCountW = 3;
 
   // cycles a lane named by the locked lanes may stay unlocked before the first
-  // adoption, about seven marker periods at x8 and four at x4
-  localparam int unsigned LockBound = 2048;
+  // adoption, two x4 marker periods with margin
+  localparam int unsigned LockBound = 1536;
   localparam int unsigned LockWaitW = 12;
 
   typedef enum logic [1:0] {

@@ -1318,7 +1318,7 @@ module fer_host_bfm
     last_trigger = "";
     switch_margin = 8;
     recovery_delay = 0;
-    lock_bound = 2048;
+    lock_bound = 1536;
     fence_delay = 0;
     ignore_reject = 1'b0;
     class_bypass = 1'b0;

@@ -1343,7 +1343,7 @@ module tb_reconfig;
 
   // Before the first adoption a lane named by the locked lanes that stays
   // unlocked for the lock bound counts as lost and is remapped away.
-  localparam int LockBoundCycles = 2048;
+  localparam int LockBoundCycles = 1536;
 
   task automatic hold_missing(input int cycles);
     repeat (cycles) @(negedge clk);
