@@ -167,7 +167,7 @@ is both the host's transmit and receive map is rejected. With
 receive map has been unlocked for that many cycles, naming the four
 lowest-numbered locked lanes, and names them again when a lane of the
 requested map loses lock. Before its first adoption it applies the lock bound
-of *Link protocol* (``lock_bound``, 2,048 cycles) instead: a lane is missing
+of *Link protocol* (``lock_bound``, 1,536 cycles) instead: a lane is missing
 when the last good marker of a locked lane names it and it is not locked, and
 once some lane has been missing in each of that many cycles in a row, every
 missing lane counts as lost (``bring_lost``) and the same request follows.
@@ -951,79 +951,99 @@ with the lock bound, the lane status and the dropped-switch flag, and every
 run passed in both simulators. With the host model's adoption at the marker
 that carries the map, the ``bring_`` tests were run again in both simulators
 and ``switch_dropped`` and ``marker_pair`` in the simulator. Every run passed
-with the same figures in both, given below, except three phases of
-``bring_block_reset``, which miss the 3,600 cycles (see below). Verilator
-stops a run at its first failed check, so the later checks of those three
-ran in the simulator only. Each ``reset_to_active_cycles`` counts from the
-first rising edge out of the block's reset.
+with the same figures in both, except three phases of ``bring_block_reset``,
+which missed the 3,600 cycles with the lock bound then at 2,048 cycles (see
+below). With the lock bound at 1,536 cycles, the ``bring_`` tests,
+``slip_active``, ``switch_dropped``, ``marker_pair`` and the lane and
+reconfiguration unit tests were run again in the simulator only, and every run
+passed, every phase of ``bring_block_reset`` included. The table gives both
+figures. Each ``reset_to_active_cycles`` counts from the first rising edge out
+of the block's reset.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - tests
-     - measured
+     - lock bound 1,536 (simulator)
+     - lock bound 2,048
      - specification
    * - end of reset to the link active, lane toward the block dead or silent
      - ``bring_dead_rx0``, ``bring_dead_rx3``, ``bring_dead_rx7``,
        ``bring_silent_rx3``
+     - 2,239 cycles in each
      - 2,787 cycles in each
      - at most 3,600
    * - the same, lane toward the host dead, and one lane dead each way
      - ``bring_dead_tx5``, ``bring_dead_both``
+     - 2,235 and 2,248 cycles
      - 2,784 and 2,792 cycles
      - at most 3,600
    * - the same, lane dead after its first marker
      - ``bring_die_adopt``
+     - 2,239 cycles
      - 2,787 cycles
      - at most 3,600
    * - the same, lane toward the block 14 words behind the others, alone and
        beside a dead lane
      - ``bring_slip_rx4``, ``bring_slip_dead``
-     - 3,066 and 2,814 cycles, in the simulator only
+     - 2,520 and 2,268 cycles
+     - 3,066 and 2,814 cycles (simulator only)
      - no figure (at most 3,600 for a dead lane)
+   * - end of a reset of the block alone to the link active, host on 0x0F,
+       lane 2 toward the block dead
+     - ``bring_block_reset_N``
+     - 2,789 (phase 0), 3,334 (2), 3,268 (64), 3,199 (128), 2,584 (192),
+       3,063 (256), 2,995 (320), 2,927 (384) and 2,311 (448) cycles
+     - 3,336 (phase 0), 3,881 (2), 3,815 (64), 3,199 (128), 3,131 (192),
+       3,610 (256), 3,542 (320), 2,927 (384) and 2,858 (448) cycles
+     - at most 3,600
    * - active lane slipped under traffic to the host sending without it
      - ``slip_active``
-     - 1,555 cycles, in the simulator only
+     - 1,555 cycles
+     - 1,555 cycles (simulator only)
      - no figure
    * - nonzero ``RECOVERY_DELAY`` written to the link active, lane dead from
        reset
      - ``bring_no_recovery``
-     - 374 cycles, in the simulator only
+     - 338 cycles
+     - 374 cycles (simulator only)
      - no figure
-   * - the same, lane dead in a drain held 3,000 cycles
+   * - end of reset to the link active, lane dead in a drain held 3,000
+       cycles
      - ``bring_die_drain``
+     - 3,041 cycles
      - 3,041 cycles
      - no figure
    * - relock of enough lanes to the link active
      - ``bring_short``, ``bring_short_x4``, ``bring_short_tx``
+     - 870, 870 and 992 cycles
      - 907, 905 and 1,029 cycles
      - no figure
-   * - end of reset of the block alone to the link active, host on 0x0F,
-       lane 2 toward the block dead from the reset
-     - ``bring_block_reset_N`` at the nine phases above
-     - 3,336 (phase 0), 3,881 (2), 3,815 (64), 3,199 (128), 3,131 (192),
-       3,610 (256), 3,542 (320), 2,927 (384) and 2,858 (448) cycles
-     - at most 3,600, missed at phases 2, 64 and 256
    * - new map adopted after two bad markers, from the switch marker on the
        last lane
      - ``marker_pair``
      - 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) cycles on both
        seeds, one episode each
+     - the same
      - within 1,110
 
-``bring_block_reset_2``, ``bring_block_reset_64`` and ``bring_block_reset_256``
-miss the specification's 3,600 cycles and are listed as known failing. Every
-other check of those runs passed. The time after the reset is the lock on two
-x4 markers of the host, the lock bound of 2,048 cycles, the wait for the
-block's next x8 marker, which carries the recovery request, the wait for the
-host's next x4 marker, which carries the answer, and the handshake. The three
-waits for a marker depend on the host's marker phase. A sweep outside CI, ``make test`` with
+With the lock bound at 2,048 cycles, ``bring_block_reset_2``,
+``bring_block_reset_64`` and ``bring_block_reset_256`` missed the
+specification's 3,600 cycles. The time after the reset is the lock on two x4
+markers of the host, the lock bound, the wait for the block's next x8 marker,
+which carries the recovery request, the wait for the host's next x4 marker,
+which carries the answer, and the handshake. The three waits for a marker
+depend on the host's marker phase. A sweep outside CI, ``make test`` with
 ``BLOCK_RESET_PHASES`` set to 65 phases (0 to 15, 16 to 496 in steps of 16,
 241 to 255, 497, 505 and 511) and ``TESTS_ONLY`` naming the matching tests,
-gave 2,806 to 3,881 cycles in the simulator. Of the phases run, those from 2
-to 112 and from 244 to 256 missed 3,600, about a quarter of the period. No
-directed test measures a reset of the block alone with the host on x8.
+gave 2,806 to 3,881 cycles in the simulator with that bound, and the phases
+from 2 to 112 and from 244 to 256 missed 3,600. The lock bound was therefore
+shortened to 1,536 cycles (*Link protocol*, section *Bring-up*). On the nine
+phases of the test list this took one x4 marker period (547 cycles) off seven
+of them and nothing off the other two, and every phase passed. The 65-phase
+sweep was not run again with the shorter bound. No directed test measures a
+reset of the block alone with the host on x8.
 
 Random mixed events
 -------------------
