@@ -441,7 +441,10 @@ runs all thirteen with the full RTL list in the simulator, ``lanes_silence`` on
 seeds 1 to 6, ``lanes_dead`` on seeds 1 to 4, ``lanes_dead_narrow`` on
 seeds 1 and 2, ``lanes_late`` on seeds 1 to 6 and ``lanes_late_narrow`` on
 seeds 1 to 4, and every run passed with a latency of exactly 2 cycles. The two
-``lanes_late`` tests ran in the simulator only.
+``lanes_late`` tests also passed in Verilator once they ran 12 markers after
+the last map change. With 6, ``lanes_late_narrow`` seed 2 received only 9 viral
+flits in Verilator against the end check's floor of 10, because the 4-lane
+build carries no beats until the late lane is back in step.
 ``lanes_marker_pair`` (``make test TESTS_ONLY=lanes_marker_pair``, seeds 1 to
 3, in the simulator) measured the adoption at 551 or 552 cycles for x4 to x4,
 825 or 826 for x4 to x8 and 1,098 or 1,099 for x8 to x4.

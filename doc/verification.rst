@@ -953,10 +953,11 @@ that carries the map, the ``bring_`` tests were run again in both simulators
 and ``switch_dropped`` and ``marker_pair`` in the simulator. Every run passed
 with the same figures in both, except three phases of ``bring_block_reset``,
 which missed the 3,600 cycles with the lock bound then at 2,048 cycles (see
-below). With the lock bound at 1,536 cycles, the ``bring_`` tests,
-``slip_active``, ``switch_dropped``, ``marker_pair`` and the lane and
-reconfiguration unit tests were run again in the simulator only, and every run
-passed, every phase of ``bring_block_reset`` included. The table gives both
+below). With the lock bound at 1,536 cycles, ``make test`` passed in the
+simulator, and ``bring_slip_rx4``, ``bring_slip_dead``, ``slip_active``,
+``bring_no_recovery``, ``bring_dead_rx3`` and ``bring_block_reset`` at phases
+2, 64 and 256 also passed in Verilator with the same figures. The other tests
+of this section were not run in Verilator on that bound. The table gives both
 figures. Each ``reset_to_active_cycles`` counts from the first rising edge out
 of the block's reset.
 

@@ -1043,7 +1043,10 @@ module tb_lanes
       check(sb_syncs == 1, "the first adoption did not start the beats");
     end
     check(rx_missing == '0, "a lane missing at x8 with every lane in step");
-    wait_markers(6);
+
+    // long enough for the end checks, because the 4-lane build carries no
+    // beats until the lane is back in step
+    wait_markers(12);
   endtask
 
   initial begin
