@@ -606,8 +606,10 @@ control flits with the cold-start flag, and runs the resync handshake. Fence
 and resync time-outs are set in the registers. When one expires the link
 stays where it is, logs the cause and raises the interrupt.
 
-A host-to-module lane that is dead or silent from reset does not hold the link
-in bring-up. Once the lanes that lock have named it in their markers for the
+A host-to-module lane that is dead or silent from reset, or that locks but
+trails the other lanes by more than the deskew FIFOs cover, does not hold the
+link in bring-up. A trailing lane raises ``SKEW_ERROR`` and is then treated as
+unlocked. Once the lanes that lock have named it in their markers for the
 lock bound of *Link protocol*, the block counts it as lost, asks the host for
 a map of four locked lanes through its own markers, and adopts that map when
 the host's markers carry it. The block answers a host that asks for a
@@ -615,13 +617,21 @@ recovery map before its own first adoption in the same way as in the active
 state, by switching its transmitter at its next marker. With one lane dead in
 each direction, on different lanes, both remaps run at once.
 
-With fewer than four usable receive lanes the link stays in locking. The
-block reports it in ``LANE_STATUS`` (``SHORT``, and ``LOST`` for the lanes
-counted as lost) and in the interrupt causes ``LANES_SHORT`` and ``LANE_LOST``,
-and the APB port works as usual. When enough lanes lock again, the link comes
-up with no reset. ``LANE_STATUS.NEVER_LOCKED`` shows each lane that has not
+With fewer than four usable receive lanes after reset the link stays in
+locking, and after a containment episode it stays in sync, where the resync
+time-out reports the wait. The block reports it in ``LANE_STATUS``
+(``SHORT``, and ``LOST`` for the lanes counted as lost) and in the interrupt
+causes ``LANES_SHORT`` and ``LANE_LOST``, and the APB port works as usual.
+When enough lanes lock again, the link comes up with no reset. ``LANE_STATUS.NEVER_LOCKED`` shows each lane that has not
 locked since reset. The 4-lane build needs all four lanes and cannot come up
 with one of them dead.
+
+``RECOVERY_DELAY`` at zero turns the recovery remap off, the one before the
+first adoption included. A lane dead from reset then holds the link in
+locking by configuration. Once the lock bound has passed, ``LANE_STATUS.LOST``
+names the lane and ``LANE_LOST`` is raised, and the link stays in locking until
+the lane locks or a nonzero delay is written, after which the block asks for
+a recovery map at once.
 
 Reconfiguration
 ---------------

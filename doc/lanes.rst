@@ -219,6 +219,27 @@ waits at a boundary. While waiting, a lane whose FIFO fills discards its
 oldest word. The beat stream can therefore stop inside a flit, and the next
 beat delivered has index 0.
 
+A lane can stay locked on good markers and still trail the others by more
+than its FIFO holds, for example after a slip in the PHY. Its start word then
+arrives after the other lanes have discarded theirs, so no map that names it
+can ever be read, and nothing would drop its lock. Such a lane is marked late.
+At a boundary with no read, when a lane of the compared set is full with its
+start word at the head, every lane of that set that holds no start word at
+its head is marked late, provided the lanes that hold a start word are at
+least as many. Only the first such overrun in 8 cycles is judged, because the
+early lanes overrun within a few cycles of each other and a lane that has just
+discarded its start word is not late. The compared set is the agreed
+candidate, or every locked lane while no candidate is agreed, so a late lane
+is found before a recovery map can be chosen. The size rule matters because,
+once the early lanes have discarded their start words, the late lane overruns
+in turn. A late lane raises ``skew_error_o`` once, keeps its lock and its
+markers, and counts as out of lock for the candidate, ``lane_locked_o``,
+``missing_o`` and ``active_lost_o`` until it loses lock. Before the first
+adoption it is therefore missing for the lock bound, after it a lost lane of
+the active map, and a recovery map never names it. Once the link runs on a map
+without it, it is a standby lane, and the skew window check drops its lock,
+after which it relocks and can join a later map if it is back in step.
+
 .. list-table::
    :header-rows: 1
 
@@ -237,7 +258,7 @@ beat delivered has index 0.
      - a lane of the active map, or of a map announced by a locked lane of
        the active map, is not locked
    * - ``lane_locked_o``
-     - per lane, ``LANE_LOCKED``
+     - per lane, ``LANE_LOCKED`` and not late
    * - ``missing_o``
      - per lane, a lane that the receive direction waits for is not locked
        (see *Lanes that never lock*)
@@ -296,8 +317,10 @@ writing their FIFOs, and one of them can fill about when the limit is reached:
 * At a boundary, or while no map is adopted, a full FIFO sends the reader
   (or keeps it) waiting for the next boundary, and no lane is dropped. Each
   full FIFO, on an active or a standby lane, then discards its oldest word,
-  so it never holds more than 8, and its lane stays locked. The silence
-  limit drops the silent lane.
+  so it never holds more than 8, and its lane stays locked. A silent lane
+  that lacks its start word when the first FIFO fills is marked late (see
+  *Deskew and map adoption*), so ``lane_locked_o`` can fall a few cycles
+  before the silence limit drops it.
 
 No FIFO is written while it is full without a read or a discard in the same
 cycle. A discarded word never reaches a beat, because after either event the
@@ -309,8 +332,8 @@ Lanes that never lock
 ---------------------
 
 Before the first adoption there is no active map, so ``active_lost_o`` stays
-low, and a lane that is dead or silent from reset keeps every map that names
-it from being agreed. ``missing_o`` therefore shows, per lane, the lanes that
+low, and a lane that is dead or silent from reset, or locked but late (see
+*Deskew and map adoption*), keeps every map that names it from being agreed. ``missing_o`` therefore shows, per lane, the lanes that
 the receive direction waits for and that are not locked:
 
 * before the first adoption, a lane named by the map of the last good marker
@@ -320,10 +343,11 @@ the receive direction waits for and that are not locked:
 
 ``missing_o`` is registered, so it follows a change of ``lane_locked_o`` one
 cycle later. The reader itself does not change: it keeps waiting at each
-boundary until a map that names only locked lanes is carried by the markers.
-The lock bound, the recovery request and the lane status built on
-``missing_o`` are in *Reconfiguration and lane health*, section *Lanes lost
-before the first adoption*.
+boundary until a map that names only locked lanes is carried by the markers,
+and ``map_locked_o`` is high only with at least four locked lanes in the
+adopted map (assertion ``rx_map_locked_four_a``). The lock bound, the recovery
+request and the lane status built on ``missing_o`` are in *Reconfiguration and
+lane health*, section *Lanes lost before the first adoption*.
 
 Latency
 -------
@@ -400,13 +424,27 @@ one of those markers delays it.
    * - ``lanes_dead_narrow``
      - the same on the 4-lane build, where no map is adopted until the lane
        returns
+   * - ``lanes_late``
+     - a random lane 14 words behind the others from reset: after five
+       markers no map is adopted, ``lane_locked_o`` has every lane but that
+       one, ``missing_o`` names it alone and a skew error was raised, then an
+       x4 map without it is adopted with no lane missing, and x8 once the
+       lane is back in step
+   * - ``lanes_late_narrow``
+     - the same on the 4-lane build, where no map is adopted until the lane
+       is back in step
 
 The first six tests were run with the lane modules alone, on seeds 1 to 3, in
 the simulator and in Verilator. Every run passed, with a latency of exactly 2
 cycles on every beat (between 1,790 and 8,953 beats per run). ``make test``
-runs all eleven with the full RTL list in the simulator, ``lanes_silence`` on
-seeds 1 to 6, ``lanes_dead`` on seeds 1 to 4 and ``lanes_dead_narrow`` on
-seeds 1 and 2, and every run passed with a latency of exactly 2 cycles.
+runs all thirteen with the full RTL list in the simulator, ``lanes_silence`` on
+seeds 1 to 6, ``lanes_dead`` on seeds 1 to 4, ``lanes_dead_narrow`` on
+seeds 1 and 2, ``lanes_late`` on seeds 1 to 6 and ``lanes_late_narrow`` on
+seeds 1 to 4, and every run passed with a latency of exactly 2 cycles. The two
+``lanes_late`` tests also passed in Verilator once they ran 12 markers after
+the last map change. With 6, ``lanes_late_narrow`` seed 2 received only 9 viral
+flits in Verilator against the end check's floor of 10, because the 4-lane
+build carries no beats until the late lane is back in step.
 ``lanes_marker_pair`` (``make test TESTS_ONLY=lanes_marker_pair``, seeds 1 to
 3, in the simulator) measured the adoption at 551 or 552 cycles for x4 to x4,
 825 or 826 for x4 to x8 and 1,098 or 1,099 for x8 to x4.
