@@ -12,6 +12,22 @@ reason for none, and the test or run that covers it. Tests are named as the
 make flow names them, and ``make model`` and ``make formal`` are the protocol
 models and the proofs.
 
+The cases B1 to B5 come from a review of the bring-up with a lane that never
+locks, worked from the requirements and the specification alone: *Link
+protocol* (Bring-up and Lane switch), *Lane framing and deskew*,
+*Reconfiguration and lane health*, and the lane status, event status and
+interrupt causes in *Registers*. Both ends were taken to run the same rules.
+The cases worked were a lane dead from reset toward the block, toward the host
+and in both directions, a lane that locks just before and just after the lock
+bound, a lane that locks and then loses lock before the first adoption, two
+dead lanes, exactly four and fewer than four usable lanes, a dead lane in the
+recovery map, recovery requests that cross, a reset of either side during the
+lock-bound wait and during the recovery switch, a lane that comes back from
+electrical idle or silence, and the bring-up, switch and marker-pair budgets.
+Every other case reaches the active state by the rules, or a defined wait that
+ends when enough lanes relock. The RTL, the testbench and the protocol models
+were not part of this review.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 40 8 30 18
@@ -277,3 +293,54 @@ models and the proofs.
      - A setup repair margin of 60 ps in the layout settings. The clock is
        unchanged.
      - ``make pnr``
+   * - B1
+     - A reset of the block alone while the host sends on an x4 map, with a
+       lane of that map dead toward the block. The lanes lock only after two
+       x4 marker periods (up to 1,094 cycles), the lock bound adds 2,048, the
+       request waits up to 274 cycles for the block's next marker and the
+       answer up to 547 for the host's next x4 marker. The link is active
+       after up to about 3,880 cycles, against the 3,600 that *Interface
+       specification* (Performance) gives for a host out of reset no later
+       than the block.
+     - medium
+     - open
+     - open
+   * - B2
+     - A lane toward the block locks on its markers but lags the other lanes
+       by more than its 8-word FIFO (14 words, for example) from reset. Before
+       the first adoption every lane is in the candidate map, so no skew window
+       check applies, and at a boundary a full FIFO drops no lane. No map is
+       adopted, and no lane is missing, so the lock bound never counts and
+       locking has no time-out. The block stays in locking with nothing in
+       ``LANE_STATUS`` or the interrupt causes. A recovery map that names such
+       a lane hangs in the same way.
+     - medium
+     - open
+     - open
+   * - B3
+     - Five receive lanes fail while the link is active. The link goes through
+       containment to sync and waits there, and after the lock bound
+       ``LANE_STATUS.SHORT`` is set. *Registers* says that the link stays in
+       bring-up while ``SHORT`` is set, and *Interface specification* that it
+       stays in locking.
+     - low
+     - open
+     - open
+   * - B4
+     - A standby lane falls silent just before the marker that announces x8
+       on an x4 link. After the recovery delay its ``LANE_STATUS.LOST`` bit is
+       set while the active receive map is still the x4 map, although
+       *Registers* says that after the first adoption a ``LOST`` bit names a
+       lane of the active receive map.
+     - low
+     - open
+     - open
+   * - B5
+     - With ``RECOVERY_DELAY`` at zero, a lane dead from reset toward the block
+       is counted lost but no recovery request follows, so the link stays in
+       locking until that lane locks. *Interface specification* (Bring-up
+       after reset) says that such a lane does not hold the link in bring-up,
+       and *Registers* gives the delay only for active lanes.
+     - low
+     - open
+     - open
