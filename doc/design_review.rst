@@ -26,7 +26,8 @@ lock-bound wait and during the recovery switch, a lane that comes back from
 electrical idle or silence, and the bring-up, switch and marker-pair budgets.
 Every other case reaches the active state by the rules, or a defined wait that
 ends when enough lanes relock. The RTL, the testbench and the protocol models
-were not part of this review.
+were not part of this review. It was worked with a lock bound of 2,048
+cycles, and the fixes in the table came after it and were not reviewed again.
 
 .. list-table::
    :header-rows: 1
