@@ -162,7 +162,31 @@ module fer_ref_model
   bit limits_due;
   longint limits_from;
   int limits_next[NumClasses];
-  longint verdict_cycles[$];
+
+  // A verdict is unseen from the first host flit on a new map until a slot
+  // of it or of a later flit is delivered, because the block's reader may
+  // be waiting at that boundary.
+  typedef struct {
+    longint cycle;
+    bit     unseen;
+  } verdict_t;
+
+  typedef struct {
+    flit_t      flit;
+    bit         clean;
+    logic [7:0] map;
+  } held_flit_t;
+
+  localparam int HeldFlits = 1024;
+
+  verdict_t verdicts[$];
+  logic [7:0] arrival_map;
+  bit switch_unseen;
+  int switch_first;
+  bit holding;
+  bit held_writes;
+  held_flit_t held[$];
+  bit limits_unknown;
   longint pending_made[NumClasses];
   longint returns_seen[NumClasses];
   longint log_cycle[CreditLog];
@@ -177,11 +201,13 @@ module fer_ref_model
   int return_checks;
   int return_errors;
 
-  // Clean block flits whose returns are not checked. The first two reasons
-  // are faults that the credit rules allow for, and any other is an error.
+  // Clean block flits whose returns are not checked. The first three
+  // reasons are faults that the credit rules allow for, and any other is an
+  // error.
   typedef enum int {
     UnplacedAfterLoss,
     UnplacedPastHistory,
+    UnplacedCommitUnseen,
     UnplacedError,
     UnplacedReasons
   } unplaced_e;
@@ -277,6 +303,12 @@ module fer_ref_model
     commit_written = 0;
     limits_due = 1'b0;
     limits_from = 0;
+    arrival_map = '0;
+    switch_unseen = 1'b0;
+    switch_first = 0;
+    holding = 1'b0;
+    held_writes = 1'b0;
+    limits_unknown = 1'b0;
     last_block_grant_known = 1'b0;
     prev_module_width = 0;
     prev_module_seq = '0;
@@ -449,6 +481,7 @@ module fer_ref_model
     end
     entry = expect_req.pop_front();
     in_queue[entry.slot.cls]--;
+    if (switch_unseen && entry.flit_index >= switch_first) switch_seen();
     if (entry.activation == unseen_activation) unseen_activation = -1;
     if (entry.slot !== slot) begin
       fail($sformatf(
@@ -944,10 +977,59 @@ module fer_ref_model
     apb_writes.push_back('{addr, data, written});
   endfunction
 
-  // cycle 0 of a host flit at the block's pins; its verdict follows 6 later
-  function automatic void host_flit_arrived(longint last_word);
-    verdict_cycles.push_back(last_word + VerdictDelay);
-    while (verdict_cycles.size() > 256) void'(verdict_cycles.pop_front());
+  // Cycle 0 of host flit index at the block's pins, on the map it was sent
+  // on. Its verdict follows 6 cycles later if the block frames it. At a map
+  // change the block's reader can wait for the next boundary and lose every
+  // flit until containment, and the ports show no verdict either way.
+  function automatic void host_flit_arrived(int index, longint last_word, logic [7:0] map);
+    if (arrival_map != '0 && map != arrival_map) begin
+      switch_unseen = 1'b1;
+      switch_first  = index;
+    end
+    arrival_map = map;
+    verdicts.push_back('{last_word + VerdictDelay, switch_unseen});
+    while (verdicts.size() > 256) void'(verdicts.pop_front());
+  endfunction
+
+  // A slot of a flit on the new map was delivered, so the reader took the
+  // boundary and gave a verdict on every flit since it.
+  function automatic void switch_seen();
+    held_flit_t replay[$];
+    switch_unseen = 1'b0;
+    foreach (verdicts[i]) verdicts[i].unseen = 1'b0;
+    if (!holding) return;
+    holding = 1'b0;
+    replay = held;
+    held.delete();
+    foreach (replay[i]) module_flit_check(replay[i].flit, replay[i].clean, replay[i].map);
+  endfunction
+
+  // The block raised viral or was reset before the verdict was seen, so it
+  // may have applied the commit later. The held flits are not checked, and
+  // limits written meanwhile leave the applied limits unknown.
+  function automatic void hold_refuted();
+    if (rx_on || held.size() > 0) hold_dropped();
+    if (held_writes) limits_unknown = 1'b1;
+    holding = 1'b0;
+  endfunction
+
+  // The held flits still pass through with the check off, because their
+  // sequence and the grant of a control flit are needed later.
+  function automatic void hold_dropped();
+    held_flit_t replay[$];
+    returns_unplaced[UnplacedCommitUnseen]++;
+    $display("model: cycle %0d, %0d held module flits not checked, %s", cycle, held.size(),
+             unplaced_name(UnplacedCommitUnseen));
+    rx_credit_stop();
+    replay = held;
+    held.delete();
+    foreach (replay[i]) module_flit_check(replay[i].flit, replay[i].clean, replay[i].map);
+  endfunction
+
+  // a hold still open at the end of the run is counted as unchecked
+  function automatic void returns_close();
+    if (holding && (rx_on || held.size() > 0)) hold_dropped();
+    holding = 1'b0;
   endfunction
 
   function automatic bit shadow_fits();
@@ -961,25 +1043,38 @@ module fer_ref_model
   // after its access phase with a verdict, or in the next cycle while the
   // block is not active, with the shadow values of that cycle, and decides
   // withholding and growth from two cycles after that.
+  // When that verdict is unseen, the commit is applied there all the same,
+  // and the module flits received from then on are held unchecked until a
+  // delivery shows that the block took the boundary, or are dropped from
+  // the check when it raises viral first.
   function automatic void limit_cycle(bit active);
     if (commit_waiting && !active) begin
       commit_waiting = 1'b0;
       limits_due = 1'b1;
       limits_from = commit_written + 1 + ApplyDelay;
       limits_next = shadow_fits() ? rx_shadow : rx_limit;
+      limits_unknown = 1'b0;
     end
     if (commit_waiting) begin
-      longint first;
+      int first;
       first = -1;
-      foreach (verdict_cycles[i])
-      if (verdict_cycles[i] > commit_written && verdict_cycles[i] <= cycle
-          && (first < 0 || verdict_cycles[i] < first))
-        first = verdict_cycles[i];
+      foreach (verdicts[i])
+      if (verdicts[i].cycle > commit_written && verdicts[i].cycle <= cycle
+          && (first < 0 || verdicts[i].cycle < verdicts[first].cycle))
+        first = i;
       if (first >= 0) begin
         commit_waiting = 1'b0;
         limits_due = 1'b1;
-        limits_from = first + ApplyDelay;
+        limits_from = verdicts[first].cycle + ApplyDelay;
         limits_next = shadow_fits() ? rx_shadow : rx_limit;
+        if (verdicts[first].unseen && !holding) begin
+          holding = 1'b1;
+          held_writes = 1'b0;
+          if (rx_on)
+            $display("model: cycle %0d, module flits held, limit commit of cycle %0d at %s",
+                     cycle, commit_written, "a verdict not yet seen");
+        end
+        if (!holding) limits_unknown = 1'b0;
       end
     end
     if (limits_due && cycle >= limits_from) begin
@@ -990,7 +1085,10 @@ module fer_ref_model
       apb_write_t write;
       write = apb_writes.pop_front();
       for (int c = 0; c < NumClasses; c++)
-      if (write.addr == RegLimit + 12'(4 * c)) rx_shadow[c] = int'(write.data);
+      if (write.addr == RegLimit + 12'(4 * c)) begin
+        rx_shadow[c] = int'(write.data);
+        if (holding) held_writes = 1'b1;
+      end
       if (write.addr == RegCommand && write.data[2] && !commit_waiting) begin
         commit_waiting = 1'b1;
         commit_written = write.written;
@@ -1038,6 +1136,12 @@ module fer_ref_model
   // the first cycle with viral low carries what was pending at the end of
   // the cycle before, which is nothing.
   function automatic void rx_credit_start();
+    if (limits_unknown) begin
+      returns_unplaced[UnplacedCommitUnseen]++;
+      $display("model: cycle %0d, returns not checked in this activation, %s", cycle,
+               unplaced_name(UnplacedCommitUnseen));
+      return;
+    end
     rx_on = 1'b1;
     rx_grant_known = 1'b0;
     rx_start = cycle;
@@ -1116,6 +1220,7 @@ module fer_ref_model
     case (reason)
       UnplacedAfterLoss: return "after a lost flit";
       UnplacedPastHistory: return "past the history";
+      UnplacedCommitUnseen: return "at a limit commit with no verdict seen";
       default: return "in error";
     endcase
   endfunction
@@ -1160,6 +1265,15 @@ module fer_ref_model
 
   // clean module flits in order as the host received them, with the map
   function automatic void module_flit_returns(flit_t flit, bit clean, logic [7:0] map);
+    if (!holding || !rx_on) begin
+      module_flit_check(flit, clean, map);
+      return;
+    end
+    held.push_back('{flit, clean, map});
+    if (held.size() > HeldFlits) hold_dropped();
+  endfunction
+
+  function automatic void module_flit_check(flit_t flit, bit clean, logic [7:0] map);
     flit_fields_t fields;
     longint formed;
     int prev_width;
@@ -1265,8 +1379,10 @@ module fer_ref_model
 
     // the block's receive credits
     if (!rst_n) begin
+      if (holding) hold_refuted();
       rx_credit_stop();
       commit_waiting = 1'b0;
+      limits_unknown = 1'b0;
       limits_due = 1'b0;
       apb_writes.delete();
       last_block_grant_known = 1'b0;
@@ -1275,6 +1391,7 @@ module fer_ref_model
         rx_shadow[c] = rx_limit[c];
       end
     end else begin
+      if (viral && holding) hold_refuted();
       if (viral && rx_on) rx_credit_stop();
       if (!viral && viral_q && !rx_on) rx_credit_start();
       rx_credit_cycle(!viral, req_valid && req_ready, req_class);

@@ -229,7 +229,8 @@ always @(negedge clk) begin
   for (int i = 0; i < mix_arrival_q.size(); i++) begin
     longint last;
     last = mix_arrival(u_host.sent_flit_q[mix_arrival_q[i]]);
-    if (last >= 0) u_model.host_flit_arrived(last);
+    if (last >= 0)
+      u_model.host_flit_arrived(mix_arrival_q[i], last, u_host.sent_flit_q[mix_arrival_q[i]].map);
     if (last >= 0 || u_host.sent_flit_q[mix_arrival_q[i]].cycle + 200 <= u_host.cycle) begin
       mix_arrival_q.delete(i);
       i--;
@@ -1153,6 +1154,7 @@ task automatic mix_report();
            u_model.credit_checks, u_invariant.credit_checks);
   $display("summary: %0d balance checks toward the host, %0d TX_CREDIT reads checked, %0d not",
            u_invariant.balance_checks, u_invariant.credit_reads, u_invariant.credit_reads_skipped);
+  u_model.returns_close();
   $display("summary: returns of %0d module flits checked, not placed: %s", u_model.return_checks,
            u_model.unplaced_summary());
   check(u_model.credit_checks > 0 && u_invariant.credit_checks > 0
