@@ -458,6 +458,25 @@ Credits
    the block has reached the host. Each run of the random mix prints the
    count for each case.
 
+   The ports do not show whether the block gave a verdict on a host flit.
+   The model takes the verdict 6 cycles after the flit's last word reached
+   the pins. From the first host flit on a new transmit map until a slot of
+   it or of a later flit is delivered, that verdict is not yet seen,
+   because the reader can wait at that boundary and lose the flits
+   meanwhile (*Lane framing and deskew*, Lane lock). A limit commit whose
+   first verdict is not yet seen is applied there all the same, and the
+   block flits received from then on are held. The delivery confirms the
+   verdict, and the held flits are then checked in order. If the block
+   raises ``viral_o`` or is reset first, it may have applied the commit
+   later, so the held flits leave the check for the activation and are
+   counted as a third allowed case (at a limit commit with no verdict
+   seen), as is a hold still open at the end of the run or one that grows
+   past 1,024 flits. If a limit register was written during such a hold,
+   the limits the block applied are unknown, and the check stays off until
+   a later commit takes effect. Note that a lane fault toward the block can
+   also stop the reader for the few cycles before containment starts. The
+   model still places verdicts there.
+
    The model also keeps, per class, the host's transmit credits plus the
    slots the host has built into flits and the block has not delivered,
    plus the slots delivered whose credits the host has not yet taken back,
@@ -1294,6 +1313,23 @@ final testbench and in Verilator.
        wrong and no buffer could overflow. It now compares with what the
        host owns and then sends slots of the class until the host's shrink
        ends. Passes in the simulator.
+   * - ``top_random_reader_wait``
+     - seed 343 of ``make regress SIM=verilator``, every event
+     - In Verilator the model found block flits 711 to 713 returning no
+       credits of the response class where it expected 3, next to a limit
+       commit written in cycle 40,024.
+     - Model. The host had switched its transmitter to 0x4E, taking in
+       standby lane 6, which was out of step, so the block's reader waited
+       at the boundary and gave no verdict until it raised viral in cycle
+       40,519. The model applied the commit at the verdict it expected for
+       a host flit that reached the pins in cycle 40,021, which the block
+       never gave. The model now holds its return check at such a verdict
+       until a slot of the new map is delivered, and drops the held flits
+       from the check when the block raises viral first. The block was
+       right. Later changes of the testbench moved the seed's random
+       stream, so it no longer switches onto that lane. The fix was
+       checked on the testbench of the sweep, where the held flits were
+       dropped when viral rose.
 
 Regression
 ----------
