@@ -942,6 +942,26 @@ module tb_lanes
     wait_markers(4);
   endtask
 
+  // The 8-lane build adopts the x4 map without the bad lane at the next
+  // marker, and the 4-lane build, which has no such map, adopts none.
+  task automatic adopt_without(int lane, lane_map_t bad, string what);
+    lane_map_t map_a;
+    if (NUM_LANES == 8) begin
+      map_a = narrow_map(lane, 1'b0, '0);
+      next_map = map_a;
+      wait_markers(1);
+      wait_map_locked(map_a, 1500);
+      check(sb_syncs == 1, "the first adoption did not start the beats");
+      wait_cycles(2);
+      check(rx_missing == '0 && !rx_active_lost, $sformatf(
+            "a lane missing on the map without the %s lane", what));
+    end else begin
+      settle(3);
+      check(rx_map == '0 && lane_map_t'(rx_missing) == bad, $sformatf(
+            "the 4-lane build adopted a map with a %s lane", what));
+    end
+  endtask
+
   // A lane dead or silent from reset is missing once the other lanes lock,
   // no map that names it is adopted, and a map without it is.
   task automatic scenario_dead_from_reset;
@@ -949,7 +969,6 @@ module tb_lanes
     int markers;
     bit silent_lane;
     lane_map_t dead;
-    lane_map_t map_a;
     lane = $urandom_range(0, NUM_LANES - 1);
     silent_lane = $urandom_range(0, 1);
     dead = '0;
@@ -971,19 +990,7 @@ module tb_lanes
           "a map naming the dead lane was adopted");
     check(lane_map_t'(rx_missing) == dead, $sformatf("missing %b, expected %b", rx_missing, dead));
 
-    if (NUM_LANES == 8) begin
-      map_a = narrow_map(lane, 1'b0, '0);
-      next_map = map_a;
-      wait_markers(1);
-      wait_map_locked(map_a, 1500);
-      check(sb_syncs == 1, "the first adoption did not start the beats");
-      wait_cycles(2);
-      check(rx_missing == '0 && !rx_active_lost, "a lane missing after the map without it");
-    end else begin
-      settle(3);
-      check(rx_map == '0 && lane_map_t'(rx_missing) == dead,
-            "the 4-lane build adopted a map with a lane dead");
-    end
+    adopt_without(lane, dead, "dead");
 
     u_channel.stuck[lane]  = 1'b0;
     u_channel.silent[lane] = 1'b0;
@@ -1004,7 +1011,6 @@ module tb_lanes
   task automatic scenario_late_from_reset;
     int lane;
     lane_map_t late;
-    lane_map_t map_a;
     lane = $urandom_range(0, NUM_LANES - 1);
     late = '0;
     late[lane] = 1'b1;
@@ -1018,19 +1024,7 @@ module tb_lanes
     check(lane_map_t'(rx_missing) == late, $sformatf("missing %b, expected %b", rx_missing, late));
     check(skew_errors != 0, "the late lane raised no skew error");
 
-    if (NUM_LANES == 8) begin
-      map_a = narrow_map(lane, 1'b0, '0);
-      next_map = map_a;
-      wait_markers(1);
-      wait_map_locked(map_a, 1500);
-      check(sb_syncs == 1, "the first adoption did not start the beats");
-      wait_cycles(2);
-      check(rx_missing == '0 && !rx_active_lost, "a lane missing on the map without it");
-    end else begin
-      settle(3);
-      check(rx_map == '0 && lane_map_t'(rx_missing) == late,
-            "the 4-lane build adopted a map with a late lane");
-    end
+    adopt_without(lane, late, "late");
 
     // back in step, which drops the words the lane held back
     u_channel.skew[lane] = 0;
