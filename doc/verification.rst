@@ -1552,6 +1552,15 @@ direction while a switch is in progress at x8. The 207 of the 4-lane build
 are those that build cannot reach, as in the earlier sweeps. Verilator was
 not run on the 64-slot and 4-lane builds for lack of time.
 
+The sweeps above ran before the late-lane fix and the lock bound of 1,536
+cycles. On the final RTL, ``make regress`` ran seeds 1 to 200 of the default
+build in the simulator, on the testbench before the model's hold at a limit
+commit, and none failed. Two bins stayed empty, a CRC error toward the block
+and a reset, each while a switch is in progress at x8. ``make regress SIM=verilator``
+ran the same seeds on the same trees, and none failed. Its one empty bin was
+an uncorrectable flit toward the host while a switch is in progress at x8.
+The 64-slot and 4-lane builds were not swept on the final RTL.
+
 Seeds that failed in these sweeps, or in earlier sweeps of this testbench
 during the same work, are listed below with their cause, and each is kept in
 the suite under a name of its cause (``top_random_host_marker``,
@@ -2063,29 +2072,33 @@ and the rest of the model keeps ``-Os``. ``make -j2 test SIM=verilator
 COVERAGE=1 TESTS_ONLY=top_traffic`` built the default testbench and ran both seeds in
 452 s of processor time (536 s wall on a machine loaded by other builds).
 
-The time of ``.ci/run`` was measured once, from a fresh clone of the branch
-with an empty home folder (``env -i HOME=$(mktemp -d) PATH=$PATH CI=true
-TMPDIR=/tmp bash .ci/run``, which runs ``make -k -j8 lint test elab mutants
-coverage formal``). Other builds on the same 8 cores held the load average
-between 24 and 67 for the whole run, so its time is pessimistic. The run took
-69 minutes 12 seconds (4,152 s) and used 94 minutes of processor time, about
-1.4 cores on average. The time on an unloaded machine has not been measured,
-and the half hour that CI aims at is not shown. The run failed for two
-reasons. Three rows of the mutant table pointed at lines that had moved and
-were reported as stale. ``top_random_mix_d64`` seed 3 failed in Verilator
-(the reference model saw block flit sequence 1152 where it expected 1024),
-the symptom of the known Verilator failure of ``top_random_module_seq``. Every
-other run gave its expected result (362 passed, 6 failed, 5 of them known
-failing).
+The time of ``.ci/run`` is measured from a fresh clone with an empty home
+folder, the way CI runs it (``make -k -j8`` on 8 cores). The table gives the
+runs on this release's trees. None was on an idle machine, so each time is
+longer than the run would take alone. The processor time spread over 8
+cores is about 18 minutes.
 
-A second run, the same way from a fresh clone of the integrated tree with the
-mutant rows repointed and the host model's lane lock fixed, took 40 minutes 52
-seconds (2,448 s) and 107 minutes of processor time, with the load average
-between 20 and 60 from other work. Lint, elaboration, the proofs and the 30
-mutants passed, and the simulator ran 212 runs with none failing. In
-Verilator 211 runs passed and ``top_random_marker_burst`` failed, because the
-one block flit of its run that the model could not place on the pins left no
-checked return (see Regression), so ``coverage`` stopped before its summary.
-That test was listed as known failing until the fault, which was the
-model's, was found (see Random mixed events). Neither run was on an unloaded
-machine, so whether ``.ci/run`` fits the half hour there is not measured.
+.. list-table::
+   :header-rows: 1
+
+   * - tree
+     - wall time
+     - processor time
+     - other load
+     - result
+   * - RTL final, testbench before the model's hold at a limit commit
+     - 33 min 20 s (2,000 s)
+     - 141 min
+     - a layout run and helper builds, load average 5 to 27
+     - every target passed, 243 runs in each simulator
+   * - release tree, before a change of the lane unit testbench that was
+       run alone in both simulators
+     - 23 min 47 s (1,427 s)
+     - 140 min
+     - the Verilator sweep of the final RTL for the first 10 minutes, load
+       average 9 to 20
+     - every target passed, 243 runs in each simulator, 28 mutants killed
+       and 2 proved equivalent, 99.9% of lines and 93.5% of branches
+
+CI's own run of ``main`` before the late-lane fix, on its machine, took
+876 s.

@@ -33,7 +33,7 @@ and is written in SystemVerilog for the ASAP7 PDK.
 | slot buffer in a 1R1W RAM, media request stream, commit port, credit return | `fer_rx_unpack`, `fer_rx_credit` | `top_traffic`, `top_flush_stall`, `top_fence_wrap` |
 | viral containment, fence at the last clean sequence, resync handshake, bring-up drain | `fer_contain` | `top_uncorrectable`, `top_resync_order`, `top_ack_lost`, `top_reset` |
 | lane health windows, degrade, agreed switch, recovery remap through markers, loss of lock by silence | `fer_reconfig`, `fer_lane_rx_lane` | `top_health_degrade`, `top_degrade`, `top_sw_switch`, `top_recovery`, `top_switch_window`, `top_valid_stuck_active`, `top_marker_pair` |
-| bring-up with a lane dead from reset in either direction, status and interrupt for fewer than four lanes | `fer_lane_rx`, `fer_reconfig` | `top_bring_dead_rx3`, `top_bring_dead_tx5`, `top_bring_dead_both`, `top_bring_short`, `top_bring_short_x4` |
+| bring-up with a lane dead from reset in either direction or trailing the others past its FIFO, status and interrupt for fewer than four lanes | `fer_lane_rx`, `fer_reconfig` | `top_bring_dead_rx3`, `top_bring_dead_tx5`, `top_bring_dead_both`, `top_bring_block_reset_2`, `top_bring_slip_rx4`, `top_slip_active`, `top_bring_short`, `top_bring_short_x4`, `top_bring_no_recovery` |
 | credit repartition by withholding | `fer_rx_credit` | `top_shrink_full`, `top_shrink_grow`, `top_repartition_contain` |
 | APB4 registers, shadow commit, first-error log, counters, interrupt | `fer_csr`, `fer_csr_events`, `fer_csr_log`, `include/fer_regs.h` | `top_bringup`, `top_burst`, `top_bring_short`, `top_switch_dropped` |
 
@@ -67,15 +67,15 @@ make lint test elab mutants coverage formal
 | target | what it does |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on every shipped build, waivers with reasons in `rtl/lint.vlt` |
-| `test` | every unit and top-level test in the simulator on fixed seeds, with assertions on; prints `N passed, N failed` |
+| `test` | every unit and top-level test in the simulator on fixed seeds, with assertions on; prints `N passed, N failed`. Each top-level run prints what its checkers compared and fails when a check it depends on never ran, and a run listed in `dv/known_failing.txt` is excused only when a check failed |
 | `elab` | synthesis elaboration of every shipped build, refusing latches, loops and undriven or multiply driven nets |
 | `mutants` | the 30 rows of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `coverage` | the tests under Verilator with line and branch coverage |
 | `formal` | the proofs in `formal/` |
-| `model` | the Murphi models (needs the Debian package `rumur`), outside CI |
+| `model` | the Murphi models on two verifier threads (needs the Debian package `rumur`), outside CI; `model-liveness-full` checks the containment model's liveness at full size and `model-variants` each rule choice set back, also outside CI |
 | `synth` | synthesis of the default build at the slow corner; `SYNTH_BUILD=4x128` takes the 4-lane build |
 | `gls` | after `make synth`, `top_traffic` and `top_reset_known` on the synthesized netlist from unknown values, outside CI |
-| `regress` | the random mixed-event test on 200 seeds (`REGRESS_SEEDS`, `REGRESS_BUILD`), listing failing seeds and coverage holes, outside CI |
+| `regress` | the random mixed-event test on 200 seeds from seed 1 (`REGRESS_SEEDS`, `REGRESS_FIRST`, `REGRESS_BUILD`), listing failing seeds and coverage holes, outside CI |
 | `pnr` | place and route, then equivalence of the routed netlist, outside CI |
 
 `.ci/run` installs what a fresh machine lacks (make, the C++ compiler, pip
@@ -104,33 +104,40 @@ one seed, and the simulator's figures are given.
 | the same with 64 slots | near 76% expected | 74.5% toward the block, 99.8% from it | `make test` (`top_throughput_d64`) |
 | x8 to x4 degrade under full load, from the grant | within 1,000 cycles | 191 to 263 (host request), 197 to 235 (lane health) | `make test` (`top_degrade`, `top_health_degrade`) |
 | silent active lane to the link active on four lanes | | 829 cycles | `make test` (`top_valid_stuck_active`) |
-| end of reset to the link active, one lane dead or silent from reset toward the block, toward the host, or one each way | at most 3,600 cycles | 2,787 (toward the block, lanes 0, 3 and 7), 3,323 (toward the host), 3,326 (each way) | `make test` (`top_bring_dead_rx0`, `top_bring_dead_rx3`, `top_bring_dead_rx7`, `top_bring_silent_rx3`, `top_bring_dead_tx5`, `top_bring_dead_both`) |
+| end of reset to the link active, one lane dead or silent from reset toward the block, toward the host, or one each way | at most 3,600 cycles | 2,239 (toward the block, lanes 0, 3 and 7, and lane 3 silent), 2,235 (toward the host), 2,248 (each way) | `make test` (`top_bring_dead_rx0`, `top_bring_dead_rx3`, `top_bring_dead_rx7`, `top_bring_silent_rx3`, `top_bring_dead_tx5`, `top_bring_dead_both`) |
+| end of a reset of the block alone to the link active, host on 0x0F, lane 2 toward the block dead from the reset, nine host marker phases | at most 3,600 cycles | 2,311 to 3,334 | `make test` (`top_bring_block_reset_0` to `top_bring_block_reset_448`) |
+| end of reset to the link active, lane 4 toward the block 14 words behind the others, alone and beside dead lane 3 | at most 3,600 cycles | 2,520 (alone, on 0x0F), 2,268 (beside lane 3, on 0x27) | `make test` (`top_bring_slip_rx4`, `top_bring_slip_dead`) |
+| active lane 4 slipping 14 words under traffic at x8 to the host on four lanes | | 1,555 cycles, one episode | `make test` (`top_slip_active`) |
 | new map adopted after two bad markers on one of its lanes, from the switch marker on the last lane | the specification's bound, 1,110 cycles | 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) | `make test` (`top_marker_pair`) |
-| random mixed-event test in the simulator, with bursts on alignment markers | every seed passes | 200 of 200 (default build), 100 of 100 (64 slots), 100 of 100 (4 lanes) | `make regress`, `make regress REGRESS_BUILD=8x64 REGRESS_SEEDS=100`, `make regress REGRESS_BUILD=4x128 REGRESS_SEEDS=100` |
-| the same in Verilator | every seed passes | 199 of 200 (default build, seed 58 fails, known issue), 100 of 100 (64 slots), 100 of 100 (4 lanes) | `make regress SIM=verilator` with the same settings |
-| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +97.2 ps (default build), +158.3 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
-| cells and area before placement, default build | | 133,628 cells and 10 register-file macros, 21,920 um2 | `make synth` |
-| layout of the default build: routed nets, router DRC violations | all routed, none | 201,635 of 201,635 nets routed, 0 violations | `make pnr` |
-| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +107.6 ps, hold +40.6 ps; BC setup +871.6 ps, hold +6.9 ps | `make pnr` |
-| cells and area after routing | | 199,271 cells (48,935 of them hold buffers) and 10 macros, 27,562 um2 | `make pnr` |
+| random mixed-event test in the simulator, with bursts on alignment markers, final RTL | every seed passes | 200 of 200 (default build, seeds 1 to 200) | `make regress` |
+| the same in Verilator, final RTL | every seed passes | 200 of 200 (default build, seeds 1 to 200) | `make regress SIM=verilator` |
+| the same on the RTL before the late-lane fix and the lock bound of 1,536 | every seed passes | simulator: 200 of 200 and 299 of 300 (default build, seeds 1 to 200 and 201 to 500, seed 244 a testbench fault since fixed), 100 of 100 and 100 of 100 (64 slots, seeds 1 to 100 and 101 to 200), 100 of 100 and 100 of 100 (4 lanes, the same seeds); Verilator: 200 of 200 (default build, seeds 1 to 200, after the model's placement fix), 299 of 300 (seeds 201 to 500, seed 343 a testbench fault since fixed), 100 of 100 (64 slots and 4 lanes, seeds 1 to 100) | `make regress` with `REGRESS_FIRST`, `REGRESS_SEEDS` and `REGRESS_BUILD`, and `SIM=verilator` |
+| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +65.8 ps (default build), +186.3 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
+| cells and area before placement, default build | | 133,256 cells and 10 register-file macros, 21,910 um2 | `make synth` |
+| layout of the default build: routed nets, router DRC violations | all routed, none | 202,544 of 202,544 nets routed, 0 violations | `make pnr` |
+| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +24.7 ps, hold +43.1 ps; BC setup +833.7 ps, hold +6.1 ps | `make pnr` |
+| cells and area after routing | | 200,170 cells (49,293 of them hold buffers) and 10 macros, 27,510 um2; clock tree insertion 178.5 to 363.4 ps at the flops | `make pnr` |
 | routed netlist against the RTL, macros as boxes | proved | proved | `make pnr` |
-| synthesized netlist from unknown values: `top_traffic` (2 seeds) and `top_reset_known` (2 seeds) with every control output known after reset | pass | 4 passed | `make gls` |
-| line and branch coverage of the RTL | 90% | 99.9% of lines, 93.4% of branches, merged from the Verilator runs of `.ci/run` on the final RTL (its gate stopped on `top_random_marker_burst`, since listed as known failing) | `make coverage` |
+| synthesized netlist from unknown values: `top_traffic` (2 seeds) and `top_reset_known` (2 seeds) with every control output and transmit lane known after reset | pass | 4 passed | `make gls` |
+| line and branch coverage of the RTL | 90% | 99.9% of lines (1,638 of 1,639), 93.5% of branches (11,890 of 12,710), merged from the Verilator runs of `.ci/run` on the final RTL | `make coverage` |
 | proofs by k-induction, five jobs | all proved | all five proved | `make formal` |
-| protocol models | no error, each within five minutes | switch model 1,226,618 states in 51 s and pipeline model 395,432 states in 137 s, no error; both containment runs stopped by the five-minute limit with no error found (two threads on a loaded machine) | `make model` |
+| protocol models, two verifier threads | no error, each run within five minutes | containment model 15,110,930 states in 209 s (safety and deadlock, full size) and 3,322,152 in 70 s (liveness, one class, no limit change), switch model 586,550 in 4 s, pipeline model 395,432 in 29 s, no error (machine shared with other builds, load average about 20) | `make model` |
+| containment model liveness at full size | no error | 15,110,930 states in 436 s, no error | `make model-liveness-full` |
+| rule choices of the models set back to an earlier rule | a counterexample each | 10 of 10 | `make model-variants` |
 | mutants killed | 30, at most two proved equivalent | 28 killed, 2 proved equivalent at the ports | `make mutants` |
 
 Timing the ports against a virtual clock with the routed tree's insertion
 (179 to 356 ps at the flops) was tried on the layout and is not shipped,
 because it missed hold at BC (see the known issues). Each column is one
-`make pnr` run of the default build.
+`make pnr` run of the default build. The two attempts ran on earlier RTL than
+the shipped layout, which adds the late-lane fix and the shorter lock bound.
 
-| figure | ideal port clock, RTL before this release | virtual port clock, first attempt | virtual port clock, final RTL | ideal port clock, final RTL (shipped) |
-|---|---|---|---|---|
-| cells (macros apart) | 207,118 | 198,922 | 200,011 | 199,271 |
-| hold buffers | 56,252 | 46,617 | 45,055 | 48,935 |
-| area with the 10 macros | 27,965 um2 | 27,427 um2 | 27,471 um2 | 27,562 um2 |
-| worst hold slack, BC | +11.5 ps | -10.9 ps | -26.3 ps | +6.9 ps |
+| figure | ideal port clock, earliest RTL of this release work | virtual port clock, first attempt | virtual port clock, second attempt | ideal port clock, RTL before the late-lane fix | ideal port clock, final RTL (shipped) |
+|---|---|---|---|---|---|
+| cells (macros apart) | 207,118 | 198,922 | 200,011 | 199,271 | 200,170 |
+| hold buffers | 56,252 | 46,617 | 45,055 | 48,935 | 49,293 |
+| area with the 10 macros | 27,965 um2 | 27,427 um2 | 27,471 um2 | 27,562 um2 | 27,510 um2 |
+| worst hold slack, BC | +11.5 ps | -10.9 ps | -26.3 ps | +6.9 ps | +6.1 ps |
 
 Worst setup slack from each input before placement, in ps, at 3.0 ns on the
 slow corner (`make synth`, `make synth SYNTH_BUILD=4x128`). `rst_ni` is a
@@ -138,41 +145,37 @@ false path before placement and `pprot_i` is unused.
 
 | input | default build | 4-lane build |
 |---|---|---|
-| `commit_ready_i` | +1502.1 | +1437.4 |
-| `media_req_ready_i` | +535.5 | +565.9 |
-| `media_rsp_class_i` | +887.5 | +922.6 |
-| `media_rsp_data_i` | +1924.3 | +1950.3 |
-| `media_rsp_meta_i` | +1924.5 | +1950.4 |
-| `media_rsp_valid_i` | +1080.9 | +1192.0 |
-| `paddr_i` | +545.7 | +922.9 |
-| `penable_i` | +860.5 | +761.4 |
+| `commit_ready_i` | +1502.1 | +1415.2 |
+| `media_req_ready_i` | +529.5 | +453.4 |
+| `media_rsp_class_i` | +858.6 | +939.6 |
+| `media_rsp_data_i` | +1950.0 | +1950.3 |
+| `media_rsp_meta_i` | +1953.3 | +1950.4 |
+| `media_rsp_valid_i` | +1049.2 | +1235.1 |
+| `paddr_i` | +853.7 | +940.2 |
+| `penable_i` | +759.2 | +761.7 |
 | `phy_rx_block_lock_i` | +2013.9 | +2013.9 |
-| `phy_rx_data_i` | +97.2 | +158.3 |
+| `phy_rx_data_i` | +65.8 | +186.3 |
 | `phy_rx_elec_idle_i` | +2013.9 | +2013.9 |
-| `phy_rx_valid_i` | +1079.6 | +1100.6 |
+| `phy_rx_valid_i` | +1156.0 | +1132.7 |
 | `phy_tx_ready_i` | +2013.9 | +2013.9 |
-| `psel_i` | +859.5 | +747.6 |
-| `pstrb_i` | +1255.7 | +1167.5 |
-| `pwdata_i` | +1278.3 | +1217.7 |
-| `pwrite_i` | +905.5 | +990.2 |
+| `psel_i` | +758.2 | +774.7 |
+| `pstrb_i` | +1238.5 | +1177.5 |
+| `pwdata_i` | +1273.4 | +1224.8 |
+| `pwrite_i` | +802.0 | +1010.1 |
 
 ## Release status
 
-Every feature is in, and the known issues hold no hang. A host-to-module or
-module-to-host lane dead from reset no longer keeps the link in bring-up, and
-its top-level tests pass in both simulators. On the final RTL the default
-build routes with no violation and meets setup and hold at WC and BC, the
-routed netlist is proved equal to the RTL, both builds meet the clock in
-synthesis, and the synthesized netlist passes its gate-level runs (`make
-synth`, `make pnr`, `make gls`).
-
-The block is not yet release 1.0, because these are still open:
-
-- two random runs (`top_random_marker_burst` and seed 58 of the sweep, kept
-  as `top_random_unplaced`) fail in Verilator and their cause has not been
-  found, so a fault of the block is not ruled out;
-- `make model` fails, because the containment model runs past its time
-  limit.
+This is release 1.0. Every feature is in, and no test, random seed or review
+case shows data corruption or a hang. On the final RTL the default build
+routes with no violation and meets setup and hold at WC and BC, the routed
+netlist is proved equal to the RTL, both builds meet the clock in synthesis,
+the synthesized netlist passes its gate-level runs, the protocol models find
+no error within their limit, and every unit and top-level test passes in
+both simulators (`make synth`, `make pnr`, `make gls`, `make model`, `make
+test`, `make coverage`). The known issues below are weaknesses and figures,
+and one case found by reasoning, a lane that drops its lock again before
+every adoption boundary, could hold bring-up if a channel fault were timed
+to the markers.
 
 ## Known issues
 
@@ -185,31 +188,28 @@ Each line is a weakness that is known and not yet fixed.
   false failure, though never hide a fault of the block. For one resync of
   `top_random_owned_x4` only the total of the host's grant is checked,
   because a limit commit fell within the mix's settle window after the fence.
-- The four seeds kept from earlier failures (`top_random_credit_excess`,
+- The seeds kept from earlier failures (`top_random_credit_excess`,
   `top_random_module_seq`, `top_random_switch_stuck`,
-  `top_random_window_verilator`) and the two that failed in the final sweeps
-  (`top_random_growth_returns`, `top_random_owned_x4`) were faults of the
+  `top_random_window_verilator`, `top_random_growth_returns`,
+  `top_random_owned_x4`, `top_random_marker_burst`, `top_random_unplaced`,
+  `top_random_cold_poison`, `top_random_reader_wait`) were faults of the
   testbench, not of the block (*Verification*, Random mixed events and
-  Regression). The block held exactly the credits the host owned during the
-  host's own unfinished shrink, the host asked for a map with a lane it had
-  not relocked and its lane lock was stricter than *Lane framing and
-  deskew*, the model kept a switch window open across a reset of the block,
-  allowed no growth under limits committed while the block was in sync, and
-  mixed the grants of two sync periods when the block fenced again right
-  after leaving sync. All six pass in both simulators after the fixes.
-- `top_random_marker_burst` (seed 6) and `top_random_unplaced` (seed 58 of
-  the Verilator sweep) pass in the simulator and fail in Verilator. Block
-  flits of each run could not be placed on the transmit pins by the model,
-  which stopped the credit-return check for the only activation of the run.
-  Why those flits could not be placed has not been analysed, so a fault of
-  the block is not ruled out.
+  Regression). The last four were a block flit formed in the cycle `viral_o`
+  fell, which the model did not place and which rightly carried no returns,
+  a poison check that did not allow for a cold start before a restart, and a
+  limit commit that the model applied at a verdict the block never gave
+  while its reader waited on an out-of-step lane of a new map. All of them
+  pass in both simulators.
 - Two bad markers in a row on a lane of a new map, at the marker before the
   switch and at the one that carries the map, hold its adoption back by one
   to three marker periods (at most 1,110 cycles, *Lane framing and deskew*),
   so the flits sent meanwhile are lost and containment follows.
-- Before placement the thinnest path starts at `phy_rx_data_i` (+97.2 ps on
+- Before placement the thinnest path starts at `phy_rx_data_i` (+65.8 ps on
   the default build), because the receive lane's word count, state and map
-  still take the marker check of the input word in the same cycle.
+  still take the marker check of the input word in the same cycle. Its slack
+  varied between +24.3 and +112.6 ps over synthesis runs of nearly the same
+  RTL during this release, and after routing the worst WC setup slack is
+  +24.7 ps.
 - Apart from the silence limit of 5 cycles, the receiver does not check the
   accepted `phy_rx_valid_i` pattern.
 - The switch rules for recovery and reset (a recovery request is answered
@@ -217,10 +217,13 @@ Each line is a weakness that is known and not yet fixed.
   again when one of its lanes fails) are not in the Murphi models. They are
   covered by the reconfiguration unit test and the top-level tests named in
   *Design review*.
-- The containment model checks liveness only in a reduced configuration (one
-  class, no limit change, one flit between trigger and fence). The models
-  leave out a reset of one side, the recovery remap, lanes that never lock
-  with the lock bound, and the time-outs.
+- Within `make model` the containment model checks liveness with one class
+  and no limit change, because the verifier's liveness pass runs on one
+  thread and takes the full configuration past five minutes. `make
+  model-liveness-full` checks the full configuration (15,110,930 states in
+  436 s, no error). The models leave out a reset of one side, the recovery
+  remap, lane lock, lanes that never lock with the lock bound, and the
+  time-outs (*Link protocol*, Model checking).
 - The receive-buffer proof runs at 8 entries, below the shipped depths of 64
   to 256, because the induction did not finish at 64. The lane proof covers
   the 4-lane build only.
@@ -261,13 +264,45 @@ Each line is a weakness that is known and not yet fixed.
   356 ps), and outputs are then checked at BC against a capture about 160 ps
   later than any flop of the tree would give. The shipped constraints
   therefore still time the ports against the ideal clock. On the final
-  layout 48,935 of 199,271 cells are hold buffers: 16,912 on input paths, 147
-  on output paths and 31,876 between registers, from the skew of the tree.
-- `make model` fails on the containment model. Its safety search at full
-  size (about 74.6 million states) and its cut-down liveness run both pass
-  the five-minute limit (two threads on a loaded machine), and the model has
-  not been cut down further to fit (*Link protocol*, Model checking).
-- The time of `.ci/run` was measured only on a machine that other builds
-  kept loaded (69 and 41 minutes from a fresh clone, *Verification*,
-  Continuous integration). Its time on an unloaded machine, against the half
-  hour that CI aims at, is not measured.
+  layout 49,293 of 200,170 cells are hold buffers. On the layout before the
+  late-lane fix, whose split was measured, 16,912 of 48,935 were on input
+  paths, 147 on output paths and 31,876 between registers, from the skew of
+  the tree.
+- The safety run of the containment model is the longest run of `make
+  model` and depends on the machine's load. It took 209 s and 264 s at a
+  load average of about 20 and 292 s at about 32 on an 8-core machine shared
+  with other builds, against the five-minute limit. Its time on two free
+  cores was not measured.
+- `.ci/run` was timed only on a machine shared with other work. From a fresh
+  clone with an empty home folder it took 23 minutes 47 seconds on the
+  release tree and 33 minutes 20 seconds on an earlier one while a layout
+  ran beside it (*Verification*, Continuous integration). Its time alone was
+  not measured.
+- A lane toward the block that locks and then drops its lock again before
+  every adoption boundary, within each lock bound, restarts the lock-bound
+  count each time, so it could hold the link in bring-up. This was found by
+  reasoning in the review of the lock bound. It needs dropouts timed to the
+  markers, no test makes it, and the rules have no bound for it.
+- No test or model slips a lane toward the host, so only the block's own
+  handling of a late lane is tested. A late lane left on standby relocks and
+  is dropped again by the skew window check about once every two markers,
+  raising `SKEW_ERROR` each time.
+- No test sets `LANE_STATUS.SHORT` while the link waits in sync after an
+  episode, or reads `LOST` for a lane of a map that is announced and not yet
+  adopted (*Design review*, B3 and B4). Both were worked by the rules only.
+- The 65-phase sweep of a reset of the block alone with the host on x4 ran
+  with the earlier lock bound of 2,048 cycles. With 1,536 only the nine
+  phases of `top_bring_block_reset_N` ran. No directed test resets the block
+  alone with the host on x8.
+- The model's credit-return check stops for the rest of an activation at a
+  block flit that the host cannot read and at a flit that follows a lost one.
+  Each run prints how many flits it left unchecked and why (11 in seeds 1 to
+  200 of the Verilator sweep). Two of the model's error branches, a flit
+  formed before `viral_o` fell and an activation with no control flit of the
+  block at the host, were never reached.
+- The check that a marker of the block names the lane's rank in the map is
+  left out of a run in which a burst hit a marker toward the host, because a
+  corrupted lane number can still pass the marker's CRC-8.
+- The model's 12-cycle window, in which a response slot taken before a reset
+  of the block may be lost, is stated in the verification chapter only and
+  has not been traced to a rule of *Interface specification*.
