@@ -1658,8 +1658,9 @@ that failed, but it keeps the seed.
        40,519, fenced at 1346, the last flit before the switch, and recovered
        on a map without lane 6. The model applied the commit at the verdict
        it expects 6 cycles after a host flit's last word reaches the pins
-       (cycle 40,027), which never came. The seed passes in the simulator
-       and is listed as known failing (``top_random_reader_wait``).
+       (cycle 40,027), which never came. The model now holds its check
+       until a delivery on the new map shows the verdict, and the seed
+       passes in both simulators (``top_random_reader_wait``).
 
 An earlier sweep, before the fixes of the reconfiguration unit, the receive
 lanes and the host model's switch rules, failed 23 of 200 seeds:
@@ -1958,18 +1959,12 @@ the jobs one after another in 2 minutes 42 seconds.
 Results
 -------
 
-``make -j4 test`` ran every test on the final design, 173 runs, in the
+``make test`` ran every test on the final design, 243 runs, in the
 simulator, and ``make coverage`` ran them again in Verilator, with the PHY
 transmit ready given one cycle ahead of the take as *Interface
-specification* requires. In the simulator every run passed except
-``top_random_credit_excess``, which is listed as known failing. The runs that
-fail in Verilator are listed as known failing with that reason. The figures
-below come from the simulator's runs, and the latencies were the same in
-Verilator. Once the host model adopted a map at the marker that carries it,
-``make test`` ran again in the simulator, 227 runs with the
-``bring_block_reset`` tests. Every run passed except three phases of
-``bring_block_reset``, which are listed as known failing, and of the figures
-below only those of ``recovery`` and ``recovery_x4`` changed.
+specification* requires. Every run passed in both, and no test is listed as
+known failing. The figures below come from the simulator's runs, and the
+latencies were the same in Verilator.
 
 .. list-table::
    :header-rows: 1
