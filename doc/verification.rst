@@ -2084,7 +2084,7 @@ cores is about 18 minutes.
    * - RTL final, testbench before the model's hold at a limit commit
      - 33 min 20 s (2,000 s)
      - 141 min
-     - a layout run and helper builds, load average 5 to 27
+     - a layout run and other builds, load average 5 to 27
      - every target passed, 243 runs in each simulator
    * - release tree, before a change of the lane unit testbench that was
        run alone in both simulators
