@@ -4,18 +4,38 @@ SHELL := bash
 .SUFFIXES:
 
 TOP := fer_link
-RTL_LIST := rtl/fer_link.f
-MACRO_LIST := rtl/macros.f
-MACRO_MODELS := $(addprefix rtl/,$(shell cat $(MACRO_LIST) 2>/dev/null))
+RTL_DIR := rtl
+RTL_LIST = $(RTL_DIR)/fer_link.f
+MACRO_LIST = $(RTL_DIR)/macros.f
+MACRO_MODELS = $(addprefix $(RTL_DIR)/,$(shell cat $(MACRO_LIST) 2>/dev/null))
 LINT_CONFIG := rtl/lint.vlt
 
-# shipped builds as lanes x slots, the first is the default
+# shipped builds of the link as lanes x slots, the first is the default
 BUILDS := 8x128 8x64 8x192 8x256 4x128
 DEFAULT_BUILD := $(firstword $(BUILDS))
 lanes_of = $(firstword $(subst x, ,$(1)))
 slots_of = $(lastword $(subst x, ,$(1)))
 build_params = -GNUM_LANES=$(call lanes_of,$(1)) -GSLOT_DEPTH=$(call slots_of,$(1))
 
+# shipped builds of the persistence-domain controller, the first is the default
+PDC_TOP := fer_pdc
+PDC_LIST = $(RTL_DIR)/fer_pdc.f
+PDC_BUILDS := d128 d64 d192 d256 small large
+pdc_params.d128 := DEPTH=128
+pdc_params.d64 := DEPTH=64
+pdc_params.d192 := DEPTH=192
+pdc_params.d256 := DEPTH=256
+pdc_params.small := DEPTH=64 ADDR_W=28 TAG_W=6 READS=8 FLUSHES=4
+pdc_params.large := DEPTH=256 ADDR_W=40 TAG_W=12 READS=64 FLUSHES=32
+pdc_build_params = $(addprefix -G,$(pdc_params.$(1)))
+
+# a lint or elaboration run is named block-build
+run_block = $(firstword $(subst -, ,$(1)))
+run_build = $(patsubst $(call run_block,$(1))-%,%,$(1))
+run_top = $(if $(filter pdc,$(call run_block,$(1))),$(PDC_TOP),$(TOP))
+run_list = $(if $(filter pdc,$(call run_block,$(1))),$(PDC_LIST),$(RTL_LIST))
+run_params = $(if $(filter pdc,$(call run_block,$(1))),$(call pdc_build_params,$(call run_build,$(1))),$(call build_params,$(call run_build,$(1))))
+ALL_BUILDS := $(addprefix link-,$(BUILDS)) $(addprefix pdc-,$(PDC_BUILDS))
 
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
@@ -38,37 +58,37 @@ clean:
 
 # lint
 
-LINT_RUNS := $(foreach b,$(BUILDS),build/lint/verilator-$(b).log build/lint/slang-$(b).log)
+LINT_RUNS := $(foreach b,$(ALL_BUILDS),build/lint/verilator-$(b).log build/lint/slang-$(b).log)
 
 lint: $(LINT_RUNS)
-	@echo "lint clean on $(BUILDS)"
+	@echo "lint clean on $(ALL_BUILDS)"
 
 build/lint/verilator-%.log: FORCE
 	@$(call need_tool,verilator)
-	@$(call need_file,$(RTL_LIST) $(MACRO_LIST) $(LINT_CONFIG))
+	@$(call need_file,$(call run_list,$*) $(MACRO_LIST) $(LINT_CONFIG))
 	@mkdir -p $(@D)
-	@verilator --lint-only -Wall $(LINT_CONFIG) -F $(MACRO_LIST) -F $(RTL_LIST) \
-	  --top-module $(TOP) $(call build_params,$*) > $@ 2>&1 \
+	@verilator --lint-only -Wall $(LINT_CONFIG) -F $(MACRO_LIST) -F $(call run_list,$*) \
+	  --top-module $(call run_top,$*) $(call run_params,$*) > $@ 2>&1 \
 	  || { cat $@; echo "error: verilator lint failed on $*" >&2; exit 1; }
 
 build/lint/slang-%.log: FORCE
 	@$(call need_tool,slang)
-	@$(call need_file,$(RTL_LIST) $(MACRO_LIST))
+	@$(call need_file,$(call run_list,$*) $(MACRO_LIST))
 	@mkdir -p $(@D)
-	@slang --quiet -Wextra -Werror -F $(MACRO_LIST) -F $(RTL_LIST) \
-	  --top $(TOP) $(call build_params,$*) > $@ 2>&1 \
+	@slang --quiet -Wextra -Werror -F $(MACRO_LIST) -F $(call run_list,$*) \
+	  --top $(call run_top,$*) $(call run_params,$*) > $@ 2>&1 \
 	  || { cat $@; echo "error: slang failed on $*" >&2; exit 1; }
 
 # elaboration for synthesis, refusing latches, loops and bad drivers
 
-elab: $(foreach b,$(BUILDS),build/elab/$(b).log)
-	@echo "elaboration clean on $(BUILDS)"
+elab: $(foreach b,$(ALL_BUILDS),build/elab/$(b).log)
+	@echo "elaboration clean on $(ALL_BUILDS)"
 
 build/elab/%.log: FORCE
 	@$(call need_tool,$(ELAB_EXE))
-	@$(call need_file,$(RTL_LIST) $(MACRO_MODELS))
+	@$(call need_file,$(call run_list,$*) $(MACRO_MODELS))
 	@mkdir -p $(@D)
-	@$(call elab_run,$(TOP),$(call build_params,$*) -F $(RTL_LIST),$(MACRO_MODELS)) > $@ 2>&1 \
+	@$(call elab_run,$(call run_top,$*),$(call run_params,$*) -F $(call run_list,$*),$(MACRO_MODELS)) > $@ 2>&1 \
 	  || { cat $@; echo "error: elaboration failed on $*" >&2; exit 1; }
 
 # tests, from the fragments of each test group
@@ -89,7 +109,8 @@ endif
 ALL_RUNS = $(foreach t,$(RUN_TESTS),$(foreach s,$(or $($(t).seeds),1),$(RUN_DIR)/$(t)/$(s)/status))
 
 test_name = $(patsubst %/,%,$(dir $(1)))
-test_sources = -F $(MACRO_LIST) -F $(RTL_LIST) $(foreach f,$($(1).files),-F $(f)) \
+# a test names its block's file list in .list, the link's by default
+test_sources = -F $(MACRO_LIST) -F $(RTL_DIR)/$(or $($(1).list),fer_link.f) $(foreach f,$($(1).files),-F $(f)) \
   $(addprefix +define+,$($(1).defines)) $(addprefix -G,$($(1).params))
 run_args = +build_dir=$(1) $($(2).args)
 
@@ -204,11 +225,28 @@ coverage:
 	@awk -v gate=$(COVERAGE_GATE) '{ sub(/%/, "", $$2); if ($$2 + 0 < gate) { print "error: " $$1 " coverage " $$2 "% is below " gate "%"; bad = 1 } } \
 	  END { exit bad }' build/coverage/summary.txt
 
-# synthesis on the slow corner, the slot buffer on macros, of the default build
-# or of another shipped one (make synth SYNTH_BUILD=4x128)
+# synthesis on the slow corner, the large arrays on macros, of the default
+# build or of another shipped one (make synth SYNTH_BUILD=4x128), of the link
+# or of the controller (make synth SYNTH_BLOCK=pdc)
 
+SYNTH_BLOCK ?= link
+ifeq ($(SYNTH_BLOCK),pdc)
+SYNTH_TOP := $(PDC_TOP)
+SYNTH_BUILDS := $(PDC_BUILDS)
+SYNTH_BUILD ?= $(firstword $(PDC_BUILDS))
+SYNTH_DIR := build/synth-pdc$(if $(filter-out $(firstword $(PDC_BUILDS)),$(SYNTH_BUILD)),-$(SYNTH_BUILD))
+SYNTH_LIST = $(PDC_LIST)
+SYNTH_SDC := syn/fer_pdc_synth.sdc
+synth_params = $(pdc_params.$(SYNTH_BUILD))
+else
+SYNTH_TOP := $(TOP)
+SYNTH_BUILDS := $(BUILDS)
 SYNTH_BUILD ?= $(DEFAULT_BUILD)
 SYNTH_DIR := build/synth$(if $(filter-out $(DEFAULT_BUILD),$(SYNTH_BUILD)),-$(SYNTH_BUILD))
+SYNTH_LIST = $(RTL_LIST)
+SYNTH_SDC := syn/synth.sdc
+synth_params = $(subst -G,,$(call build_params,$(SYNTH_BUILD)))
+endif
 LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
 SLOW_LIBS = $(addprefix $(LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
@@ -217,7 +255,7 @@ SLOW_LIBS = $(addprefix $(LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
 MACRO_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib $(LIB_DIR)/fakeregfile_64x64.lib
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-synth: $(SYNTH_DIR)/$(TOP).v
+synth: $(SYNTH_DIR)/$(SYNTH_TOP).v
 	@$(call synth_paths,$(SYNTH_DIR)/synth.log) > $(SYNTH_DIR)/paths.txt
 	@for f in summary.txt paths.txt; do [ -s $(SYNTH_DIR)/$$f ] \
 	  || { echo "error: $(SYNTH_DIR)/$$f is missing or empty" >&2; exit 1; }; done
@@ -227,16 +265,16 @@ synth: $(SYNTH_DIR)/$(TOP).v
 	@for group in $$(awk '$$1 == "input_slack" {print $$2}' $(SYNTH_DIR)/summary.txt); do \
 	  grep -q "^=== input $$group " $(SYNTH_DIR)/paths.txt \
 	    || { echo "error: no path report from input $$group" >&2; exit 1; }; done
-	@echo "build $(SYNTH_BUILD)"; cat $(SYNTH_DIR)/summary.txt
+	@echo "$(SYNTH_BLOCK) build $(SYNTH_BUILD)"; cat $(SYNTH_DIR)/summary.txt
 	@echo "worst paths by unit and from each input in $(SYNTH_DIR)/paths.txt"
 
-$(SYNTH_DIR)/$(TOP).v: FORCE
-	@[ -n "$(filter $(SYNTH_BUILD),$(BUILDS))" ] || { echo "error: $(SYNTH_BUILD) is not one of $(BUILDS)" >&2; exit 1; }
+$(SYNTH_DIR)/$(SYNTH_TOP).v: FORCE
+	@[ -n "$(filter $(SYNTH_BUILD),$(SYNTH_BUILDS))" ] || { echo "error: $(SYNTH_BUILD) is not one of $(SYNTH_BUILDS)" >&2; exit 1; }
 	@$(call need_tool,$(SYNTH_EXE))
-	@$(call need_file,$(RTL_LIST) syn/$(TOP).sdc syn/synth.sdc $(SLOW_LIBS) $(MACRO_LIBS))
+	@$(call need_file,$(SYNTH_LIST) syn/$(SYNTH_TOP).sdc $(SYNTH_SDC) $(SLOW_LIBS) $(MACRO_LIBS))
 	@rm -rf $(@D); mkdir -p $(@D)
-	@SYNTH_TOP=$(TOP) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIST=$(RTL_LIST) SYNTH_SDC=syn/synth.sdc \
-	  SYNTH_PARAMS="$(subst -G,,$(call build_params,$(SYNTH_BUILD)))" \
+	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIST=$(SYNTH_LIST) SYNTH_SDC=$(SYNTH_SDC) \
+	  SYNTH_PARAMS="$(synth_params)" \
 	  SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" THREADS=$(JOBS) \
 	  $(synth_run) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -40 $(SYNTH_DIR)/synth.log; echo "error: synthesis failed" >&2; exit 1; }
@@ -293,6 +331,7 @@ PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
 PNR_CORNERS := WC BC
 
 pnr: synth
+	@[ "$(SYNTH_BLOCK)" = link ] || { echo "error: place and route takes the link only" >&2; exit 1; }
 	@[ "$(SYNTH_BUILD)" = "$(DEFAULT_BUILD)" ] || { echo "error: place and route takes the default build only" >&2; exit 1; }
 	@[ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: the flow scripts are not found under FLOW_HOME" >&2; exit 1; }
 	@$(call need_tool,$(PNR_EXE))
@@ -356,8 +395,8 @@ build/mutants/%/result: FORCE
 	  if (cd $(@D) && timeout $(EQUIV_TIMEOUT) eqy -f equivalent/$*.eqy -d proof > eqy.log 2>&1) \
 	    && grep -q 'DONE (PASS' $(@D)/eqy.log; then echo "equivalent, ports proved equal by eqy" > $@; \
 	  else echo "not judged, the proof of equivalence did not pass (see $(@D)/eqy.log)" > $@; fi; exit 0; fi; \
-	$(MAKE) --no-print-directory test TESTS_ONLY=$$test RTL_LIST=$(@D)/$(RTL_LIST) \
-	  MACRO_LIST=$(@D)/$(MACRO_LIST) RUN_DIR=$(@D)/test BUILD=$(@D)/pre > $(@D)/test.log 2>&1 || true; \
+	$(MAKE) --no-print-directory test TESTS_ONLY=$$test RTL_DIR=$(@D)/rtl \
+	  RUN_DIR=$(@D)/test BUILD=$(@D)/pre > $(@D)/test.log 2>&1 || true; \
 	results="$$(cat $(@D)/test/$$test/*/status 2>/dev/null | sort -u | tr '\n' ' ')"; \
 	case " $$results" in \
 	  *" check "*|*" no-pass "*) echo "killed by $$test ($${results% })" > $@;; \
