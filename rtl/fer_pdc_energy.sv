@@ -20,4 +20,131 @@ module fer_pdc_energy
     output logic [       7:0] pf_retries_o
 );
 
+  // The quotient is only needed up to DEPTH plus the largest reserve, so the
+  // divider develops ten bits and saturates above them.
+  localparam int unsigned QuotientW = 10;
+  localparam int unsigned StepW = $clog2(QuotientW + 1);
+  localparam int unsigned RemainderW = 32;
+
+  typedef enum logic [1:0] {
+    IDLE   = 2'd0,
+    DIVIDE = 2'd1,
+    FINISH = 2'd2
+  } state_e;
+
+  energy_config_t             active_q;
+  state_e                     state_q;
+  logic           [StepW-1:0] step_q;
+  logic [RemainderW-1:0]      remainder_q;
+  logic [ QuotientW-1:0]      quotient_q;
+  logic [    CountW-1:0]      capacity_q;
+  logic                       feasible_q;
+
+  // divider step
+  logic [RemainderW-1:0] divisor_shifted;
+  logic                  divisor_fits;
+  logic [ QuotientW-1:0] quotient_next;
+  logic [ QuotientW-1:0] lines;
+  logic [    CountW-1:0] capacity_next;
+
+  assign divisor_shifted = RemainderW'(active_q.cost_line) << (step_q - 1'b1);
+  assign divisor_fits = remainder_q >= divisor_shifted;
+  assign quotient_next = quotient_q | (divisor_fits ? QuotientW'(1) << (step_q - 1'b1) : '0);
+
+  // Lines after the retry reserve, at most DEPTH. Where even no line fits
+  // beside the reserve the block is never protected.
+  always_comb begin
+    if (quotient_q <= QuotientW'(active_q.pf_retries)) begin
+      lines = '0;
+    end else begin
+      lines = quotient_q - QuotientW'(active_q.pf_retries);
+    end
+
+    if (lines >= QuotientW'(DEPTH)) begin
+      capacity_next = CountW'(DEPTH);
+    end else begin
+      capacity_next = CountW'(lines);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q    <= '0;
+      state_q     <= IDLE;
+      step_q      <= '0;
+      remainder_q <= '0;
+      quotient_q  <= '0;
+      capacity_q  <= '0;
+      feasible_q  <= 1'b0;
+    end else if (shadow_commit_i) begin
+      active_q <= shadow_i;
+      state_q  <= DIVIDE;
+      step_q   <= StepW'(QuotientW);
+
+      // energy left for lines once the fixed cost is paid
+      if (shadow_i.cost_fixed > shadow_i.budget) begin
+        remainder_q <= '0;
+        quotient_q  <= '0;
+        step_q      <= '0;
+      end else begin
+        remainder_q <= shadow_i.budget - shadow_i.cost_fixed;
+        quotient_q  <= '0;
+
+        // free lines, or a quotient past the ten bits, saturate at once
+        if (shadow_i.cost_line == '0
+            || ((shadow_i.budget - shadow_i.cost_fixed) >> QuotientW) >= RemainderW'(shadow_i.cost_line))
+        begin
+          quotient_q <= '1;
+          step_q     <= '0;
+        end
+      end
+    end else begin
+      case (state_q)
+        IDLE: begin
+        end
+
+        DIVIDE: begin
+          if (step_q == '0) begin
+            state_q <= FINISH;
+          end else begin
+            if (divisor_fits) begin
+              remainder_q <= remainder_q - divisor_shifted;
+            end
+            quotient_q <= quotient_next;
+            step_q     <= step_q - 1'b1;
+          end
+        end
+
+        FINISH: begin
+          capacity_q <= capacity_next;
+          feasible_q <= quotient_q >= QuotientW'(active_q.pf_retries)
+              && active_q.cost_fixed <= active_q.budget;
+          state_q    <= IDLE;
+        end
+
+        default: state_q <= IDLE;
+      endcase
+    end
+  end
+
+  assign capacity_o = capacity_q;
+  assign computing_o = state_q != IDLE;
+  assign protected_o = protect_i && !computing_o && feasible_q && usage_i <= capacity_q;
+  assign over_capacity_o = usage_i > capacity_q;
+  assign pf_retries_o = active_q.pf_retries;
+
+  `FER_ASSERT(capacity_bounded_a, capacity_q <= CountW'(DEPTH))
+  `FER_ASSERT(state_legal_a, state_q inside {IDLE, DIVIDE, FINISH})
+  `FER_ASSERT(step_bounded_a, step_q <= StepW'(QuotientW))
+
+  // The energy rule, checked with a multiply that only simulation evaluates.
+`ifndef FER_NO_ASSERT
+  logic [47:0] promised_energy;
+
+  assign promised_energy = 48'(active_q.cost_fixed)
+      + (48'(usage_i) + 48'(active_q.pf_retries)) * 48'(active_q.cost_line);
+
+  `FER_ASSERT_IMPLY(energy_rule_a, protected_o, promised_energy <= 48'(active_q.budget))
+`endif
+
 endmodule

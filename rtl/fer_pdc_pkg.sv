@@ -3,7 +3,6 @@ package fer_pdc_pkg;
   // line geometry
   localparam int unsigned LineDataBits = 512;
   localparam int unsigned LineMetaBits = 64;
-  localparam int unsigned LineBytes = LineDataBits / 8;
   localparam int unsigned MaxAddrW = 40;
 
   // registers
