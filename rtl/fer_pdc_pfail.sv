@@ -46,4 +46,267 @@ module fer_pdc_pfail
     output error_report_t     record_error_o
 );
 
+  localparam int unsigned FilterW = 8;
+  localparam int unsigned DeadlineW = 24;
+  localparam int unsigned WaitW = 16;
+  localparam int unsigned LineCountW = 32;
+  localparam int unsigned RecordBodyBytes = RecordCrcByte;
+
+  // synchronizer and filters
+  logic               pf_sync;
+  logic               holdup_sync;
+  logic [FilterW-1:0] pf_run_q;
+  logic [FilterW-1:0] holdup_run_q;
+  logic [FilterW-1:0] filter_length;
+  logic               pf_filtered;
+  logic               holdup_filtered;
+
+  fer_sync #(
+      .WIDTH(2)
+  ) u_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({holdup_low_i, pf_i}),
+      .data_o({holdup_sync, pf_sync})
+  );
+
+  // a level counts once it has been held for the filter length
+  assign filter_length = (config_i.pf_filter == '0) ? FilterW'(1) : config_i.pf_filter;
+  assign pf_filtered = pf_run_q >= filter_length;
+  assign holdup_filtered = holdup_run_q >= filter_length;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_run_q     <= '0;
+      holdup_run_q <= '0;
+    end else begin
+      if (!pf_sync) begin
+        pf_run_q <= '0;
+      end else if (pf_run_q != '1) begin
+        pf_run_q <= pf_run_q + 1'b1;
+      end
+
+      if (!holdup_sync) begin
+        holdup_run_q <= '0;
+      end else if (holdup_run_q != '1) begin
+        holdup_run_q <= holdup_run_q + 1'b1;
+      end
+    end
+  end
+
+  // sequence
+  pf_step_e                     step_q;
+  logic                         dropped_q;
+  logic                         aborted_q;
+  record_status_e               abort_status_q;
+  logic         [DeadlineW-1:0] deadline_q;
+  logic         [    WaitW-1:0] wait_q;
+  logic                         record_sent_q;
+  logic         [LineCountW-1:0] written_q;
+  logic         [LineCountW-1:0] failed_q;
+  logic         [LineCountW-1:0] dropped_lines_q;
+  line_t                        record_line_q;
+  logic                         record_failed;
+
+  logic                 start;
+  logic                 deadline_reached;
+  logic [DeadlineW-1:0] deadline_limit;
+  logic                 abort;
+  logic                 sequence_on;
+
+  assign start = (step_q == STEP_IDLE) && (pf_filtered || sw_start_i);
+  assign sequence_on = step_q != STEP_IDLE;
+
+  // the record keeps its reserve at the end of the deadline
+  assign deadline_limit = (DeadlineW'(config_i.record_reserve) >= config_i.pf_deadline)
+      ? '0 : config_i.pf_deadline - DeadlineW'(config_i.record_reserve);
+  assign deadline_reached = deadline_q >= deadline_limit;
+  assign abort = (step_q inside {STEP_STOP, STEP_DRAIN}) && (deadline_reached || holdup_filtered);
+
+  assign record_failed = (step_q == STEP_RECORD) && record_sent_q
+      && (record_ack_i ? record_ack_error_i : wait_q >= config_i.record_wait);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q         <= STEP_IDLE;
+      dropped_q      <= 1'b0;
+      aborted_q      <= 1'b0;
+      abort_status_q <= RECORD_CLEAN;
+      deadline_q     <= '0;
+      wait_q         <= '0;
+      record_sent_q  <= 1'b0;
+    end else begin
+      if (sequence_on && !deadline_reached) begin
+        deadline_q <= deadline_q + 1'b1;
+      end
+
+      case (step_q)
+        STEP_IDLE: begin
+          if (start) begin
+            step_q <= STEP_STOP;
+          end
+        end
+
+        STEP_STOP: begin
+          wait_q <= wait_q + 1'b1;
+          if (abort) begin
+            step_q         <= STEP_RECORD;
+            aborted_q      <= 1'b1;
+            abort_status_q <= holdup_filtered ? RECORD_HOLDUP_LOW : RECORD_DEADLINE;
+            wait_q         <= '0;
+          end else if (commit_fire_i || wait_q >= config_i.commit_wait) begin
+            step_q <= STEP_DRAIN;
+            wait_q <= '0;
+          end
+        end
+
+        STEP_DRAIN: begin
+          if (abort) begin
+            step_q         <= STEP_RECORD;
+            aborted_q      <= 1'b1;
+            abort_status_q <= holdup_filtered ? RECORD_HOLDUP_LOW : RECORD_DEADLINE;
+          end else if (dropped_q && buffer_empty_i) begin
+            step_q <= STEP_RECORD;
+          end
+        end
+
+        STEP_RECORD: begin
+          if (record_valid_o && record_ready_i) begin
+            record_sent_q <= 1'b1;
+          end
+          if (record_sent_q && wait_q < config_i.record_wait) begin
+            wait_q <= wait_q + 1'b1;
+          end
+          if (record_sent_q && (record_ack_i || wait_q >= config_i.record_wait)) begin
+            step_q <= STEP_DONE;
+          end
+        end
+
+        STEP_DONE: begin
+        end
+
+        default: step_q <= STEP_IDLE;
+      endcase
+
+      if (pf_drop_o) begin
+        dropped_q <= 1'b1;
+      end
+    end
+  end
+
+  // The unreleased writes are dropped once, as the drain starts or, after
+  // an abort in the stop step, as the record starts.
+  assign pf_drop_o = !dropped_q && (step_q inside {STEP_DRAIN, STEP_RECORD});
+
+  assign pf_active_o = sequence_on;
+  assign pf_stop_o = sequence_on;
+  assign pf_commit_close_o = step_q inside {STEP_DRAIN, STEP_RECORD, STEP_DONE};
+  assign pf_drain_o = pf_commit_close_o;
+  assign pf_halt_o = aborted_q || (step_q inside {STEP_RECORD, STEP_DONE});
+  assign pf_done_o = step_q == STEP_DONE;
+  assign step_o = step_q;
+
+  // record counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q       <= '0;
+      failed_q        <= '0;
+      dropped_lines_q <= '0;
+    end else if (sequence_on) begin
+      if (retire_valid_i && !retire_lost_i) begin
+        written_q <= written_q + 1'b1;
+      end
+      if (retire_valid_i && retire_lost_i) begin
+        failed_q <= failed_q + 1'b1;
+      end
+      if (drop_valid_i) begin
+        dropped_lines_q <= dropped_lines_q + LineCountW'(drop_count_i);
+      end
+    end
+  end
+
+  // The record is formed from the counts of the cycle before it is offered
+  // and then holds.
+  function automatic logic [31:0] crc32_bytes(input logic [RecordBodyBytes*8-1:0] bytes);
+    logic [31:0] crc;
+    crc = 32'hffff_ffff;
+    for (int index = 0; index < RecordBodyBytes; index++) begin
+      crc = crc ^ 32'(bytes[index*8+:8]);
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        crc = crc[0] ? (crc >> 1) ^ 32'hedb8_8320 : crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
+
+  logic [RecordBodyBytes*8-1:0] record_body;
+  record_status_e               record_status;
+  logic                         entering_record;
+
+  assign entering_record = (step_q inside {STEP_STOP, STEP_DRAIN})
+      && (abort || (step_q == STEP_DRAIN && dropped_q && buffer_empty_i));
+
+  always_comb begin
+    if (abort) begin
+      record_status = holdup_filtered ? RECORD_HOLDUP_LOW : RECORD_DEADLINE;
+    end else if (aborted_q) begin
+      record_status = abort_status_q;
+    end else if (failed_q != '0) begin
+      record_status = RECORD_MEDIA_ERROR;
+    end else begin
+      record_status = RECORD_CLEAN;
+    end
+
+    record_body             = '0;
+    record_body[31:0]       = RecordSignature;
+    record_body[47:32]      = RecordVersion;
+    record_body[55:48]      = record_status;
+    record_body[95:64]      = written_q;
+    record_body[127:96]     = failed_q;
+    record_body[159:128]    = dropped_lines_q + (drop_valid_i ? LineCountW'(drop_count_i) : '0);
+    record_body[191:160]    = LineCountW'(usage_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_line_q <= '0;
+    end else if (entering_record || (step_q == STEP_RECORD && !record_valid_o && !record_sent_q)) begin
+      record_line_q.data <= {crc32_bytes(record_body), record_body};
+    end
+  end
+
+  // An abort in the stop step still drops the unreleased writes first, and
+  // the record waits two cycles for their count.
+  logic [1:0] drop_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_age_q <= '0;
+    end else if (dropped_q && drop_age_q != 2'd2) begin
+      drop_age_q <= drop_age_q + 1'b1;
+    end
+  end
+
+  assign record_valid_o = (step_q == STEP_RECORD) && !record_sent_q && (drop_age_q == 2'd2);
+  assign record_addr_o = config_i.record_addr[ADDR_W-1:0];
+  assign record_line_o = record_line_q;
+
+  assign event_drained_o = sequence_on && retire_valid_i && !retire_lost_i;
+  assign event_dropped_o = (sequence_on && drop_valid_i) ? drop_count_i : '0;
+
+  always_comb begin
+    record_error_o       = '0;
+    record_error_o.valid = record_failed;
+    record_error_o.kind  = ERROR_RECORD_FAILED;
+    record_error_o.addr  = MaxAddrW'(record_addr_o);
+  end
+
+  `FER_ASSERT(step_legal_a, step_q inside {STEP_IDLE, STEP_STOP, STEP_DRAIN, STEP_RECORD, STEP_DONE})
+  `FER_ASSERT_HOLD(record_hold_a, record_valid_o, record_ready_i, record_addr_o)
+  `FER_ASSERT_IMPLY(done_stays_a, step_q == STEP_DONE, ##1 step_q == STEP_DONE)
+  `FER_ASSERT_IMPLY(sequence_never_leaves_a, sequence_on, ##1 step_q != STEP_IDLE)
+  `FER_ASSERT_IMPLY(drop_once_a, pf_drop_o, ##1 !pf_drop_o)
+  `FER_ASSERT_IMPLY(record_after_drop_a, record_valid_o, dropped_q)
+  `FER_ASSERT_HOLD(record_line_hold_a, record_valid_o, record_ready_i, record_line_o)
+
 endmodule

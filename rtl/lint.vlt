@@ -16,3 +16,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 
 // Containment needs only the type of each flit sent.
 lint_off -rule UNUSEDSIGNAL -file "*/fer_contain.sv" -match "*tx_flit_hdr_i*"
+
+// Each unit of the controller reads only its own fields of the register
+// controls.
+lint_off -rule UNUSEDSIGNAL -file "*/fer_pdc_pfail.sv" -match "*config_i*"
