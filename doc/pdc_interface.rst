@@ -496,3 +496,338 @@ needs to tell two outstanding requests apart must give them different tags.
 The source can hold ``rsp_ready_i`` low for any time. A stalled response port
 stops no write, commit or drain, and it delays reads and flushes only by
 keeping their slots and queue entries until their responses are taken.
+
+Media contract
+--------------
+
+The media model of the testbench enforces these rules, and a media attached
+to the controller must keep them.
+
+* The media takes a command in any cycle with ``mc_valid_o`` and
+  ``mc_ready_i`` high, and it can hold ``mc_ready_i`` low for any time.
+* Commands to one line take effect in the order the media takes them. The
+  state of a line is that of the last write to it: its data, metadata and
+  poison if it succeeded, or an error if it failed. A failed write therefore
+  leaves its line reading back with an error until a later write to it
+  succeeds, and a later write that succeeds clears the error even if its
+  acknowledge arrives before that of the failed write.
+* A read returns the state of its line as left by the writes taken before it,
+  with ``md_error_i`` high for a line in error. A line never written returns
+  data of the media's choice without an error.
+* Every write gets exactly one acknowledge on ``ma_*`` and every read exactly
+  one read data on ``md_*``, in any order and with any latency. There is at
+  most one of each per cycle, and the controller takes them in every cycle.
+* An acknowledge without ``ma_error_i`` means the line is durable.
+* ``mc_idle_i`` is high only in a cycle in which every command taken has had
+  its acknowledge or read data, and no acknowledge or read data is presented.
+* The media keeps its commands across a reset of the controller.
+
+Drain and write outcomes
+------------------------
+
+Released writes are issued to the media in acceptance order, at up to one
+per cycle, each as a write with kind ``ID_WRITE`` and its entry as index. Each
+issued write ends with one of two outcomes, durable or lost, after which its
+entry retires in acceptance order. A write acknowledged without an error is
+durable. A write acknowledged with an error is handled by the first rule that
+applies:
+
+1. Superseded. If a younger write to the same line has been issued, the
+   failed write is not retried. Its successor is that younger write, or,
+   when the younger write is itself superseded, that write's successor. The
+   failed write becomes durable when its successor becomes durable and lost
+   when its successor is lost. When a successor is superseded, every write
+   waiting on it takes its successor. Because the successor is already
+   issued, a superseded write never waits for a line further back in the
+   drain.
+2. Retried. If its own retry count is below ``RETRY_LIMIT`` and, during a
+   power failure, the retry reserve is not used up, the write is issued
+   again with the same id, ahead of any new issue. It is counted in
+   ``CNT_RETRIES``.
+3. Lost. Otherwise the write is lost. It is counted in ``CNT_WRITES_LOST``,
+   logged with its line address if the error log is empty, and the
+   ``WRITE_LOST`` interrupt cause is raised.
+
+A write superseded and then lost through its successor is lost in the same
+way and counted in ``CNT_WRITES_LOST`` too, so a lost successor can count
+several writes, all of one line. ``CNT_SUPERSEDED`` counts every write that
+becomes superseded. The cycle that decides a loss is the cycle of the
+acknowledge that makes the write, or its successor, lost.
+
+A younger write counts as issued from the cycle in which the drain selects
+it, which is at most two cycles before its command is first offered. Seen
+from the ports, a failed write whose younger write to the line was offered on
+``mc_*`` in or before the cycle of the error acknowledge is superseded, one
+whose younger write is first offered three or more cycles after that
+acknowledge is retried or lost, and in between either outcome is correct. A
+retry is always offered before any younger write to its line, so a retry
+never reorders two writes to one line.
+
+The media command port is shared by the drain (retries first, then new
+writes), the read misses and the shutdown record. The record goes first.
+Otherwise the drain and the read misses alternate when both have a command
+waiting. The drain goes first while more than ``DRAIN_HIGH`` released writes
+wait to be issued, while the usage is above the capacity, and from the start
+of a power-fail sequence. A read miss is never passed by a write accepted
+after it, so a drain held at a waiting miss lets the miss go first whatever
+the priority. The order between a miss and a write accepted before it is
+free.
+
+Energy and protection
+---------------------
+
+Software programs the hold-up energy budget ``BUDGET``, the energy to drain
+one line ``COST_LINE``, the fixed energy of a power-fail sequence
+``COST_FIXED`` and the retry reserve ``PF_RETRIES`` in lines, in one energy
+unit of its choice. The four registers are shadowed. A shadow commit
+(``COMMAND.SHADOW_COMMIT``) puts all four into effect in the cycle after the
+access and starts the capacity computation, which ends at most 16 cycles
+later. ``STATUS.COMPUTING`` is high from the cycle after the access until
+the new capacity is in effect. A shadow commit while a computation runs
+starts it again with the values then in the shadow registers. From the start
+of a power-fail sequence, shadow commits are ignored.
+
+The capacity is the largest number of lines ``C``, from 0 to ``DEPTH``, for
+which
+
+    ``COST_FIXED + (C + PF_RETRIES) x COST_LINE <= BUDGET``
+
+computed exactly, without wrap. With ``COST_LINE`` zero the capacity is
+``DEPTH`` if ``COST_FIXED <= BUDGET``. When even ``C = 0`` does not meet the
+inequality, the capacity reads zero and the controller is never protected
+until a later shadow commit. From reset the capacity is zero and the
+controller is not protected until the first computation has ended.
+
+The usage is the number of released writes that are neither durable nor
+lost (``USAGE``). The controller is protected (``STATUS.PROTECTED``) while
+``CTRL.PROTECT`` is set, no computation runs, the last computation met the
+inequality, and the usage is at most the capacity. The energy rule follows:
+in every cycle in which the controller is protected,
+
+    ``COST_FIXED + (usage + PF_RETRIES) x COST_LINE <= BUDGET``.
+
+Because the drain runs in acceptance order, a flush that completes while the
+controller is protected has every earlier write among the first
+``capacity`` lines of the drain. A later commit that takes the usage above
+the capacity only adds lines behind them. While the usage is above the
+capacity, after a large commit, with a slow media or after the budget
+shrank, flushes wait for the media rule and the drain has priority. The
+``OVER_CAPACITY`` interrupt cause is raised when the usage rises above the
+capacity while ``CTRL.PROTECT`` is set.
+
+Admission never depends on energy. Software sets the costs so that the
+energy rule is true of the module:
+
+* ``COST_LINE`` covers one media write and the module's draw over the time
+  one line takes at the slowest drain rate of the media.
+* ``PF_RETRIES`` lines cover the retries that a power failure may need.
+* ``COST_FIXED`` covers the module's draw and the media's work in every
+  other part of the sequence: the synchronizer and filter delay from
+  ``pf_i`` to the stop step (2 to 3 cycles plus ``PF_FILTER``, at least 1),
+  up to 2 cycles to close the request port, the stop step and its wait for
+  the last commit (up to ``COMMIT_WAIT`` cycles), the reads still in flight
+  or waiting (up to ``READS`` media reads), the latency of the last
+  acknowledge of the drain, the shutdown record with its acknowledge (up to
+  ``RECORD_WAIT`` cycles), and the power-down after ``pf_done_o``.
+
+A budget that shrinks leaves writes promised before the shrink exposed for a
+bounded time. Let the shrink take effect in cycle s, at the end of its
+computation (at most 16 cycles after the shadow commit), with usage ``U``
+and new capacity ``C`` below ``U``. The promised writes are among the first
+``U`` lines of the drain, and they are covered again once ``U - C`` of those
+lines are durable or lost. The drain has priority meanwhile, so the exposure
+is at most ``U - C`` lines, never more than ``DEPTH - C``, and lasts at most
+``(U - C) x T`` cycles after cycle s plus the media's write latency, where
+``T`` is the time per line at the slowest drain rate assumed by
+``COST_LINE``. Each retry among those lines adds one ``T``. With the media
+always ready the drain issues one line per cycle, so the exposure then ends
+``U - C`` cycles plus the acknowledge latency after cycle s. In the default
+build with a capacity of zero it is at most 128 lines.
+
+Power failure
+-------------
+
+``pf_i`` and ``holdup_low_i`` each pass the synchronizer and a filter. The
+filtered level follows the synchronized input once that input has held its
+new level for ``PF_FILTER`` consecutive cycles (0 and 1 both mean one cycle),
+so shorter glitches are ignored. A sequence starts when the filtered
+``pf_i`` rises, or in the cycle after software writes
+``COMMAND.PF_START``, if no sequence has started since reset. A ``pf_i`` that
+is high when reset ends starts no sequence until the filtered level has been
+low, because the buffer is empty then and a sequence would write a record
+over the one that the previous power failure left. Once started, the
+sequence runs to its end whatever ``pf_i`` does, and the controller leaves
+it only through reset. ``STATUS.STEP`` shows the step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - ``STATUS.STEP``
+     - action
+     - ends when
+   * - stop
+     - ``STEP_STOP`` (1)
+     - ``pf_active_o`` high, request port closed, commit port open
+     - a commit or discard is accepted, or after ``COMMIT_WAIT`` cycles (at
+       least one)
+   * - drain
+     - ``STEP_DRAIN`` (2)
+     - commit port closed, unreleased writes dropped, released writes drained
+       with priority, at most ``PF_RETRIES`` retries in all
+     - every released write is durable or lost, or an abort
+   * - record
+     - ``STEP_RECORD`` (3)
+     - one write of the shutdown record to ``RECORD_ADDR``
+     - its acknowledge, or after ``RECORD_WAIT`` cycles (at least one)
+   * - done
+     - ``STEP_DONE`` (4)
+     - ``pf_done_o`` high
+     - reset
+
+The sequence runs as follows.
+
+1. The stop step starts at most 2 cycles after the filtered ``pf_i`` rises.
+   From its first cycle ``pf_active_o`` is high and ``req_ready_o`` is low,
+   both until reset, and the ``PF_ACTIVE`` interrupt cause is raised.
+   Requests accepted before that cycle are handled as usual. The drain keeps
+   running with priority. The deadline counter starts in the first cycle of
+   the stop step.
+2. The stop step ends in the cycle in which a commit or a discard is
+   accepted, or after ``COMMIT_WAIT`` cycles. A commit releases what it
+   covers and a discard drops what it covers, as usual.
+3. In the first cycle of the drain step ``commit_ready_o`` falls, and every
+   write still unreleased is dropped as by a discard and counted as dropped.
+   With ``CTRL.AUTO_COMMIT`` set every accepted write is released before
+   this point, so none is dropped. Every flush still waiting on a dropped
+   write fails.
+4. The drain issues every released write in acceptance order. Retries count
+   against the reserve from the first cycle of the stop step. Once
+   ``PF_RETRIES`` retries have been issued in the sequence, a write that
+   fails and is not superseded is lost at once. ``RETRY_LIMIT`` still applies
+   to each write. Read misses that wait are issued as usual, and reads
+   already issued complete.
+5. Responses owed are still offered, and flushes still complete by their
+   rules, but nothing in the sequence waits for the response port.
+6. The drain step ends when every released write is durable or lost. The
+   record is formed from the counts at that cycle, and the record step
+   starts.
+7. The record is offered at most 4 cycles after the acknowledge that made
+   the last write durable or lost. Nothing else is offered before it, and
+   only read misses still waiting are issued after it.
+8. The record step ends at the record's acknowledge, or when ``RECORD_WAIT``
+   cycles have passed since the step started. An error acknowledge is not
+   retried. An error or a missing acknowledge is logged with kind
+   ``ERROR_RECORD_FAILED`` and ``RECORD_ADDR``. A record still on the port
+   at the end of the step stays offered until the media takes it.
+9. In the done step ``pf_done_o`` is high until reset, and the ``PF_DONE``
+   interrupt cause is raised.
+
+Two events abort the drain. The deadline fires when the counter reaches
+``PF_DEADLINE - RECORD_RESERVE`` cycles (at once if ``RECORD_RESERVE`` is at
+least ``PF_DEADLINE``). The hold-up store is low when the filtered
+``holdup_low_i`` is high in the stop or drain step. Either one ends the stop
+or drain step at once. Unreleased writes are dropped as in step 3, the drain
+issues nothing more and retries nothing, and the record step starts with the
+status ``RECORD_DEADLINE`` or ``RECORD_HOLDUP_LOW``. If both happen in the
+same cycle, the status is ``RECORD_HOLDUP_LOW``. A command already offered on
+the port stays offered until the media takes it, and the record follows it.
+Writes issued and not yet acknowledged when the record is formed count as
+left unwritten, also if their acknowledges arrive later. Outside the stop
+and drain steps ``holdup_low_i`` is ignored.
+
+``RECORD_ADDR`` must name a line that holds no data. The record is ordered
+after every write already issued, by the media contract. Like any command,
+the record waits for ``mc_idle_i`` after reset.
+
+The power-fail cases below follow from these rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - power failure during
+     - outcome
+   * - a capacity computation
+     - the sequence runs as usual; the computation ends and updates
+       ``CAPACITY``, and later shadow commits are ignored
+   * - a discard offered in the cycle the stop step starts
+     - the discard is accepted in a quiet cycle as usual and ends the stop
+       step
+   * - a retry pending or in flight
+     - the retry is issued or completes as usual; only retries issued from
+       the first cycle of the stop step count against the reserve
+   * - a media stall (``mc_ready_i`` low)
+     - the drain waits; if the stall lasts, the deadline aborts the drain
+       and the record waits behind the command on the port until
+       ``RECORD_WAIT`` runs out, after which ``pf_done_o`` rises with the
+       record still offered
+   * - a stalled response port
+     - the drain and the record proceed; responses stay offered
+   * - unreleased writes in the buffer
+     - a commit in the stop step releases them and they are drained;
+       otherwise they are dropped at the start of the drain step and counted
+       in the record and in ``CNT_PF_DROPPED``
+   * - the wait for ``mc_idle_i`` after reset
+     - nothing is issued until ``mc_idle_i`` is seen; the deadline or
+       ``RECORD_WAIT`` ends the wait
+   * - ``pf_i`` falling, or a glitch after the start
+     - no effect
+
+Shutdown record
+---------------
+
+The record is one 64-byte line written with id ``{ID_RECORD, 0}``, zero
+metadata and no poison. Byte ``k`` of the line is ``mc_data_o[8k+7:8k]``, and
+every field is little-endian. The counts cover the sequence from the first
+cycle of its stop step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+     - value
+   * - 0 to 3
+     - signature
+     - 0x52445046, the bytes 46 50 44 52 ("FPDR")
+   * - 4 to 5
+     - version
+     - 0x0001
+   * - 6
+     - status
+     - ``RECORD_CLEAN`` (0) the drain ended normally with no write lost,
+       ``RECORD_DEADLINE`` (1), ``RECORD_HOLDUP_LOW`` (2),
+       ``RECORD_MEDIA_ERROR`` (3) the drain ended normally with at least one
+       write lost
+   * - 7
+     - reserved
+     - zero
+   * - 8 to 11
+     - lines written
+     - writes that became durable in the sequence, superseded ones included
+   * - 12 to 15
+     - lines failed
+     - writes that were lost in the sequence
+   * - 16 to 19
+     - lines dropped
+     - unreleased writes dropped in the sequence, by a discard in the stop
+       step or at the start of the drain step
+   * - 20 to 23
+     - lines left unwritten
+     - released writes neither durable nor lost when the record is formed
+   * - 24 to 59
+     - reserved
+     - zero
+   * - 60 to 63
+     - CRC
+     - CRC-32 over bytes 0 to 59
+
+The CRC is the IEEE 802.3 CRC-32 (reflected, polynomial 0x04C11DB7, initial
+value and final XOR 0xFFFFFFFF, as computed by ``zlib.crc32``), stored
+little-endian. For example, a clean record with five lines written and every
+other count zero has the CRC 0x129332B3, stored as the bytes B3 32 93 12.
+
+Every released write that was neither durable nor lost when the sequence
+started, or that the stop step released, is counted exactly once in lines
+written, failed or left unwritten. ``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED``
+count the same events as the record's lines written and lines dropped.
