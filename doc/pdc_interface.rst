@@ -830,4 +830,169 @@ other count zero has the CRC 0x129332B3, stored as the bytes B3 32 93 12.
 Every released write that was neither durable nor lost when the sequence
 started, or that the stop step released, is counted exactly once in lines
 written, failed or left unwritten. ``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED``
-count the same events as the record's lines written and lines dropped.
+count the same events as the record's lines written and lines dropped. At an
+abort, an acknowledge in the abort cycle or the cycle before it can be
+counted as written or failed or as left unwritten, but the write is counted
+once.
+
+Where requests meet
+-------------------
+
+In the table, W, R, F, C and D are a write, read, flush, commit and discard,
+X is one line, and a cycle number is the cycle in which the request is
+accepted or the acknowledge is presented.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - W(X) in t, R(X) in t + 1
+     - R returns W's data
+   * - R(X) in t, W(X) in t + 1
+     - R does not see W; if R misses it reaches the media before W
+   * - R(X) misses and waits for the media port, W(X) accepted later is
+       released and waits too
+     - R is issued first; the drain issues nothing accepted after R until R
+       is issued, while writes accepted before R go in the arbitration order
+   * - two waiting misses
+     - each holds back the writes accepted after it; they are issued in
+       acceptance order
+   * - C and W in the same cycle t
+     - both accepted; W is not released by C
+   * - W in t, C in t + 1
+     - W is released, and W is the newest released write to its line from
+       then on, also when the same cycle runs W's lookup
+   * - D offered with a request
+     - D is accepted and the request waits
+   * - D offered in the cycle after a W is accepted
+     - D waits one cycle, then drops W if W is unreleased
+   * - R(X) in t - 1, D in t dropping the newest W(X)
+     - R returns W's data; W's entry is not reused until R has read it
+   * - R(X) in t + 1 after D in t dropped the newest W(X)
+     - R returns the newest released write to X in the buffer, or misses
+   * - R(X) misses and waits with unreleased writes ahead of it, then D
+       drops them, then W(X) is accepted and released
+     - R is still issued before W, although W reuses an entry of a dropped
+       write
+   * - R(X) hits W(X) in the cycle W is acknowledged or retired
+     - R returns W's data; W's entry is not reused until R has read it
+   * - W(X) lost by an acknowledge in cycle L, R(X) in L - 1, L, L + 1
+     - R in L - 1 returns W's data with ``STATUS_OK``, R in L + 1 misses and
+       returns ``STATUS_ERROR`` unless a younger write to X is in the buffer,
+       R in L may do either
+   * - R(X) after W(X) was retired durable
+     - R misses and the media returns W's data
+   * - W1(X) fails, W2(X) younger and released but not issued
+     - W1 is retried before W2 is issued, or lost at its retry limit, in
+       which case W2 is still issued and X ends with W2's outcome
+   * - W1(X) fails, W2(X) already issued
+     - W1 is superseded and becomes durable or lost with W2
+   * - W1(X) fails, W2(X) already issued and already durable
+     - W1 becomes durable at once
+   * - W1(X) superseded by W2(X), W2 fails and W3(X) is issued
+     - W2 is superseded by W3, and W1 follows W3
+   * - W1(X) fails while W2(X) is being selected or offered
+     - see *Drain and write outcomes*; the retry never follows W2
+   * - F accepted in the same cycle as C
+     - C covers F's barrier; F completes on the protected rule if protected
+   * - F waiting for C, D accepted
+     - F fails at once if D drops a write before F; every such F fails
+   * - F1 and F2 waiting, W before both lost
+     - F1 and F2 both fail
+   * - F waiting, W before F lost in cycle L, F accepted in L
+     - F fails
+   * - F accepted after the cycle of a loss of an earlier W
+     - F is not failed by that loss; the loss is logged and counted
+   * - F completed with ``STATUS_OK``, W before it lost later
+     - F keeps its status; the loss is logged, counted and interrupts
+   * - a loss and a flush completion in the same cycle
+     - the flush fails
+   * - media read data and a hit both ready to fill the response buffer
+     - the read data goes first, the hit waits
+   * - a read response and a flush completion both ready
+     - order free, they alternate
+   * - a retry, a drain write and a read miss all waiting
+     - the retry goes before the drain write; the miss alternates with them
+       unless the drain has priority; the record goes before all
+   * - acknowledge and read data in the same cycle
+     - both taken
+   * - an acknowledge or read data before ``mc_idle_i`` is seen after reset
+     - ignored
+   * - a shadow commit during a computation
+     - the computation restarts with the current shadow values
+   * - ``COMMAND.PF_START`` and the filtered ``pf_i`` in the same cycle, or
+       either during a sequence
+     - one sequence
+   * - the deadline and ``holdup_low_i`` in the same cycle
+     - status ``RECORD_HOLDUP_LOW``
+   * - a commit offered in the cycle the stop step runs out
+     - accepted if the cycle is still in the stop step; from the first cycle
+       of the drain step ``commit_ready_o`` is low
+   * - an APB write and a hardware update of one counter in the same cycle
+     - the write wins
+   * - a write lost and a read error in the same cycle, error log empty
+     - the write loss is logged
+
+Budgets
+-------
+
+The figures below are the specification's targets. Each names the test of
+``make test`` that measures it. Latencies count from the cycle of the
+transfer or event to the first cycle in which the output is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured by
+   * - request port, writes only, media always ready, commits after every
+       burst
+     - one write per cycle, no stall
+     - ``pdc_budget_write_rate``
+   * - request port, reads only, hits or misses, response port ready, media
+       read latency at most ``READS`` cycles
+     - one read per cycle, no stall
+     - ``pdc_budget_read_rate``
+   * - read hit, accept to ``rsp_valid_o``, response port ready and idle
+     - at most 6 cycles
+     - ``pdc_budget_hit_latency``
+   * - read miss, accept to ``mc_valid_o``, media port idle
+     - at most 4 cycles
+     - ``pdc_budget_miss_latency``
+   * - released write, commit to ``mc_valid_o``, media port idle
+     - at most 4 cycles
+     - ``pdc_budget_commit_latency``
+   * - flush in protected operation, from the later of its accept and the
+       commit covering its writes, to ``rsp_valid_o``
+     - at most 4 cycles
+     - ``pdc_budget_flush_latency``
+   * - filtered power fail to ``req_ready_o`` low
+     - at most 2 cycles
+     - ``pdc_budget_pf_stop``
+   * - drain issue rate during a power failure, media always ready
+     - one line per cycle
+     - ``pdc_budget_pf_drain_rate``
+   * - last drain acknowledge to the record command
+     - at most 4 cycles
+     - ``pdc_budget_record_latency``
+   * - energy
+     - while protected, ``COST_FIXED + (usage + PF_RETRIES) x COST_LINE <=
+       BUDGET`` in every cycle; with the costs set by the rule under
+       *Energy and protection*, the hold-up model never runs out before
+       every promised write is durable and the record is acknowledged
+     - ``pdc_energy_ledger``
+
+The read rate target cannot be met at the longest read latency it names. A
+read keeps its response slot from its accept until its response is taken,
+which is the media latency plus the controller's own path (up to 4 cycles to
+the command and about 4 from the read data to the response). With a latency
+of ``READS`` cycles a slot is held for more than ``READS`` cycles, so the
+``READS`` slots carry fewer than one read per cycle. The target stays as
+written, and its test reports the rate against it. One read per cycle is
+expected with a media latency of at most ``READS`` minus that own path.
+
+During a power failure the drain shares the buffer's read port with the
+read hits accepted before the request port closed, alternating with them,
+so the one-line-per-cycle rate applies once those hits have read their data.
