@@ -1,0 +1,188 @@
+Persistence-domain controller microarchitecture
+===============================================
+
+The controller is a circular write buffer with a three-stage intake in front
+of it, a drain and a read unit that share the media command port behind it,
+and a flush queue, an energy unit and a power-fail sequencer beside it. The
+per-entry state that every request must see in one cycle (valid, address,
+newest flags, links, outcome) lives in flops. Line data lives in RAMs behind
+``fer_ram_1r1w``, and the power-fail inputs pass ``fer_sync``.
+
+.. code-block:: text
+
+   req ----> fer_pdc_intake ----> fer_pdc_buffer ----> fer_pdc_drain ----> mc
+   commit -----------------------^   |      |  data ram      ^   <---- ma
+                                     |      +--> fer_pdc_read (misses)
+                                     |           fer_pdc_read <------- md
+                                     |           fer_pdc_read -------> rsp
+                                     +---------> fer_pdc_flush --> fer_pdc_read
+             fer_pdc_energy (capacity, usage, protection)
+             fer_pdc_pfail (pf_i, holdup_low_i, steps, record) --> fer_pdc_drain
+             fer_pdc_csr (apb4, counters, error log, interrupt)
+
+Enums, structs and widths live in ``fer_pdc_pkg``, and the top level is
+``fer_pdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - job
+   * - intake
+     - ``fer_pdc_intake``
+     - admission, decode, entry allocation, response slot and flush queue
+       allocation, barrier capture, the lookup and index stages' registers
+   * - buffer
+     - ``fer_pdc_buffer``
+     - entry flops, head, commit and tail pointers, address match, newest
+       flags and links, commit and discard, hit holds, retirement, usage, the
+       data RAM and its read port
+   * - drain
+     - ``fer_pdc_drain``
+     - issue pointer, in-order issue, retries, superseding and successors,
+       entry outcomes, media command arbitration, media ids, the wait for
+       ``mc_idle_i``
+   * - read
+     - ``fer_pdc_read``
+     - response slots, hit queue, miss queue and marks, response RAM,
+       completion queue, response port
+   * - flush
+     - ``fer_pdc_flush``
+     - flush queue, completion and failure rules
+   * - energy
+     - ``fer_pdc_energy``
+     - energy settings in effect, capacity computation, protection, over
+       capacity
+   * - power fail
+     - ``fer_pdc_pfail``
+     - synchronizers, filters, steps, deadline, shutdown record and its CRC
+   * - registers
+     - ``fer_pdc_csr``
+     - APB4 registers, shadow copies, counters, error log, interrupt
+
+Intake pipeline
+---------------
+
+A request passes three stages. In the accept stage (cycle t) ``req_ready_o``
+is the registered space flag of the offered operation, masked by the power
+fail stop and an offered discard. A write takes the tail entry, which is
+marked valid, unreleased and with its address at the edge, and its line goes
+to the data RAM. A read takes a free response slot, and a flush takes a
+flush queue entry with the tail as barrier. Every request carries the tail of
+its accept cycle as its mark.
+
+In the lookup stage (t + 1) the address is compared with every valid entry
+whose youngest flag is set, so at most one entry matches. A write clears the
+youngest flag of the match, sets its own and writes its own index into the
+match's newer link, all at the end of the stage. A read registers the
+one-hot match vector and sets the hit hold of the matched entry at the same
+edge, so that a discard or retirement in that cycle cannot free the entry for
+reuse before the data is read.
+
+In the index stage (t + 2) a read converts the one-hot vector to an index. A
+hit goes to the hit queue, and a miss goes to the miss queue with its mark.
+The compare and the conversion are in separate stages to keep the DEPTH-wide
+compare out of the encoder's path. The hit reads the data RAM no earlier than
+t + 3, after the write's line is in it.
+
+A write updates the flags at the end of t + 1 and a read compares at t + 2
+at the earliest, so a read sees a write of the cycle before with no bypass.
+
+Newest flags and links
+----------------------
+
+Each entry holds two flags. Youngest marks the newest valid entry of its
+line, and youngest-released the newest released entry of its line. A commit
+copies, for every entry released after it, the youngest flag as it will be at
+the end of the cycle, including the update of a write in lookup in the same
+cycle. Copying the flag as it was at the start of the cycle would leave the
+older entry of the line as youngest-released, and a later discard would make
+it the newest again.
+
+A discard clears valid on every entry from the commit pointer to the tail,
+copies youngest-released back into youngest for every entry, clears every
+newer link that points into the dropped range and moves the tail back to the
+commit pointer. It runs only in a quiet intake cycle, so no write lookup
+meets it. A loss clears both flags of the lost entry, so that later reads go
+to the media. Retirement clears valid and both flags.
+
+The newer link of an entry names the next younger write to its line. The
+drain uses it when the entry fails. It is set one cycle after the younger
+write is accepted, and the younger write can be selected for issue two cycles
+after its accept at the earliest, so the link is always in place when it
+matters.
+
+Pointers
+--------
+
+The buffer holds head (oldest allocated entry), commit (first unreleased
+entry) and tail (next allocation), and the drain holds the issue pointer
+(next released entry to select). Each pointer is an index that wraps from
+``DEPTH - 1`` to zero and a wrap bit that toggles there, so ``DEPTH`` need not
+be a power of two. They stay in the order head, issue, commit, tail. Head
+advances by one entry per cycle over an entry that the drain reports as
+finished. The usage is the count of released entries not finished, kept as
+``commit - head`` less the finished entries not yet retired.
+
+Drain
+-----
+
+The drain selects the entry at the issue pointer while it is below the
+commit pointer and below the oldest waiting miss's mark, reads its line from
+the data RAM and loads the command register. Retries wait in a queue of
+failed entries and are loaded ahead of new selections.
+
+On an acknowledge with error, an entry whose newer link names an entry that
+the issue pointer has passed is superseded. It stores that entry, or that entry's own
+successor if it is superseded, as its successor. When an entry becomes
+durable or lost, or is superseded, every entry whose successor it is takes
+the outcome or the new successor in one parallel compare across the entries.
+Otherwise the entry is retried while its count is below ``RETRY_LIMIT`` and,
+during a power failure, the sequence's retry count is below ``PF_RETRIES``,
+and it is lost when not.
+
+A read miss is never passed by a write accepted after it. The read unit
+presents the mark of its oldest waiting miss, and the drain selects nothing
+at or beyond it. A discard pulls every mark beyond the new tail back to it,
+in the miss queue and in the lookup and index stages, because the entries
+after the discard's commit pointer are reallocated to writes that are younger
+than the waiting reads.
+
+The command port takes, in order of priority, the record, then the drain or
+a read miss. The drain and the misses alternate when both wait, and the drain
+goes first while more than ``DRAIN_HIGH`` released entries wait, the usage is
+above the capacity, or a power-fail sequence runs. Nothing is offered before
+``mc_idle_i`` is seen after reset.
+
+Data RAM and response buffer
+----------------------------
+
+The data RAM holds ``DEPTH`` lines of 577 bits (data, metadata, poison). Its
+one read port is shared by the hit queue and the drain. Hits go first, except
+while the drain has priority, when the two alternate.
+
+The response RAM holds one line per response slot (``READS`` x 577). A slot is
+reserved at accept and is also the index of the read's media id. Media read
+data and hit data both write it. Media read data has no ready and goes first,
+and a hit line waits in a skid register, holding the hit queue behind it. A
+slot whose data is in is queued for the response port. Read completions and
+flush completions alternate on the response port, whose outputs are
+registered. A slot or flush queue entry is freed in the cycle its response is
+taken.
+
+Energy and power fail
+---------------------
+
+The energy unit holds the settings in effect and computes the capacity by an
+iterative divider of ``BUDGET - COST_FIXED`` by ``COST_LINE``, with no divide
+operator. The quotient is clamped at ``DEPTH + PF_RETRIES`` early, so at most
+16 cycles are needed. A fit flag, clear from reset, records that zero lines
+meet the inequality, and protection needs it.
+
+The sequencer synchronizes ``pf_i`` and ``holdup_low_i`` with ``fer_sync``,
+filters each with a counter, arms the start once the filtered ``pf_i`` has
+been low, and runs the steps and the deadline counter. The record's CRC is
+linear in its fields, so it is a constant for the fixed bytes combined with
+an XOR network over the status and count bytes, registered in two stages to
+meet the record latency.
