@@ -360,3 +360,193 @@ cycles, and the fixes in the table came after it and were not reviewed again.
        ``LOST`` and ``LANE_LOST`` report the lane, and a nonzero write makes
        the block ask at once.
      - ``top_bring_no_recovery``
+
+Persistence-domain controller
+-----------------------------
+
+The controller's plan was reviewed against the requirements before any
+design work, by working concrete cases through ordinary operation, limits,
+errors and mode changes, and by recomputing its budgets. That review gave
+the cases P1 to P7. The cases P8 to P16 were found while the controller's
+specification was written, by working cases on one line and one resource
+through the plan's rules cycle by cycle, and their fixes are given in
+*Persistence-domain controller interface* and *Persistence-domain controller
+microarchitecture*. They were not reviewed again. The controller's RTL,
+testbench and models had not run when this table was written. The last
+column names the model of *Persistence-domain controller models* and the
+top-level tests of ``make test`` that are to cover each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - Capacity 16 and no auto-commit. Sixteen unreleased writes fill the
+       capacity, the seventeenth is refused, and the commit that would release
+       them waits behind it in the source's order. Nothing drains, and the
+       controller and the link behind it hang. A full buffer or a full flush
+       queue hangs in the same way.
+     - high
+     - Admission depends on buffer space, flush queue space and response slots
+       only, never on energy. Protection is judged from the released lines not
+       yet durable, which the in-order drain puts ahead of later ones. The
+       commit port is separate, and the source must present a commit for the
+       writes it has passed on without waiting for a later request.
+     - message model (*Persistence-domain controller models*),
+       ``pdc_p1_unreleased_burst`` (unreleased bursts longer than the capacity,
+       than ``DEPTH`` and than ``FLUSHES``, each ending in a commit)
+   * - P2
+     - A read of X misses and waits for the media port. A later write to X is
+       released, the drain wins the port, and the write reaches the media
+       first, so the read returns the newer data.
+     - high
+     - Each waiting miss carries the tail of its accept cycle as a mark, and
+       the drain selects nothing at or beyond the oldest mark until that miss
+       is issued.
+     - pipeline model, ``pdc_p2_miss_order`` (a miss, a write to its line and
+       media back-pressure, at every arbitration phase), invariant monitor
+   * - P3
+     - Write-through. W1(X), a flush, W2(X) and a commit. Both writes are
+       issued and W1 fails. Retired as superseded, W1 either leaves the flush
+       waiting for good, or lets it complete with ``STATUS_OK`` while W2 later
+       fails and X keeps its old data.
+     - high
+     - A failed write is retried unless a younger write to its line has been
+       issued. Otherwise it takes its outcome from that successor, durable or
+       lost, and a superseded successor passes its own on.
+     - message model, ``pdc_p3_supersede_ok``, ``pdc_p3_supersede_lost``
+   * - P4
+     - Capacity 80 at a budget of 1,000, a fixed cost of 200 and a line cost of
+       10. Power fails and five lines need one retry each, which takes 1,050
+       units, so promised lines are left unwritten. The fixed cost also left
+       out the filter and synchronizer delay and the reads in flight.
+     - high
+     - The retry reserve ``PF_RETRIES`` enters the capacity, the retries of a
+       power failure are capped by it, and the fixed cost covers the
+       synchronizer and filter delay and the reads in flight.
+     - ``pdc_p4_retry_reserve`` (write errors during the drain up to and past
+       the reserve), ``pdc_energy_ledger``
+   * - P5
+     - Reset with a read and a write in flight at the media. Their ids are
+       reused after reset, the old read data goes back as a new read's
+       response, and an old acknowledge marks a new write durable.
+     - medium
+     - The media keeps its commands across a reset of the controller. After
+       reset the controller issues nothing and ignores every acknowledge and
+       read data until it has seen ``mc_idle_i`` high.
+     - ``pdc_p5_reset_inflight`` (commands in flight at the media, and an
+       access on each port in the first cycle after reset)
+   * - P6
+     - Write-through. W1, a flush F1, a flush F2, and W1 is lost. F1 fails but
+       F2 completes with ``STATUS_OK``, although W1 is before it too.
+     - medium
+     - Every flush waiting when a write before it is lost or dropped fails. A
+       loss after a flush completed is reported through the error log, a
+       counter and the interrupt.
+     - ``pdc_p6_flush_fail_all`` (several flushes waiting across a lost write
+       and across a discard)
+   * - P7
+     - A write lost to a media error frees its entry, and a later read of its
+       line misses and returns the old data with no error.
+     - medium
+     - The media contract makes a line whose last write failed read back with
+       an error until a later write succeeds, and the media model enforces it.
+     - ``pdc_p7_read_after_loss``
+   * - P8
+     - A discard accepted while a write to X accepted in the cycle before runs
+       its lookup. The discard copies the released flags back while the lookup
+       clears the flag of the older released write O(X) at the same edge.
+       Either O ends up not marked as newest and a read of X misses and returns
+       media data older than O, or the dropped write stays marked on an invalid
+       entry. A write accepted in the discard's own cycle has no defined side
+       of it.
+     - high
+     - A discard is accepted only in a quiet intake cycle, with no request
+       accepted and no write in lookup, and ``req_ready_o`` is low while a
+       discard is offered.
+     - pipeline model, ``pdc_p8_discard_lookup``
+   * - P9
+     - R(X) in cycle d - 1 matches the newest write to X at entry e, and a
+       discard in cycle d drops that write and moves the tail back to e. A
+       write to Y in d + 1 takes e and writes its line, and the hit, which
+       reads the RAM at d + 2 or later, returns Y's data for X. A retirement of
+       e in the cycle of the lookup, in a full ring, does the same.
+     - high
+     - A matched entry is held from the end of the lookup until the hit has
+       read its data, and the tail does not allocate a held entry.
+     - ``pdc_p9_hit_reuse`` (discard and retirement cases), pipeline model
+   * - P10
+     - O(X) is released and newest. W(X) is accepted in cycle t and a commit in
+       t + 1, the cycle of W's lookup. Copying the flags as they were at the
+       start of that cycle leaves O as the newest released write and W without
+       the flag. A discard of a later unreleased write then makes O the newest
+       again, and a read of X returns O's data although W is released and
+       newer.
+     - high
+     - A commit copies the newest flags as they will be at the end of its
+       cycle, with the lookup of that cycle applied.
+     - pipeline model, ``pdc_p10_commit_lookup``
+   * - P11
+     - R(X) misses and waits (the media port is busy, or ``mc_idle_i`` has not
+       been seen) with mark 6, while entry 5 holds an unreleased write. A
+       discard drops entry 5 and moves the tail to 5. W(X) is accepted into
+       entry 5 and released, the drain selects entry 5 as below the mark, and W
+       reaches the media before R, which returns W's data although W was
+       accepted after it.
+     - high
+     - A discard pulls every mark beyond its new tail back to that tail, in the
+       miss queue and in the lookup and index stages.
+     - ``pdc_p11_miss_discard``, pipeline model
+   * - P12
+     - W(X) reaches its retry limit and is lost while an older line is still in
+       the drain, so its entry is not retired. A read of X hits and returns W's
+       data with ``STATUS_OK``, and the same read a few cycles later, after the
+       retirement, returns ``STATUS_ERROR``. The result depends on the progress
+       of unrelated lines.
+     - medium
+     - A loss clears the newest flags of the lost entry, so reads accepted
+       after the deciding acknowledge miss and get the media's error.
+     - ``pdc_p12_read_lost_inflight``
+   * - P13
+     - W1(X) fails in a cycle in which W2(X) is offered on the media port but
+       not yet taken. If W2 counts as not issued, W1 is retried, but W2's offer
+       cannot be withdrawn, so W2 reaches the media first and the retry
+       overwrites it with older data.
+     - high
+     - A write counts as issued from the cycle the drain selects it, and a
+       retry is always offered before any younger write to its line.
+     - ``pdc_p13_retry_offered``, message model
+   * - P14
+     - At power-up ``pf_i`` is still high when reset ends. A sequence starts
+       with an empty buffer and writes a record with zero counts to line 0,
+       the reset value of ``RECORD_ADDR``, over whatever that line holds.
+     - medium
+     - A sequence starts only when the filtered ``pf_i`` rises after it has
+       been low since reset, or by ``COMMAND.PF_START``.
+     - ``pdc_p14_pf_at_reset``
+   * - P15
+     - A budget of 100 and a fixed cost of 200 give a capacity of zero. With no
+       released line outstanding the usage is zero, so the controller counts as
+       protected although the energy rule is false and the record itself is not
+       covered.
+     - low
+     - A fit flag, clear from reset, records that zero lines meet the
+       inequality, and protection needs it.
+     - ``pdc_p15_budget_short``, ``pdc_energy_ledger``
+   * - P16
+     - The read-rate budget asks for one read per cycle with a media read
+       latency of up to ``READS`` cycles. A read keeps its slot for the media
+       latency plus the controller's own path of about 8 cycles, so ``READS``
+       slots carry fewer than one read per cycle at that latency (32 slots held
+       for about 40 cycles give about 0.8 reads per cycle).
+     - low
+     - None. The target is kept as written, and the test reports its figure
+       against it. One read per cycle is expected with a media latency of at
+       most ``READS`` less the controller's own path.
+     - ``pdc_budget_read_rate`` (at the latency of the target and at the
+       shorter one)

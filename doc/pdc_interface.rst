@@ -654,8 +654,8 @@ so shorter glitches are ignored. A sequence starts when the filtered
 ``pf_i`` rises, or in the cycle after software writes
 ``COMMAND.PF_START``, if no sequence has started since reset. A ``pf_i`` that
 is high when reset ends starts no sequence until the filtered level has been
-low, because the buffer is empty then and a sequence would write a record
-over the one that the previous power failure left. Once started, the
+low, because the buffer is empty then, and a sequence would write a record
+to ``RECORD_ADDR`` before software has set it. Once started, the
 sequence runs to its end whatever ``pf_i`` does, and the controller leaves
 it only through reset. ``STATUS.STEP`` shows the step.
 
