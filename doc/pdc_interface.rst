@@ -413,12 +413,12 @@ Read forwarding
 
 A read returns the data of the latest write to its line that was accepted
 before it and not dropped by a discard accepted before it, released or not.
-The buffer supplies that write's data, metadata and poison with
-``STATUS_OK`` (a hit) while the write's entry is still allocated. Otherwise
-the read misses and the line is read from the media, which returns the data
-of the latest write to the line that it has taken (see *Media contract*).
-Because a read that misses has no earlier write to its line left in the
-buffer, the two give the same result. A read sees a write accepted in the
+The buffer supplies that write's data, metadata and poison with ``STATUS_OK``
+(a hit) while the write's entry is still allocated. Otherwise the read misses
+and the line is read from the media, which returns the data of the latest
+write to the line that it has taken (see *Media contract*). A read misses only
+when the media already holds the outcome of the latest earlier write to its
+line, so the two give the same result. A read sees a write accepted in the
 cycle before it. Poison travels with the data in both directions.
 
 Two cases differ from a plain hit:
@@ -442,9 +442,9 @@ A read that misses reaches the media command port ahead of every write
 accepted after it, whatever the arbitration, retries and discards in
 between. Each waiting miss holds back the drain of every entry allocated
 after the read was accepted, so a miss that waits for the media port delays
-the writes behind it but none ahead of it. A miss waits for the port no
-longer than it takes to issue the released writes that were accepted before
-it and the retries pending.
+the writes behind it but none ahead of it. While the drain has priority, a
+miss waits at most until every released write accepted before it and every
+pending retry has been issued. Otherwise it alternates with the drain.
 
 The response to a read carries ``RSP_READ``, the read's tag, and the data,
 metadata and poison of the hit or of the media read data. Its status is
@@ -456,7 +456,7 @@ Flushes
 -------
 
 A flush completes once every write in its barrier is safe. It completes
-with ``STATUS_OK`` in the first cycle in which either rule holds:
+with ``STATUS_OK`` once either rule holds:
 
 * protected rule: the controller is protected (see *Energy and protection*)
   and every write in the barrier is released. The usage against which
@@ -465,8 +465,11 @@ with ``STATUS_OK`` in the first cycle in which either rule holds:
 * media rule: every write in the barrier is durable or lost.
 
 While the capacity is being computed, and while ``CTRL.PROTECT`` is clear,
-only the media rule applies. A flush with an empty barrier, or one whose
-writes are all durable already, completes at once.
+only the media rule applies. The media rule is judged at retirement, which
+follows the acknowledges in acceptance order at one entry per cycle, so a
+flush can complete some cycles after its last write is acknowledged. Only
+the protected rule has a latency budget (see *Budgets*). A flush with an
+empty barrier completes at once.
 
 A flush completes with ``STATUS_FAILED`` as soon as a write in its barrier is
 dropped or lost while the flush is waiting. It does not wait for the media.
@@ -480,12 +483,14 @@ are:
   for every flush accepted in cycle L or earlier that has not completed
   before cycle L.
 
-A flush that has completed keeps its status. A write lost after its flush
-completed with ``STATUS_OK`` is reported only through the error log, the
-``CNT_WRITES_LOST`` counter and the ``WRITE_LOST`` interrupt cause. A flush
-accepted after a loss is not failed by it. The response to a flush carries
-``RSP_FLUSH``, the flush's tag, the status, and zero data, metadata and
-poison.
+A flush that has completed keeps its status. Completion is not visible at the
+ports until the response is offered, so a model that cannot tell whether a
+flush completed before cycle L must accept either status for it. A write lost
+after its flush completed with ``STATUS_OK`` is reported only through the
+error log, the ``CNT_WRITES_LOST`` counter and the ``WRITE_LOST`` interrupt
+cause. A flush accepted after a loss is not failed by it. The response to a
+flush carries ``RSP_FLUSH``, the flush's tag, the status, and zero data,
+metadata and poison.
 
 Responses
 ---------
@@ -712,8 +717,8 @@ The sequence runs as follows.
 6. The drain step ends when every released write is durable or lost. The
    record is formed from the counts at that cycle, and the record step
    starts.
-7. The record is offered at most 4 cycles after the acknowledge that made
-   the last write durable or lost. Nothing else is offered before it, and
+7. With the command port free, the record is offered at most 4 cycles after
+   the acknowledge that made the last write durable or lost. Nothing else is offered before it, and
    only read misses still waiting are issued after it.
 8. The record step ends at the record's acknowledge, or when ``RECORD_WAIT``
    cycles have passed since the step started. An error acknowledge is not

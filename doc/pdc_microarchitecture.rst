@@ -134,13 +134,13 @@ the data RAM and loads the command register. Retries wait in a queue of
 failed entries and are loaded ahead of new selections.
 
 On an acknowledge with error, an entry whose newer link names an entry that
-the issue pointer has passed is superseded. It stores that entry, or that entry's own
-successor if it is superseded, as its successor. When an entry becomes
-durable or lost, or is superseded, every entry whose successor it is takes
-the outcome or the new successor in one parallel compare across the entries.
-Otherwise the entry is retried while its count is below ``RETRY_LIMIT`` and,
-during a power failure, the sequence's retry count is below ``PF_RETRIES``,
-and it is lost when not.
+the issue pointer has passed is superseded. It stores that entry, or that
+entry's own successor if it is superseded, as its successor. When an entry
+becomes durable or lost, or is superseded, every entry whose successor it is
+takes the outcome or the new successor in one parallel compare across the
+entries. Otherwise the entry is retried while its count is below
+``RETRY_LIMIT`` and, during a power failure, the sequence's retry count is
+below ``PF_RETRIES``, and it is lost when not.
 
 A read miss is never passed by a write accepted after it. The read unit
 presents the mark of its oldest waiting miss, and the drain selects nothing
