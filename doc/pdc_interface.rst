@@ -718,8 +718,9 @@ The sequence runs as follows.
    record is formed from the counts at that cycle, and the record step
    starts.
 7. With the command port free, the record is offered at most 4 cycles after
-   the acknowledge that made the last write durable or lost. Nothing else is offered before it, and
-   only read misses still waiting are issued after it.
+   the acknowledge that made the last write durable or lost. Nothing else
+   is offered before it, and only read misses still waiting are issued
+   after it.
 8. The record step ends at the record's acknowledge, or when ``RECORD_WAIT``
    cycles have passed since the step started. An error acknowledge is not
    retried. An error or a missing acknowledge is logged with kind
@@ -753,27 +754,27 @@ The power-fail cases below follow from these rules.
    * - power failure during
      - outcome
    * - a capacity computation
-     - the sequence runs as usual; the computation ends and updates
+     - the sequence runs as usual, and the computation ends and updates
        ``CAPACITY``, and later shadow commits are ignored
    * - a discard offered in the cycle the stop step starts
      - the discard is accepted in a quiet cycle as usual and ends the stop
        step
    * - a retry pending or in flight
-     - the retry is issued or completes as usual; only retries issued from
+     - the retry is issued or completes as usual, and only retries issued from
        the first cycle of the stop step count against the reserve
    * - a media stall (``mc_ready_i`` low)
-     - the drain waits; if the stall lasts, the deadline aborts the drain
+     - the drain waits, and if the stall lasts the deadline aborts the drain
        and the record waits behind the command on the port until
        ``RECORD_WAIT`` runs out, after which ``pf_done_o`` rises with the
        record still offered
    * - a stalled response port
-     - the drain and the record proceed; responses stay offered
+     - the drain and the record proceed, and responses stay offered
    * - unreleased writes in the buffer
-     - a commit in the stop step releases them and they are drained;
-       otherwise they are dropped at the start of the drain step and counted
+     - a commit in the stop step releases them and they are drained,
+       or else they are dropped at the start of the drain step and counted
        in the record and in ``CNT_PF_DROPPED``
    * - the wait for ``mc_idle_i`` after reset
-     - nothing is issued until ``mc_idle_i`` is seen; the deadline or
+     - nothing is issued until ``mc_idle_i`` is seen, and the deadline or
        ``RECORD_WAIT`` ends the wait
    * - ``pf_i`` falling, or a glitch after the start
      - no effect
@@ -855,16 +856,16 @@ accepted or the acknowledge is presented.
    * - W(X) in t, R(X) in t + 1
      - R returns W's data
    * - R(X) in t, W(X) in t + 1
-     - R does not see W; if R misses it reaches the media before W
+     - R does not see W, and if R misses it reaches the media before W
    * - R(X) misses and waits for the media port, W(X) accepted later is
        released and waits too
-     - R is issued first; the drain issues nothing accepted after R until R
+     - R is issued first, because the drain issues nothing accepted after R until R
        is issued, while writes accepted before R go in the arbitration order
    * - two waiting misses
-     - each holds back the writes accepted after it; they are issued in
+     - each holds back the writes accepted after it, and they are issued in
        acceptance order
    * - C and W in the same cycle t
-     - both accepted; W is not released by C
+     - both accepted, and W is not released by C
    * - W in t, C in t + 1
      - W is released, and W is the newest released write to its line from
        then on, also when the same cycle runs W's lookup
@@ -873,7 +874,7 @@ accepted or the acknowledge is presented.
    * - D offered in the cycle after a W is accepted
      - D waits one cycle, then drops W if W is unreleased
    * - R(X) in t - 1, D in t dropping the newest W(X)
-     - R returns W's data; W's entry is not reused until R has read it
+     - R returns W's data, and W's entry is not reused until R has read it
    * - R(X) in t + 1 after D in t dropped the newest W(X)
      - R returns the newest released write to X in the buffer, or misses
    * - R(X) misses and waits with unreleased writes ahead of it, then D
@@ -881,7 +882,7 @@ accepted or the acknowledge is presented.
      - R is still issued before W, although W reuses an entry of a dropped
        write
    * - R(X) hits W(X) in the cycle W is acknowledged or retired
-     - R returns W's data; W's entry is not reused until R has read it
+     - R returns W's data, and W's entry is not reused until R has read it
    * - W(X) lost by an acknowledge in cycle L, R(X) in L - 1, L, L + 1
      - R in L - 1 returns W's data with ``STATUS_OK``, R in L + 1 misses and
        returns ``STATUS_ERROR`` unless a younger write to X is in the buffer,
@@ -898,19 +899,21 @@ accepted or the acknowledge is presented.
    * - W1(X) superseded by W2(X), W2 fails and W3(X) is issued
      - W2 is superseded by W3, and W1 follows W3
    * - W1(X) fails while W2(X) is being selected or offered
-     - see *Drain and write outcomes*; the retry never follows W2
+     - either outcome, as given under *Drain and write outcomes*, and the retry
+       never follows W2
    * - F accepted in the same cycle as C
-     - C covers F's barrier; F completes on the protected rule if protected
+     - C covers F's barrier, and F completes on the protected rule if protected
    * - F waiting for C, D accepted
-     - F fails at once if D drops a write before F; every such F fails
+     - every such F fails at once if D drops a write before it
    * - F1 and F2 waiting, W before both lost
      - F1 and F2 both fail
    * - F waiting, W before F lost in cycle L, F accepted in L
      - F fails
    * - F accepted after the cycle of a loss of an earlier W
-     - F is not failed by that loss; the loss is logged and counted
+     - F is not failed by that loss, which is logged and counted
    * - F completed with ``STATUS_OK``, W before it lost later
-     - F keeps its status; the loss is logged, counted and interrupts
+     - F keeps its status, and the loss is logged, counted and raises
+       ``WRITE_LOST``
    * - a loss and a flush completion in the same cycle
      - the flush fails
    * - media read data and a hit both ready to fill the response buffer
@@ -918,8 +921,8 @@ accepted or the acknowledge is presented.
    * - a read response and a flush completion both ready
      - order free, they alternate
    * - a retry, a drain write and a read miss all waiting
-     - the retry goes before the drain write; the miss alternates with them
-       unless the drain has priority; the record goes before all
+     - the record goes before all, the retry before the drain write, and the
+       miss alternates with the drain unless the drain has priority
    * - acknowledge and read data in the same cycle
      - both taken
    * - an acknowledge or read data before ``mc_idle_i`` is seen after reset
@@ -932,7 +935,7 @@ accepted or the acknowledge is presented.
    * - the deadline and ``holdup_low_i`` in the same cycle
      - status ``RECORD_HOLDUP_LOW``
    * - a commit offered in the cycle the stop step runs out
-     - accepted if the cycle is still in the stop step; from the first cycle
+     - accepted if the cycle is still in the stop step, and from the first cycle
        of the drain step ``commit_ready_o`` is low
    * - an APB write and a hardware update of one counter in the same cycle
      - the write wins
@@ -984,7 +987,7 @@ transfer or event to the first cycle in which the output is high.
      - ``pdc_budget_record_latency``
    * - energy
      - while protected, ``COST_FIXED + (usage + PF_RETRIES) x COST_LINE <=
-       BUDGET`` in every cycle; with the costs set by the rule under
+       BUDGET`` in every cycle, and with the costs set by the rule under
        *Energy and protection*, the hold-up model never runs out before
        every promised write is durable and the record is acknowledged
      - ``pdc_energy_ledger``

@@ -207,7 +207,7 @@ Control
      - 0
      - RW
      - 1
-     - flushes may complete on the protected rule; clear for write-through
+     - flushes may complete on the protected rule, clear for write-through only
    * - ``AUTO_COMMIT``
      - 1
      - RW
