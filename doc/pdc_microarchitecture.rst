@@ -144,7 +144,9 @@ below ``PF_RETRIES``, and it is lost when not.
 
 A read miss is never passed by a write accepted after it. The read unit
 presents the mark of its oldest waiting miss, and the drain selects nothing
-at or beyond it. A discard pulls every mark beyond the new tail back to it,
+at or beyond it. A read accepted in cycle t enters the miss queue at the end
+of t + 2, and the first write after it can be selected in t + 3, so the mark
+must reach the drain's select in that cycle with no further register. A discard pulls every mark beyond the new tail back to it,
 in the miss queue and in the lookup and index stages, because the entries
 after the discard's commit pointer are reallocated to writes that are younger
 than the waiting reads.
