@@ -122,7 +122,7 @@ module fer_pdc
   logic [  PtrW-1:0]             head;
   logic [  PtrW-1:0]             commit_ptr;
   logic [  PtrW-1:0]             tail;
-  logic [CountW-1:0]             usage;
+  logic [CountW-1:0]             released_count;
   logic                          buffer_empty;
   logic                          commit_fire;
   logic                          drop_valid;
@@ -176,6 +176,9 @@ module fer_pdc
   status_e          flush_rsp_status;
 
   // energy
+  logic [CountW-1:0] usage;
+  logic [CountW-1:0] durable_count;
+  logic [CountW-1:0] lost_count;
   logic [CountW-1:0] capacity;
   logic              computing;
   logic              protected_state;
@@ -205,7 +208,7 @@ module fer_pdc
   logic                   event_superseded;
   logic [     CountW-1:0] event_writes_lost;
   logic [FlushCountW-1:0] event_flushes_failed;
-  logic                   event_pf_drained;
+  logic [     CountW-1:0] event_pf_drained;
   logic [     CountW-1:0] event_pf_dropped;
   error_report_t          write_error;
   error_report_t          read_error;
@@ -283,7 +286,7 @@ module fer_pdc
       .head_o            (head),
       .commit_ptr_o      (commit_ptr),
       .tail_o            (tail),
-      .usage_o           (usage),
+      .usage_o           (released_count),
       .empty_o           (buffer_empty),
       .commit_fire_o     (commit_fire),
       .drop_valid_o      (drop_valid),
@@ -461,7 +464,13 @@ module fer_pdc
       .shadow_i       (energy_shadow),
       .shadow_commit_i(shadow_commit),
       .protect_i      (config_q.protect),
-      .usage_i        (usage),
+      .released_i     (released_count),
+      .finished_i     (finished),
+      .lost_i         (lost),
+      .retire_valid_i (retire_valid),
+      .usage_o        (usage),
+      .durable_count_o(durable_count),
+      .lost_count_o   (lost_count),
       .capacity_o     (capacity),
       .computing_o    (computing),
       .protected_o    (protected_state),
@@ -479,10 +488,9 @@ module fer_pdc
       .sw_start_i        (sw_pf_start),
       .config_i          (config_q),
       .commit_fire_i     (commit_fire),
-      .buffer_empty_i    (buffer_empty),
       .usage_i           (usage),
-      .retire_valid_i    (retire_valid),
-      .retire_lost_i     (retire_lost),
+      .durable_count_i   (durable_count),
+      .lost_count_i      (lost_count),
       .drop_valid_i      (drop_valid),
       .drop_count_i      (drop_count),
       .record_valid_o    (record_valid),
@@ -567,6 +575,8 @@ module fer_pdc
   `FER_ASSERT_HOLD(rsp_hold_a, rsp_valid_o, rsp_ready_i, {rsp_op_o, rsp_tag_o, rsp_status_o})
   `FER_ASSERT_IMPLY(no_issue_before_idle_a, mc_valid_o, idle_seen)
   `FER_ASSERT_IMPLY(stopped_port_closed_a, pf_stop, !req_ready_o)
+  `FER_ASSERT_IMPLY(empty_has_no_usage_a, buffer_empty, usage == '0)
+  `FER_ASSERT_IMPLY(retired_loss_was_lost_a, retire_valid, retire_lost == lost[retire_entry])
   `FER_ASSERT_KNOWN(control_known_a, {req_ready_o, commit_ready_o, rsp_valid_o, mc_valid_o, pf_active_o, pf_done_o, irq_o})
 
 endmodule

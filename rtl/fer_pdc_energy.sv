@@ -11,8 +11,16 @@ module fer_pdc_energy
     input energy_config_t    shadow_i,
     input logic              shadow_commit_i,
     input logic              protect_i,
-    input logic [CountW-1:0] usage_i,
 
+    // released entries not yet retired, and the outcomes of entries
+    input logic [CountW-1:0] released_i,
+    input logic [ DEPTH-1:0] finished_i,
+    input logic [ DEPTH-1:0] lost_i,
+    input logic              retire_valid_i,
+
+    output logic [CountW-1:0] usage_o,
+    output logic [CountW-1:0] durable_count_o,
+    output logic [CountW-1:0] lost_count_o,
     output logic [CountW-1:0] capacity_o,
     output logic              computing_o,
     output logic              protected_o,
@@ -39,6 +47,55 @@ module fer_pdc_energy
   logic [ QuotientW-1:0]      quotient_q;
   logic [    CountW-1:0]      capacity_q;
   logic                       feasible_q;
+
+  // usage
+  // Entries that have finished but not yet retired still count in the
+  // released entries, so they are counted here and taken off. The counts lag
+  // the outcomes by a cycle, which only ever overstates the usage.
+  logic [DEPTH-1:0] finished_seen_q;
+  logic [DEPTH-1:0] finished_rose_q;
+  logic [DEPTH-1:0] lost_rose_q;
+  logic             retire_seen_q;
+  logic [CountW-1:0] durable_count;
+  logic [CountW-1:0] lost_count;
+  logic [CountW-1:0] waiting_q;
+  logic [CountW-1:0] usage;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_seen_q <= '0;
+      finished_rose_q <= '0;
+      lost_rose_q     <= '0;
+      retire_seen_q   <= 1'b0;
+    end else begin
+      finished_seen_q <= finished_i;
+      finished_rose_q <= finished_i & ~finished_seen_q & ~lost_i;
+      lost_rose_q     <= finished_i & ~finished_seen_q & lost_i;
+      retire_seen_q   <= retire_valid_i;
+    end
+  end
+
+  always_comb begin
+    durable_count = '0;
+    lost_count    = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      durable_count += CountW'(finished_rose_q[entry]);
+      lost_count    += CountW'(lost_rose_q[entry]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= waiting_q + durable_count + lost_count - CountW'(retire_seen_q);
+    end
+  end
+
+  assign usage = (released_i > waiting_q) ? released_i - waiting_q : '0;
+  assign usage_o = usage;
+  assign durable_count_o = durable_count;
+  assign lost_count_o = lost_count;
 
   // divider step
   logic [RemainderW-1:0] divisor_shifted;
@@ -128,21 +185,23 @@ module fer_pdc_energy
   end
 
   assign capacity_o = capacity_q;
-  assign computing_o = state_q != IDLE;
-  assign protected_o = protect_i && !computing_o && feasible_q && usage_i <= capacity_q;
-  assign over_capacity_o = usage_i > capacity_q;
+  assign computing_o = state_q != IDLE || shadow_commit_i;
+  assign protected_o = protect_i && !computing_o && feasible_q && usage <= capacity_q;
+  assign over_capacity_o = usage > capacity_q;
   assign pf_retries_o = active_q.pf_retries;
 
   `FER_ASSERT(capacity_bounded_a, capacity_q <= CountW'(DEPTH))
   `FER_ASSERT(state_legal_a, state_q inside {IDLE, DIVIDE, FINISH})
   `FER_ASSERT(step_bounded_a, step_q <= StepW'(QuotientW))
+  `FER_ASSERT(waiting_within_released_a, waiting_q <= released_i + CountW'(retire_seen_q))
+  `FER_ASSERT(usage_within_depth_a, usage <= CountW'(DEPTH))
 
   // The energy rule, checked with a multiply that only simulation evaluates.
 `ifndef FER_NO_ASSERT
   logic [47:0] promised_energy;
 
   assign promised_energy = 48'(active_q.cost_fixed)
-      + (48'(usage_i) + 48'(active_q.pf_retries)) * 48'(active_q.cost_line);
+      + (48'(usage) + 48'(active_q.pf_retries)) * 48'(active_q.cost_line);
 
   `FER_ASSERT_IMPLY(energy_rule_a, protected_o, promised_energy <= 48'(active_q.budget))
 `endif

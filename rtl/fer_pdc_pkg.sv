@@ -108,7 +108,7 @@ package fer_pdc_pkg;
     logic                   retry;
     logic                   superseded;
     logic [CountW-1:0]      writes_lost;
-    logic                   pf_drained;
+    logic [CountW-1:0]      pf_drained;
     logic [CountW-1:0]      pf_dropped;
   } events_t;
 
