@@ -16,10 +16,9 @@ module fer_pdc_pfail
 
     // buffer progress
     input logic              commit_fire_i,
-    input logic              buffer_empty_i,
     input logic [CountW-1:0] usage_i,
-    input logic              retire_valid_i,
-    input logic              retire_lost_i,
+    input logic [CountW-1:0] durable_count_i,
+    input logic [CountW-1:0] lost_count_i,
     input logic              drop_valid_i,
     input logic [CountW-1:0] drop_count_i,
 
@@ -41,7 +40,7 @@ module fer_pdc_pfail
     output logic     pf_halt_o,
     output pf_step_e step_o,
 
-    output logic              event_drained_o,
+    output logic [CountW-1:0] event_drained_o,
     output logic [CountW-1:0] event_dropped_o,
     output error_report_t     record_error_o
 );
@@ -58,11 +57,16 @@ module fer_pdc_pfail
   logic [FilterW-1:0] pf_run_q;
   logic [FilterW-1:0] holdup_run_q;
   logic [FilterW-1:0] filter_length;
+  logic [FilterW-1:0] pf_low_run_q;
   logic               pf_filtered;
+  logic               pf_armed;
   logic               holdup_filtered;
 
+  // The power-fail input reads high until it has been sampled, so that a
+  // level already high at reset never looks like a rise.
   fer_sync #(
-      .WIDTH(2)
+      .WIDTH      (2),
+      .RESET_VALUE(2'b01)
   ) u_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -75,15 +79,27 @@ module fer_pdc_pfail
   assign pf_filtered = pf_run_q >= filter_length;
   assign holdup_filtered = holdup_run_q >= filter_length;
 
+  // a rise counts only after the filtered level has been low since reset
+  assign pf_armed = pf_low_run_q >= filter_length;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_run_q     <= '0;
+      pf_low_run_q <= '0;
       holdup_run_q <= '0;
     end else begin
       if (!pf_sync) begin
         pf_run_q <= '0;
       end else if (pf_run_q != '1) begin
         pf_run_q <= pf_run_q + 1'b1;
+      end
+
+      if (pf_sync) begin
+        if (!pf_armed) begin
+          pf_low_run_q <= '0;
+        end
+      end else if (pf_low_run_q != '1) begin
+        pf_low_run_q <= pf_low_run_q + 1'b1;
       end
 
       if (!holdup_sync) begin
@@ -95,6 +111,8 @@ module fer_pdc_pfail
   end
 
   // sequence
+  logic [1:0] drop_age_q;
+  logic       record_formed_q;
   pf_step_e                     step_q;
   logic                         dropped_q;
   logic                         aborted_q;
@@ -109,13 +127,17 @@ module fer_pdc_pfail
   logic                         record_failed;
 
   logic                 start;
+  logic                 drained;
   logic                 deadline_reached;
   logic [DeadlineW-1:0] deadline_limit;
   logic                 abort;
   logic                 sequence_on;
 
-  assign start = (step_q == STEP_IDLE) && (pf_filtered || sw_start_i);
+  assign start = (step_q == STEP_IDLE) && ((pf_armed && pf_filtered) || sw_start_i);
   assign sequence_on = step_q != STEP_IDLE;
+
+  // every released write durable or lost, once the drop has been counted
+  assign drained = dropped_q && (drop_age_q == 2'd2) && (usage_i == '0);
 
   // the record keeps its reserve at the end of the deadline
   assign deadline_limit = (DeadlineW'(config_i.record_reserve) >= config_i.pf_deadline)
@@ -123,8 +145,14 @@ module fer_pdc_pfail
   assign deadline_reached = deadline_q >= deadline_limit;
   assign abort = (step_q inside {STEP_STOP, STEP_DRAIN}) && (deadline_reached || holdup_filtered);
 
-  assign record_failed = (step_q == STEP_RECORD) && record_sent_q
-      && (record_ack_i ? record_ack_error_i : wait_q >= config_i.record_wait);
+  // the record wait counts from the first cycle of the step, and 0 acts as 1
+  logic [WaitW-1:0] record_wait;
+  logic             record_wait_over;
+
+  assign record_wait = (config_i.record_wait == '0) ? WaitW'(1) : config_i.record_wait;
+  assign record_wait_over = wait_q >= record_wait - 1'b1;
+  assign record_failed = (step_q == STEP_RECORD)
+      && (record_ack_i ? record_ack_error_i : record_wait_over);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,7 +193,7 @@ module fer_pdc_pfail
             step_q         <= STEP_RECORD;
             aborted_q      <= 1'b1;
             abort_status_q <= holdup_filtered ? RECORD_HOLDUP_LOW : RECORD_DEADLINE;
-          end else if (dropped_q && buffer_empty_i) begin
+          end else if (drained) begin
             step_q <= STEP_RECORD;
           end
         end
@@ -174,15 +202,18 @@ module fer_pdc_pfail
           if (record_valid_o && record_ready_i) begin
             record_sent_q <= 1'b1;
           end
-          if (record_sent_q && wait_q < config_i.record_wait) begin
+          if (!record_wait_over) begin
             wait_q <= wait_q + 1'b1;
           end
-          if (record_sent_q && (record_ack_i || wait_q >= config_i.record_wait)) begin
+          if ((record_sent_q && record_ack_i) || record_wait_over) begin
             step_q <= STEP_DONE;
           end
         end
 
         STEP_DONE: begin
+          if (record_valid_o && record_ready_i) begin
+            record_sent_q <= 1'b1;
+          end
         end
 
         default: step_q <= STEP_IDLE;
@@ -191,6 +222,14 @@ module fer_pdc_pfail
       if (pf_drop_o) begin
         dropped_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_age_q <= '0;
+    end else if (dropped_q && drop_age_q != 2'd2) begin
+      drop_age_q <= drop_age_q + 1'b1;
     end
   end
 
@@ -212,13 +251,9 @@ module fer_pdc_pfail
       written_q       <= '0;
       failed_q        <= '0;
       dropped_lines_q <= '0;
-    end else if (sequence_on) begin
-      if (retire_valid_i && !retire_lost_i) begin
-        written_q <= written_q + 1'b1;
-      end
-      if (retire_valid_i && retire_lost_i) begin
-        failed_q <= failed_q + 1'b1;
-      end
+    end else if (sequence_on && !record_formed_q) begin
+      written_q <= written_q + LineCountW'(durable_count_i);
+      failed_q  <= failed_q + LineCountW'(lost_count_i);
       if (drop_valid_i) begin
         dropped_lines_q <= dropped_lines_q + LineCountW'(drop_count_i);
       end
@@ -242,9 +277,23 @@ module fer_pdc_pfail
   logic [RecordBodyBytes*8-1:0] record_body;
   record_status_e               record_status;
   logic                         entering_record;
+  logic                         form_record;
+
+  // The line is formed again in every cycle until it is offered, and the
+  // counts freeze once it is.
+  assign form_record = entering_record || (step_q == STEP_RECORD && !record_valid_o
+      && !record_formed_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_formed_q <= 1'b0;
+    end else if (record_valid_o) begin
+      record_formed_q <= 1'b1;
+    end
+  end
 
   assign entering_record = (step_q inside {STEP_STOP, STEP_DRAIN})
-      && (abort || (step_q == STEP_DRAIN && dropped_q && buffer_empty_i));
+      && (abort || (step_q == STEP_DRAIN && drained));
 
   always_comb begin
     if (abort) begin
@@ -261,8 +310,8 @@ module fer_pdc_pfail
     record_body[31:0]       = RecordSignature;
     record_body[47:32]      = RecordVersion;
     record_body[55:48]      = record_status;
-    record_body[95:64]      = written_q;
-    record_body[127:96]     = failed_q;
+    record_body[95:64]      = written_q + LineCountW'(durable_count_i);
+    record_body[127:96]     = failed_q + LineCountW'(lost_count_i);
     record_body[159:128]    = dropped_lines_q + (drop_valid_i ? LineCountW'(drop_count_i) : '0);
     record_body[191:160]    = LineCountW'(usage_i);
   end
@@ -270,29 +319,21 @@ module fer_pdc_pfail
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_line_q <= '0;
-    end else if (entering_record || (step_q == STEP_RECORD && !record_valid_o && !record_sent_q)) begin
+    end else if (form_record) begin
       record_line_q.data <= {crc32_bytes(record_body), record_body};
     end
   end
 
   // An abort in the stop step still drops the unreleased writes first, and
-  // the record waits two cycles for their count.
-  logic [1:0] drop_age_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drop_age_q <= '0;
-    end else if (dropped_q && drop_age_q != 2'd2) begin
-      drop_age_q <= drop_age_q + 1'b1;
-    end
-  end
-
-  assign record_valid_o = (step_q == STEP_RECORD) && !record_sent_q && (drop_age_q == 2'd2);
+  // the record waits two cycles for their count. A record not taken by the
+  // end of its step stays offered.
+  assign record_valid_o = (step_q inside {STEP_RECORD, STEP_DONE}) && !record_sent_q
+      && (drop_age_q == 2'd2);
   assign record_addr_o = config_i.record_addr[ADDR_W-1:0];
   assign record_line_o = record_line_q;
 
-  assign event_drained_o = sequence_on && retire_valid_i && !retire_lost_i;
-  assign event_dropped_o = (sequence_on && drop_valid_i) ? drop_count_i : '0;
+  assign event_drained_o = (sequence_on && !record_formed_q) ? durable_count_i : '0;
+  assign event_dropped_o = (sequence_on && !record_formed_q && drop_valid_i) ? drop_count_i : '0;
 
   always_comb begin
     record_error_o       = '0;
