@@ -86,6 +86,9 @@ module fer_pdc_csr
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h4650_4443;
 
+  // address bits at or above ADDR_W are not stored
+  localparam logic [MaxAddrW-1:0] AddrMask = MaxAddrW'((41'(1) << ADDR_W) - 41'(1));
+
   // reset values
   localparam logic [15:0] CostLineReset = 16'd1;
   localparam logic [7:0] PfFilterReset = 8'd4;
@@ -168,7 +171,6 @@ module fer_pdc_csr
   // live controls
   config_t config_q;
   logic    shadow_commit_q;
-  logic    sw_pf_start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,10 +185,8 @@ module fer_pdc_csr
       config_q.retry_limit    <= RetryLimitReset;
       config_q.drain_high     <= DrainHighReset;
       shadow_commit_q         <= 1'b0;
-      sw_pf_start_q           <= 1'b0;
     end else begin
-      shadow_commit_q <= write_to(RegCommand) && write_bits[0];
-      sw_pf_start_q   <= write_to(RegCommand) && write_bits[1];
+      shadow_commit_q <= write_to(RegCommand) && write_bits[0] && (step_i == STEP_IDLE);
       if (write_to(RegCtrl) && pstrb_i[0]) begin
         config_q.protect     <= pwdata_i[0];
         config_q.auto_commit <= pwdata_i[1];
@@ -208,11 +208,13 @@ module fer_pdc_csr
         config_q.record_wait <= 16'(merge(ApbDataW'(config_q.record_wait), pwdata_i, byte_mask));
       end
       if (write_to(RegRecordAddrLo)) begin
-        config_q.record_addr[31:0] <= merge(config_q.record_addr[31:0], pwdata_i, byte_mask);
+        config_q.record_addr[31:0] <= merge(config_q.record_addr[31:0], pwdata_i, byte_mask)
+            & AddrMask[31:0];
       end
       if (write_to(RegRecordAddrHi)) begin
         config_q.record_addr[MaxAddrW-1:32] <= HighAddrW'(merge(ApbDataW'(config_q.record_addr[MaxAddrW-1:32]),
-                                                                 pwdata_i, byte_mask));
+                                                                 pwdata_i, byte_mask))
+            & AddrMask[MaxAddrW-1:32];
       end
       if (write_to(RegRetryLimit)) begin
         config_q.retry_limit <= 4'(merge(ApbDataW'(config_q.retry_limit), pwdata_i, byte_mask));
@@ -225,7 +227,8 @@ module fer_pdc_csr
 
   assign config_o = config_q;
   assign shadow_commit_o = shadow_commit_q;
-  assign sw_pf_start_o = sw_pf_start_q;
+  // the sequence starts in the cycle after the access phase
+  assign sw_pf_start_o = write_to(RegCommand) && write_bits[1];
 
   // shadowed energy settings
   energy_config_t shadow_q;
@@ -270,7 +273,7 @@ module fer_pdc_csr
     increment[6]  = CountW'(events_i.retry);
     increment[7]  = CountW'(events_i.superseded);
     increment[8]  = events_i.writes_lost;
-    increment[9]  = CountW'(events_i.pf_drained);
+    increment[9]  = events_i.pf_drained;
     increment[10] = events_i.pf_dropped;
   end
 
@@ -325,7 +328,7 @@ module fer_pdc_csr
   logic [Causes-1:0] irq_clear;
   logic              pf_active_q;
   logic              pf_done_q;
-  logic              over_capacity_q;
+  logic              exposed_q;
 
   always_comb begin
     cause                    = '0;
@@ -334,7 +337,7 @@ module fer_pdc_csr
     cause[CauseFlushFailed]  = events_i.flushes_failed != '0;
     cause[CausePfActive]     = pf_active_i && !pf_active_q;
     cause[CausePfDone]       = pf_done_i && !pf_done_q;
-    cause[CauseOverCapacity] = config_q.protect && over_capacity_i && !over_capacity_q;
+    cause[CauseOverCapacity] = config_q.protect && over_capacity_i && !exposed_q;
   end
 
   assign irq_clear = (write_to(RegIrqStatus)) ? write_bits[Causes-1:0] : '0;
@@ -345,12 +348,12 @@ module fer_pdc_csr
       irq_mask_q      <= '0;
       pf_active_q     <= 1'b0;
       pf_done_q       <= 1'b0;
-      over_capacity_q <= 1'b0;
+      exposed_q       <= 1'b0;
     end else begin
       irq_status_q    <= (irq_status_q & ~irq_clear) | cause;
       pf_active_q     <= pf_active_i;
       pf_done_q       <= pf_done_i;
-      over_capacity_q <= over_capacity_i;
+      exposed_q       <= config_q.protect && over_capacity_i;
       if (write_to(RegIrqMask)) begin
         irq_mask_q <= Causes'(merge(ApbDataW'(irq_mask_q), pwdata_i, byte_mask));
       end
