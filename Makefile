@@ -352,37 +352,54 @@ pnr: synth
 	@echo "routed netlist proved equal to the RTL"
 	@[ "$$(cat $(PNR_DIR)/summary.status)" -eq 0 ] || { echo "error: the layout is not clean" >&2; exit 1; }
 
-# planted faults, each applied to its own copy of rtl/
+# planted faults, each applied to its own copy of rtl/, from the link's table
+# and the controller's, whose rows run as pdc-N (make mutants MUTANTS_ONLY=pdc
+# runs the controller's rows alone, MUTANTS_ONLY=link the link's)
 
 MUTANT_TABLE := dv/mutants/table.tsv
+PDC_MUTANT_TABLE := dv/mutants/pdc_table.tsv
 MUTANT_UNITS := dv/mutants/enabled_units.txt
 # rows proved equivalent, each by its job dv/mutants/equivalent/<id>.eqy
 MUTANT_EQUIVALENT := dv/mutants/equivalent.txt
+PDC_MUTANT_EQUIVALENT := dv/mutants/pdc_equivalent.txt
+MUTANT_FILES := $(MUTANT_TABLE) $(PDC_MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_EQUIVALENT) $(PDC_MUTANT_EQUIVALENT)
 EQUIV_TIMEOUT ?= 1800
-MUTANT_IDS := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" {print $$1}' $(MUTANT_TABLE) 2>/dev/null)
-mutant_field = $$(awk -F'\t' -v id=$(1) '$$1 == id {print $$$(2)}' $(MUTANT_TABLE))
+table_ids = $(shell awk -F'\t' '!/^\#/ && $$1 != "id" {print $$1}' $(1) 2>/dev/null)
+LINK_MUTANT_IDS := $(call table_ids,$(MUTANT_TABLE))
+PDC_MUTANT_IDS := $(addprefix pdc-,$(call table_ids,$(PDC_MUTANT_TABLE)))
+MUTANT_IDS := $(LINK_MUTANT_IDS) $(PDC_MUTANT_IDS)
+RUN_MUTANTS = $(foreach m,$(or $(MUTANTS_ONLY),$(MUTANT_IDS)),$(if $(filter pdc,$(m)),$(PDC_MUTANT_IDS),$(if $(filter link,$(m)),$(LINK_MUTANT_IDS),$(m))))
+mutant_row = $(patsubst pdc-%,%,$(1))
+mutant_table = $(if $(filter pdc-%,$(1)),$(PDC_MUTANT_TABLE),$(MUTANT_TABLE))
+mutant_equivalent = $(if $(filter pdc-%,$(1)),$(PDC_MUTANT_EQUIVALENT),$(MUTANT_EQUIVALENT))
+mutant_field = $$(awk -F'\t' -v id=$(call mutant_row,$(1)) '$$1 == id {print $$$(2)}' $(call mutant_table,$(1)))
 
-mutants: $(foreach id,$(MUTANT_IDS),build/mutants/$(id)/result)
-	@$(call need_file,$(MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_EQUIVALENT))
-	@if grep -Ev '^[[:space:]]*$$' $(MUTANT_EQUIVALENT) | grep -Ev '^[0-9]+[[:space:]]+#[[:space:]]*[^[:space:]]'; then \
-	  echo "error: every line of $(MUTANT_EQUIVALENT) needs a row id and a reason after #" >&2; exit 1; fi
-	@[ $$(grep -Ec '^[0-9]' $(MUTANT_EQUIVALENT)) -le 2 ] || { echo "error: more than two rows waived as equivalent" >&2; exit 1; }
+mutants: $(foreach id,$(RUN_MUTANTS),build/mutants/$(id)/result)
+	@$(call need_file,$(MUTANT_FILES))
+	@[ -n "$(RUN_MUTANTS)" ] || { echo "error: no mutant rows to run" >&2; exit 1; }
+	@unknown="$(filter-out $(MUTANT_IDS),$(RUN_MUTANTS))"; [ -z "$$unknown" ] || { echo "error: unknown mutant $$unknown" >&2; exit 1; }
+	@for waivers in $(MUTANT_EQUIVALENT) $(PDC_MUTANT_EQUIVALENT); do \
+	  if grep -Ev '^[[:space:]]*$$' $$waivers | grep -Ev '^[0-9]+[[:space:]]+#[[:space:]]*[^[:space:]]'; then \
+	    echo "error: every line of $$waivers needs a row id and a reason after #" >&2; exit 1; fi; \
+	  [ $$(grep -Ec '^[0-9]' $$waivers) -le 2 ] || { echo "error: more than two rows of $$waivers waived as equivalent" >&2; exit 1; }; \
+	done
 	@killed=0; equivalent=0; survived=0; broken=0; notrun=0; \
-	for id in $(MUTANT_IDS); do \
+	for id in $(RUN_MUTANTS); do \
 	  result=$$(cat build/mutants/$$id/result 2>/dev/null || echo missing); echo "$$id $$result"; \
 	  case $$result in killed*) killed=$$((killed + 1));; equivalent*) equivalent=$$((equivalent + 1));; \
 	    survived*) survived=$$((survived + 1));; not-run*) notrun=$$((notrun + 1));; *) broken=$$((broken + 1));; esac; \
 	done; \
-	echo "$$killed killed, $$equivalent proved equivalent, $$survived survived, $$broken not judged, $$notrun not run, of $(words $(MUTANT_IDS)) rows"; \
+	echo "$$killed killed, $$equivalent proved equivalent, $$survived survived, $$broken not judged, $$notrun not run, of $(words $(RUN_MUTANTS)) rows"; \
 	[ $$survived -eq 0 ] && [ $$broken -eq 0 ]
 
 # A build error, a wall-clock time-out or a line that no longer matches is no
 # kill, and neither is a failure of the pre step.
 build/mutants/%/result: FORCE
-	@$(call need_file,$(MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_EQUIVALENT))
+	@$(call need_file,$(MUTANT_FILES))
 	@rm -rf $(@D); mkdir -p $(@D)
 	@file=$(call mutant_field,$*,2); line=$(call mutant_field,$*,3); \
 	unit=$(call mutant_field,$*,6); test=$(call mutant_field,$*,7); \
+	[ -n "$$file" ] || { echo "error: no row $(call mutant_row,$*) in $(call mutant_table,$*)" >&2; exit 1; }; \
 	if ! grep -qx "$$unit" $(MUTANT_UNITS); then echo "not-run, unit $$unit not enabled" > $@; exit 0; fi; \
 	cp -r rtl $(@D)/rtl; \
 	if ! OLD=$(call mutant_field,$*,4) NEW=$(call mutant_field,$*,5) awk -v n=$$line \
@@ -390,7 +407,7 @@ build/mutants/%/result: FORCE
 	    if (text != ENVIRON["OLD"]) exit 3; $$0 = indent ENVIRON["NEW"] } { print }' \
 	  $$file > $(@D)/mutated; then echo "stale, line $$line of $$file does not match" > $@; exit 0; fi; \
 	cp $(@D)/mutated $(@D)/$$file; \
-	if grep -Eq '^$*[[:space:]]' $(MUTANT_EQUIVALENT); then \
+	if grep -Eq '^$(call mutant_row,$*)[[:space:]]' $(call mutant_equivalent,$*); then \
 	  cp -r rtl $(@D)/gold; cp -r dv/mutants/equivalent $(@D)/equivalent; \
 	  if (cd $(@D) && timeout $(EQUIV_TIMEOUT) eqy -f equivalent/$*.eqy -d proof > eqy.log 2>&1) \
 	    && grep -q 'DONE (PASS' $(@D)/eqy.log; then echo "equivalent, ports proved equal by eqy" > $@; \
