@@ -345,6 +345,9 @@ module fer_reconfig
 
   // Before the first adoption no lane is active, so a lane that the locked
   // lanes name and that never locks is counted against the lock bound instead.
+  // The count runs on when the missing lanes lock, because a lane that locks
+  // and drops again before every boundary would restart it for good. Only the
+  // adoption and a cycle with no lane locked, as at a partner reset, clear it.
   logic [LockWaitW-1:0] lock_wait_q;
   logic                 unadopted;
   logic                 lock_late;
@@ -355,9 +358,10 @@ module fer_reconfig
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_wait_q <= '0;
-    end else if (!unadopted || (rx_missing_i == '0)) begin
+    end else if (!unadopted || (rx_lane_locked_i == '0)) begin
       lock_wait_q <= '0;
-    end else if (lock_wait_q != LockWaitW'(LockBound)) begin
+    end else if (((rx_missing_i != '0) || (lock_wait_q != '0))
+                 && (lock_wait_q != LockWaitW'(LockBound))) begin
       lock_wait_q <= lock_wait_q + LockWaitW'(1);
     end
   end
@@ -543,10 +547,14 @@ module fer_reconfig
 
   // lock bound and short lanes, counted apart from the design
 `ifndef FER_NO_ASSERT
+  logic                      bound_open_q;
+  logic                      relocked_q;
   logic      [LockWaitW-1:0] missing_run_q;
   logic      [LockWaitW-1:0] short_run_q;
   logic                      lost_checked_q;
   logic      [NUM_LANES-1:0] lost_expected_q;
+  logic                      bound_restart;
+  logic                      bound_open;
   logic                      bound_reached;
   logic                      request_due;
   logic                      few_lanes;
@@ -555,6 +563,8 @@ module fer_reconfig
   logic                      locking_few;
   logic                      answer_due;
 
+  assign bound_restart = (rx_map_i != '0) || (rx_lane_locked_i == '0);
+  assign bound_open = bound_open_q || (rx_missing_i != '0);
   assign bound_reached = (rx_map_i == '0) && (rx_missing_i != '0)
       && (missing_run_q == LockWaitW'(LockBound));
   assign request_due = bound_reached && (recovery_delay_i != '0) && (health_map != '0)
@@ -571,15 +581,21 @@ module fer_reconfig
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      bound_open_q <= 1'b0;
+      relocked_q <= 1'b0;
       missing_run_q <= '0;
       short_run_q <= '0;
       lost_checked_q <= 1'b0;
       lost_expected_q <= '0;
     end else begin
-      if ((rx_map_i != '0) || (rx_missing_i == '0)) begin
+      if (bound_restart) begin
+        bound_open_q  <= 1'b0;
+        relocked_q    <= 1'b0;
         missing_run_q <= '0;
-      end else if (missing_run_q != LockWaitW'(LockBound)) begin
-        missing_run_q <= missing_run_q + LockWaitW'(1);
+      end else if (bound_open) begin
+        bound_open_q <= 1'b1;
+        if (rx_missing_i == '0) relocked_q <= 1'b1;
+        if (missing_run_q != LockWaitW'(LockBound)) missing_run_q <= missing_run_q + LockWaitW'(1);
       end
       if (!few_lanes) begin
         short_run_q <= '0;
@@ -609,6 +625,7 @@ module fer_reconfig
   `FER_ASSERT_IMPLY(recovery_answer_marker_a, answer_q, tx_next_map_o == answer_map_q)
   `FER_ASSERT_IMPLY(recovery_answer_lands_a, answer_q && tx_marker_i && !answer_start,
                     ##1 !answer_q)
+  `FER_COVER(lock_bound_after_relock_c, bound_reached && relocked_q)
   `FER_COVER(answer_unadopted_c, answer_start && (rx_map_i == '0))
   `FER_COVER(answer_in_sync_c, answer_start && (link_state_i == LINK_SYNC))
   `FER_COVER(answer_in_contain_c, answer_start && (link_state_i == LINK_CONTAIN))

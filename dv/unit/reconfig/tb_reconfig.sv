@@ -1362,12 +1362,14 @@ module tb_reconfig;
     recovery_delay = 16'd512;
     rx_lane_locked = ~dead;
 
-    // a gap in the missing lanes starts the count again
+    // a cycle with no lane locked starts the count again
     @(negedge clk);
     rx_missing = dead;
     hold_missing(LockBoundCycles - 10);
+    rx_lane_locked = '0;
     rx_missing = '0;
     @(negedge clk);
+    rx_lane_locked = ~dead;
     rx_missing = dead;
     hold_missing(LockBoundCycles);
     check(!tx_recovery_req && lane_lost == '0, "lock bound: lost before the bound");
