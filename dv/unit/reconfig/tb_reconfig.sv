@@ -125,6 +125,7 @@ module tb_reconfig;
 
   int errors;
   int checks;
+  string scenario;
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -1481,29 +1482,179 @@ module tb_reconfig;
     end
   endtask
 
+  // A lane that locks and drops its lock again before every boundary must not
+  // restart the lock bound. The expected lost lanes follow the rule of the
+  // bring-up: counted from the first cycle with a missing lane, cleared only
+  // by an adoption or a cycle with no lane locked.
+  localparam int FlapLane = 2;
+  localparam int SettleCycles = 8;
+
+  longint flap_cycle;
+  longint flap_first;
+  int flap_compared;
+  int flap_mismatches;
+  int flap_relocks;
+  longint flap_lost_cycle;
+  longint flap_request_cycle;
+
+  task automatic flap_reset_model();
+    flap_cycle = 0;
+    flap_first = -1;
+    flap_compared = 0;
+    flap_mismatches = 0;
+    flap_relocks = 0;
+    flap_lost_cycle = -1;
+    flap_request_cycle = -1;
+  endtask
+
+  // one cycle of framer status, then the lost lanes it must give
+  task automatic flap_step(input logic [NUM_LANES-1:0] locked, input logic [NUM_LANES-1:0] missing);
+    logic [NUM_LANES-1:0] expected;
+    rx_lane_locked = locked;
+    rx_missing = missing;
+    if (locked == '0) flap_first = -1;
+    else if (flap_first < 0 && missing != '0) flap_first = flap_cycle;
+    expected = (flap_first >= 0 && flap_cycle - flap_first >= LockBoundCycles) ? missing : '0;
+    @(negedge clk);
+    flap_compared++;
+    if (lane_lost !== expected) begin
+      flap_mismatches++;
+      if (flap_mismatches <= 4) begin
+        $display("flap: cycle %0d after the first missing lane, lost %b, expected %b",
+                 flap_cycle - flap_first, lane_lost, expected);
+      end
+    end
+    if (expected != '0 && flap_lost_cycle < 0) flap_lost_cycle = flap_cycle - flap_first;
+    if (tx_recovery_req && flap_request_cycle < 0) flap_request_cycle = flap_cycle - flap_first;
+    flap_cycle++;
+  endtask
+
+  // The lane stays missing for a relock time of one x8 to two x4 marker
+  // periods, then is locked for a few cycles, which ends before the boundary.
+  task automatic flap_for(input int cycles, input logic [NUM_LANES-1:0] flap);
+    int done_cycles = 0;
+    while (done_cycles < cycles) begin
+      int missing_cycles = $urandom_range(270, 1090);
+      int locked_cycles = $urandom_range(1, 10);
+      for (int step = 0; step < missing_cycles && done_cycles < cycles; step++, done_cycles++) begin
+        flap_step(~flap, flap);
+      end
+      for (int step = 0; step < locked_cycles && done_cycles < cycles; step++, done_cycles++) begin
+        flap_step('1, '0);
+      end
+      flap_relocks++;
+    end
+  endtask
+
+  task automatic test_lock_flap();
+    logic [NUM_LANES-1:0] flap;
+    $display("lock bound: a lane that relocks and drops again before every boundary");
+    flap = '0;
+    flap[FlapLane] = 1'b1;
+
+    // flapping from the first lock to well past the bound
+    reset_dut();
+    rx_map = '0;
+    link_state = LINK_LOCKING;
+    recovery_delay = 16'd512;
+    flap_reset_model();
+    rx_lane_locked = ~flap;
+    flap_for(2 * LockBoundCycles, flap);
+    check(flap_mismatches == 0 && flap_compared == 2 * LockBoundCycles, $sformatf(
+          "flap: %0d of %0d cycles gave other lost lanes than the bound",
+          flap_mismatches,
+          flap_compared
+          ));
+    check(flap_relocks >= 3, $sformatf("flap: only %0d relocks", flap_relocks));
+    check(flap_lost_cycle >= LockBoundCycles, $sformatf(
+          "flap: the lane never counted as lost (%0d)", flap_lost_cycle));
+    if (NUM_LANES == 8) begin
+      lane_map_t expected;
+      check(flap_request_cycle == flap_lost_cycle, $sformatf(
+            "flap: request %0d cycles, lost lane %0d cycles after the first missing lane",
+            flap_request_cycle,
+            flap_lost_cycle
+            ));
+
+      // the request stays up through the relocks, with a map without the lane
+      for (int step = 0; step < SettleCycles; step++) flap_step(~flap, flap);
+      expected = model_choice();
+      check(expected != '0 && (expected & lane_map_t'(flap)) == '0, $sformatf(
+            "flap: model chose %h", expected));
+      check(tx_recovery_req && tx_recovery_map == expected, $sformatf(
+            "flap: request %0b for %h, expected %h", tx_recovery_req, tx_recovery_map, expected));
+      rx_map = tx_recovery_map;
+      flap_step('1, '0);
+      repeat (4) @(negedge clk);
+      check(!tx_recovery_req && remap_pulses == 1 && lane_lost == '0,
+            "flap: request not closed by the adoption");
+    end else begin
+      check(flap_request_cycle < 0, "flap: the 4-lane build asked for a remap");
+    end
+
+    // a cycle with no lane locked starts the count again, as at a partner
+    // reset, and relocks alone do not
+    reset_dut();
+    rx_map = '0;
+    link_state = LINK_LOCKING;
+    recovery_delay = 16'd512;
+    flap_reset_model();
+    flap_for(LockBoundCycles - 200, flap);
+    for (int step = 0; step < 3; step++) flap_step('0, '0);
+    flap_for(LockBoundCycles + 600, flap);
+    check(flap_mismatches == 0, $sformatf(
+          "flap, partner reset: %0d of %0d cycles gave other lost lanes than the bound",
+          flap_mismatches,
+          flap_compared
+          ));
+    check(flap_lost_cycle >= LockBoundCycles, $sformatf(
+          "flap, partner reset: the lane never counted as lost (%0d)", flap_lost_cycle));
+
+    // with recovery off the lane is reported and nothing is asked
+    reset_dut();
+    rx_map = '0;
+    link_state = LINK_LOCKING;
+    recovery_delay = '0;
+    flap_reset_model();
+    flap_for(LockBoundCycles + 1200, flap);
+    check(flap_mismatches == 0 && flap_lost_cycle >= LockBoundCycles && flap_request_cycle < 0,
+          $sformatf(
+          "flap, recovery off: %0d mismatches, lost at %0d, request at %0d",
+          flap_mismatches,
+          flap_lost_cycle,
+          flap_request_cycle
+          ));
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
     window_checks = 0;
-    rst_n  = 1'b0;
-    test_windows();
-    test_threshold();
-    test_choice();
-    test_standby_lane();
-    test_software();
-    test_software_refused();
-    test_partner();
-    test_partner_refused();
-    test_verdicts();
-    test_both();
-    test_window();
-    test_recovery();
-    test_lock_bound();
-    $display("x8 to x4 from grant to done: at most %0d cycles", worst_degrade);
+    rst_n = 1'b0;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
+    if (scenario == "flap") begin
+      test_lock_flap();
+    end else begin
+      test_windows();
+      test_threshold();
+      test_choice();
+      test_standby_lane();
+      test_software();
+      test_software_refused();
+      test_partner();
+      test_partner_refused();
+      test_verdicts();
+      test_both();
+      test_window();
+      test_recovery();
+      test_lock_bound();
+      test_lock_flap();
+      $display("x8 to x4 from grant to done: at most %0d cycles", worst_degrade);
+      if (window_checks == 0) check(1'b0, "the windows were never compared with the model");
+    end
     $display("%0d checks, %0d errors, windows compared before %0d verdicts", checks, errors,
              window_checks);
-    if (window_checks == 0) check(1'b0, "the windows were never compared with the model");
-    if (errors == 0 && checks > 100) $display("TEST PASSED");
+    if (errors == 0 && checks > (scenario == "flap" ? 4 : 100)) $display("TEST PASSED");
     else $error("reconfiguration unit test failed");
     $finish;
   end
