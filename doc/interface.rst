@@ -606,16 +606,18 @@ control flits with the cold-start flag, and runs the resync handshake. Fence
 and resync time-outs are set in the registers. When one expires the link
 stays where it is, logs the cause and raises the interrupt.
 
-A host-to-module lane that is dead or silent from reset, or that locks but
-trails the other lanes by more than the deskew FIFOs cover, does not hold the
-link in bring-up. A trailing lane raises ``SKEW_ERROR`` and is then treated as
-unlocked. Once the lanes that lock have named it in their markers for the
-lock bound of *Link protocol*, the block counts it as lost, asks the host for
-a map of four locked lanes through its own markers, and adopts that map when
-the host's markers carry it. The block answers a host that asks for a
-recovery map before its own first adoption in the same way as in the active
-state, by switching its transmitter at its next marker. With one lane dead in
-each direction, on different lanes, both remaps run at once.
+A host-to-module lane that is dead or silent from reset, that locks and
+loses its lock again before every adoption, or that locks but trails the
+other lanes by more than the deskew FIFOs cover, does not hold the link in
+bring-up. A trailing lane raises ``SKEW_ERROR`` and is then treated as
+unlocked. Once the lock bound of *Link protocol* has passed since the lanes
+that lock first named it in their markers, the block counts it as lost while
+it is not locked, asks the host for a map of four locked lanes through its
+own markers, and adopts that map when the host's markers carry it. The block
+answers a host that asks for a recovery map before its own first adoption in
+the same way as in the active state, by switching its transmitter at its next
+marker. With one lane dead in each direction, on different lanes, both remaps
+run at once.
 
 With fewer than four usable receive lanes after reset the link stays in
 locking, and after a containment episode it stays in sync, where the resync

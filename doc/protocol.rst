@@ -191,7 +191,7 @@ Bring-up
 
 After reset a side first enters drain with the cold-start flag set. In drain the commit port presents a cold fence (``commit_fence_o`` and ``commit_cold_o`` both high), so the media side drops its uncommitted work while the lanes lock. When the media side has accepted it, the side waits in locking until its receive map is adopted, then enters sync with episode number zero and sends the cold-start flag in every control flit until it leaves sync. The resync rules are those above. The models start from drain with the lanes locked, so the order of drain and locking is not part of what they check.
 
-Every marker names the lanes of its map, and a map is adopted only once all of them are locked, so a receive lane that never locks would hold a side in bring-up for good. Before its first adoption a side therefore treats a lane as missing when the map in the last good marker of some locked lane names it and it is not locked itself. When some lane, not always the same one, has been missing in each of 1,536 consecutive cycles (the lock bound), every lane that is still missing in the next cycle counts as lost. The side then raises its recovery request in its markers, with a map of four locked lanes, as it does for an active lane lost past the recovery delay (see *Lane switch*). The partner switches its transmitter to that map at its next marker, and the side adopts the map from the markers and goes on to sync. The bound is two x4 marker periods with about 440 cycles to spare (a marker period is about 274 cycles at x8 and 548 at x4 with a PHY that takes 15 words in 16). A good lane whose first markers were hit by a burst locks two marker periods after the others, so it must not count as lost within that time. A longer bound would break the bring-up figure of *Interface specification* (section *Performance*) when the block alone is reset while the host sends on an x4 map, because the lanes then lock only on the second x4 marker and the answer waits for the host's next x4 marker. A lane that locks but trails the other lanes by more than the receiver can deskew can never be read with them either, so from the first marker boundary at which the receiver finds it late until it loses lock it counts as not locked, for these rules and for the choice of a recovery map.
+Every marker names the lanes of its map, and a map is adopted only once all of them are locked, so a receive lane that never locks would hold a side in bring-up for good. Before its first adoption a side therefore treats a lane as missing when the map in the last good marker of some locked lane names it and it is not locked itself. The side counts cycles from the first one in which some lane is missing. From the cycle 1,536 cycles after that one (the lock bound) up to the adoption, every lane that is missing counts as lost. A missing lane that locks does not stop or clear the count, because a lane that locks and loses its lock again before every adoption boundary would otherwise restart it without end. The count is cleared only by the adoption and by a cycle in which no receive lane is locked, as when the partner is reset. Once a lane counts as lost, the side raises its recovery request in its markers, with a map of four locked lanes, as it does for an active lane lost past the recovery delay (see *Lane switch*). The partner switches its transmitter to that map at its next marker, and the side adopts the map from the markers and goes on to sync. The bound is two x4 marker periods with about 440 cycles to spare (a marker period is about 274 cycles at x8 and 548 at x4 with a PHY that takes 15 words in 16). A good lane whose first markers were hit by a burst locks two marker periods after the others, so it must not count as lost within that time. A longer bound would break the bring-up figure of *Interface specification* (section *Performance*) when the block alone is reset while the host sends on an x4 map, because the lanes then lock only on the second x4 marker and the answer waits for the host's next x4 marker. A lane that locks but trails the other lanes by more than the receiver can deskew can never be read with them either, so from the first marker boundary at which the receiver finds it late until it loses lock it counts as not locked, for these rules and for the choice of a recovery map.
 
 After the first adoption the rules of *Lane switch* apply in every link state, bring-up included. A lane of the adopted map that is lost before the link is active is therefore remapped after the recovery delay, and the loss triggers no containment, because containment starts only from the active state.
 

@@ -306,27 +306,29 @@ Lanes lost before the first adoption
 ------------------------------------
 
 While ``rx_map_i`` is zero (no map adopted since reset) the unit counts the
-cycles in a row in which ``rx_missing_i`` names a lane, that is, a lane named
-in the markers of a locked lane that is not locked itself. A cycle with no
-missing lane clears the count, and so does the first adoption. Once the count
-has reached the lock bound of *Link protocol* (section *Bring-up*), every lane
-of ``rx_missing_i`` counts as lost, and in the next cycle the unit raises
-``tx_recovery_req_o`` with the chosen map of lane health. Before any flit is
-decoded every window count is zero, so that map holds the four lowest healthy
-locked lanes (lanes 1 to 4 when lane 0 is dead, for example). From there on
-the request behaves as after an adoption. It stays up until ``rx_map_i``
-equals its map with no active lane lost, ``recovery_remap_o`` then pulses, and
-the map is chosen again while the request is up if one of its lanes loses
-lock. A recovery delay of zero turns this request off as well, and the 4-lane
-build never makes it. If no four healthy lanes exist, no request is made until
-they do.
+cycles from the first one in which ``rx_missing_i`` names a lane, that is, a
+lane named in the markers of a locked lane that is not locked itself. The
+count goes on through cycles with no missing lane, so a lane that relocks does
+not restart it. The first adoption clears it, and so does a cycle in which
+``rx_lane_locked_i`` is zero. Once the count has reached the lock bound of
+*Link protocol* (section *Bring-up*), every lane of ``rx_missing_i`` counts as
+lost, and in the next cycle the unit raises ``tx_recovery_req_o`` with the
+chosen map of lane health. Before any flit is decoded every window count is
+zero, so that map holds the four lowest healthy locked lanes (lanes 1 to 4
+when lane 0 is dead, for example). From there on the request behaves as after
+an adoption. It stays up until ``rx_map_i`` equals its map with no active lane
+lost, ``recovery_remap_o`` then pulses, and the map is chosen again while the
+request is up if one of its lanes loses lock. A recovery delay of zero turns
+this request off as well, and the 4-lane build never makes it. If no four
+healthy lanes exist, no request is made until they do.
 
 Assertions keep a count of their own and check the rule against it:
 ``lock_bound_lost_a`` (the lost lanes in the cycle after the bound, and none
 before it), ``lock_bound_requests_a`` and ``lock_bound_not_early_a`` (the
 request in that cycle, and never earlier), and ``short_stays_locking_a`` (a
 link in locking with fewer than four locked receive lanes is still in locking
-in the next cycle).
+in the next cycle). The cover point ``lock_bound_after_relock_c`` records a
+bound reached by a count that ran through a cycle with no missing lane.
 
 The partner's recovery request is answered in every link state, as given in
 *Recovery remap*, so a host that lost a lane toward it from reset is answered
@@ -446,9 +448,10 @@ Ports
 Verification
 ------------
 
-The unit testbench (``make test TESTS_ONLY="reconfig reconfig_x4"``) drives
-verdicts every four or five cycles and emulates the packer's sequence, the
-encoder's one-flit hold and the framer's markers, widths and PHY gaps. It
+The unit testbench (``make test TESTS_ONLY="reconfig reconfig_x4"``, and
+``reconfig_flap`` and ``reconfig_flap_x4`` for the last item below alone)
+drives verdicts every four or five cycles and emulates the packer's sequence,
+the encoder's one-flit hold and the framer's markers, widths and PHY gaps. It
 checks:
 
 * every window count against a model of the buckets before each verdict,
@@ -495,12 +498,19 @@ checks:
   by the partner's cold-start flag, and a reject of a request for the map
   already used in both directions;
 * before the first adoption, a lane missing for the lock bound and not one
-  cycle less, the count started again by a cycle with no lane missing, the
+  cycle less, the count started again by a cycle with no lane locked, the
   request and ``lane_lost_o`` in the next cycle with the model's map, the
   request closed by the adoption of its map, no request with a recovery delay
   of zero, ``lanes_short_o`` with three usable lanes and no request until a
   fourth lane locks, ``lane_lost_o`` after an adoption past the recovery
-  delay and not at it, and the partner's request answered in bring-up.
+  delay and not at it, and the partner's request answered in bring-up;
+* before the first adoption, a lane that stays missing for 270 to 1,090
+  cycles and then locks for 1 to 10, again and again, compared in every
+  cycle with the lost lanes that the rule of *Link protocol* gives, the
+  request together with the first lost lane, a map without the lane, the
+  request kept through the relocks until its map is adopted, the count
+  started again by three cycles with no lane locked, and no request with a
+  recovery delay of zero.
 
 The 4-lane build runs the same tests and checks that nothing is requested or
 granted, and that a lane dead from reset shows in ``lane_lost_o`` and
