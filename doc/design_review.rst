@@ -28,6 +28,8 @@ Every other case reaches the active state by the rules, or a defined wait that
 ends when enough lanes relock. The RTL, the testbench and the protocol models
 were not part of this review. It was worked with a lock bound of 2,048
 cycles, and the fixes in the table came after it and were not reviewed again.
+The case B6 was found by reasoning in the same review and fixed after the
+release, with the lock bound at 1,536 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -360,3 +362,20 @@ cycles, and the fixes in the table came after it and were not reviewed again.
        ``LOST`` and ``LANE_LOST`` report the lane, and a nonzero write makes
        the block ask at once.
      - ``top_bring_no_recovery``
+   * - B6
+     - A lane toward the block locks on its second marker and loses its lock
+       again a few cycles later, before the boundary at which the map would
+       be adopted, and does so at every marker. Each lock leaves no lane
+       missing for a cycle, which cleared the count of the lock bound, so the
+       count never reached 1,536 cycles. No map is adopted, no lane counts as
+       lost and nothing is reported, so the block stays in locking for as
+       long as the fault lasts.
+     - medium
+     - The count runs from the first cycle with a missing lane and is cleared
+       only by the adoption and by a cycle with no receive lane locked, as at
+       a reset of the partner. A lane that relocks no longer restarts it, and
+       once the bound has passed the lane counts as lost at its next loss of
+       lock. No register is added.
+     - ``reconfig_flap``, ``reconfig_flap_x4``, ``reconfig``,
+       ``top_bring_flap_rx0``, ``top_bring_flap_rx5``, ``top_bring_flap_x4``,
+       ``top_bring_flap_dead``, ``top_bring_flap_settle``
