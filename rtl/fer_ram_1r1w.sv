@@ -47,8 +47,8 @@ module fer_ram_1r1w #(
     logic [Banks-1:0][PaddedWidth-1:0] bank_rd_data;
 
     assign wr_data_padded = PaddedWidth'(wr_data_i);
-    assign wr_row = wr_addr_i[RowWidth-1:0];
-    assign rd_row = rd_addr_i[RowWidth-1:0];
+    assign wr_row = RowWidth'(32'(wr_addr_i));
+    assign rd_row = RowWidth'(32'(rd_addr_i));
     assign wr_bank = BankWidth'(32'(wr_addr_i) >> TallRowWidth);
     assign rd_bank = BankWidth'(32'(rd_addr_i) >> TallRowWidth);
 
