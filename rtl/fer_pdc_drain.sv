@@ -88,4 +88,630 @@ module fer_pdc_drain
     output error_report_t       write_error_o
 );
 
+  localparam int unsigned RetryW = 4;
+  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidCountW = 2;
+  // cycles without a waiting miss before a discard's clamp is let go
+  localparam int unsigned ClampQuiet = 4;
+  localparam int unsigned QuietW = 3;
+
+  typedef struct packed {
+    logic [IndexW-1:0] entry;
+    logic [ADDR_W-1:0] addr;
+    line_t             line;
+  } drain_line_t;
+
+  typedef enum logic [2:0] {
+    DECIDE_RETRY,
+    DECIDE_LOST,
+    DECIDE_DURABLE,
+    DECIDE_SUPERSEDED_LOST,
+    DECIDE_REPOINT
+  } decide_e;
+
+  function automatic logic [PtrW-1:0] ptr_next(input logic [PtrW-1:0] ptr);
+    if (ptr[IndexW-1:0] == IndexW'(DEPTH - 1)) begin
+      return {~ptr[IndexW], IndexW'(0)};
+    end
+    return {ptr[IndexW], ptr[IndexW-1:0] + IndexW'(1)};
+  endfunction
+
+  // entries from one pointer up to a later one
+  function automatic logic [CountW-1:0] ptr_distance(input logic [PtrW-1:0] from,
+                                                     input logic [PtrW-1:0] to);
+    if (from[IndexW] == to[IndexW]) begin
+      return CountW'(to[IndexW-1:0]) - CountW'(from[IndexW-1:0]);
+    end
+    return CountW'(to[IndexW-1:0]) + CountW'(DEPTH) - CountW'(from[IndexW-1:0]);
+  endfunction
+
+  // media idle after reset
+  logic idle_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_seen_q <= 1'b0;
+    end else if (mc_idle_i) begin
+      idle_seen_q <= 1'b1;
+    end
+  end
+
+  assign idle_seen_o = idle_seen_q;
+
+  // acknowledges
+  id_kind_e          ma_kind;
+  logic              ack_write;
+  logic              ack_valid_q;
+  logic              ack_error_q;
+  logic [IndexW-1:0] ack_entry_q;
+  logic              ack_durable;
+  logic              ack_failed;
+
+  assign ma_kind = id_kind_e'(ma_id_i[IdW-1-:2]);
+  assign ack_write = ma_valid_i && idle_seen_q && ma_kind == ID_WRITE;
+  assign record_ack_o = ma_valid_i && idle_seen_q && ma_kind == ID_RECORD;
+  assign record_ack_error_o = record_ack_o && ma_error_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+      ack_error_q <= 1'b0;
+      ack_entry_q <= '0;
+    end else begin
+      ack_valid_q <= ack_write;
+      ack_error_q <= ack_write && ma_error_i;
+      if (ack_write) begin
+        ack_entry_q <= ma_id_i[IndexW-1:0];
+      end
+    end
+  end
+
+  assign ack_durable = ack_valid_q && !ack_error_q;
+  assign ack_failed  = ack_valid_q && ack_error_q;
+
+  // per-entry drain state
+  logic [DEPTH-1:0]             issued_q;
+  logic [DEPTH-1:0]             in_flight_q;
+  logic [DEPTH-1:0]             durable_q;
+  logic [DEPTH-1:0]             lost_q;
+  logic [DEPTH-1:0]             error_wait_q;
+  logic [DEPTH-1:0]             superseded_q;
+  logic [DEPTH-1:0][IndexW-1:0] successor_q;
+  logic [DEPTH-1:0][RetryW-1:0] retries_q;
+  logic [DEPTH-1:0]             issued_d;
+  logic [DEPTH-1:0]             in_flight_d;
+  logic [DEPTH-1:0]             durable_d;
+  logic [DEPTH-1:0]             lost_d;
+  logic [DEPTH-1:0]             error_wait_d;
+  logic [DEPTH-1:0]             superseded_d;
+  logic [DEPTH-1:0][IndexW-1:0] successor_d;
+  logic [DEPTH-1:0][RetryW-1:0] retries_d;
+  logic [DEPTH-1:0]             lost_new_q;
+  logic [DEPTH-1:0]             finished_now;
+
+  assign finished_now = durable_q | lost_q;
+
+  // failed entry selection, lowest index first
+  logic              select_fire;
+  logic [IndexW-1:0] select_entry;
+  logic              select_found;
+  logic              decide_valid_q;
+  logic [IndexW-1:0] decide_entry_q;
+  logic              decide_newer_valid_q;
+  logic [IndexW-1:0] decide_newer_q;
+  logic [RetryW-1:0] decide_retries_q;
+  logic              decide_fire;
+  logic              retry_valid_q;
+  logic [IndexW-1:0] retry_entry_q;
+
+  always_comb begin
+    select_found = 1'b0;
+    select_entry = '0;
+    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
+      if (error_wait_q[entry]) begin
+        select_found = 1'b1;
+        select_entry = IndexW'(entry);
+      end
+    end
+  end
+
+  // A decision waits while an earlier retry still waits for its read, so that
+  // at most one retry is pending and the issued flags it reads stay put.
+  assign decide_fire = decide_valid_q && !retry_valid_q;
+  assign select_fire = select_found && (!decide_valid_q || decide_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_valid_q       <= 1'b0;
+      decide_entry_q       <= '0;
+      decide_newer_valid_q <= 1'b0;
+      decide_newer_q       <= '0;
+      decide_retries_q     <= '0;
+    end else begin
+      if (select_fire) begin
+        decide_valid_q       <= 1'b1;
+        decide_entry_q       <= select_entry;
+        decide_newer_valid_q <= newer_valid_i[select_entry];
+        decide_newer_q       <= newer_entry_i[select_entry];
+        decide_retries_q     <= retries_q[select_entry];
+      end else if (decide_fire) begin
+        decide_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // decision on a failed write
+  logic              newer_issued;
+  logic [IndexW-1:0] target;
+  logic              target_durable;
+  logic              target_lost;
+  logic [       7:0] pf_retries_used_q;
+  logic              retry_allowed;
+  decide_e           decide;
+
+  assign newer_issued = decide_newer_valid_q && issued_q[decide_newer_q];
+  assign target = superseded_q[decide_newer_q] && !finished_now[decide_newer_q]
+      ? successor_q[decide_newer_q] : decide_newer_q;
+  assign target_durable = durable_q[target] || (ack_durable && ack_entry_q == target);
+  assign target_lost = lost_q[target];
+  assign retry_allowed = decide_retries_q < retry_limit_i
+      && !(pf_drain_i && pf_retries_used_q >= pf_retries_i);
+
+  always_comb begin
+    if (newer_issued) begin
+      if (target_durable) begin
+        decide = DECIDE_DURABLE;
+      end else if (target_lost) begin
+        decide = DECIDE_SUPERSEDED_LOST;
+      end else begin
+        decide = DECIDE_REPOINT;
+      end
+    end else if (retry_allowed) begin
+      decide = DECIDE_RETRY;
+    end else begin
+      decide = DECIDE_LOST;
+    end
+  end
+
+  // issue and retry reads of the data ram
+  logic [    PtrW-1:0] issue_q;
+  logic                read_pending_q;
+  logic [  IndexW-1:0] read_entry_q;
+  logic [SkidCountW-1:0] skid_count_q;
+  logic                blocked;
+  logic                clamp_valid_q;
+  logic [    PtrW-1:0] clamp_q;
+  logic                issue_open;
+  logic                room;
+  logic                read_grant;
+  logic                issue_grant;
+  logic                retry_grant;
+
+  assign blocked = ack_failed || |error_wait_q || decide_valid_q || retry_valid_q;
+  assign issue_open = issue_q != commit_ptr_i
+      && !(miss_mark_valid_i && issue_q == miss_mark_i)
+      && !(clamp_valid_q && issue_q == clamp_q) && !blocked;
+  assign room = skid_count_q == '0 || (skid_count_q == SkidCountW'(1) && !read_pending_q);
+
+  assign drain_read_valid_o = idle_seen_q && !pf_halt_i && room && (retry_valid_q || issue_open);
+  assign drain_read_entry_o = retry_valid_q ? retry_entry_q : issue_q[IndexW-1:0];
+  assign read_grant = drain_read_valid_o && drain_read_ready_i;
+  assign retry_grant = read_grant && retry_valid_q;
+  assign issue_grant = read_grant && !retry_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q        <= '0;
+      read_pending_q <= 1'b0;
+      read_entry_q   <= '0;
+      retry_valid_q  <= 1'b0;
+      retry_entry_q  <= '0;
+    end else begin
+      if (issue_grant) begin
+        issue_q <= ptr_next(issue_q);
+      end
+      read_pending_q <= read_grant;
+      if (read_grant) begin
+        read_entry_q <= drain_read_entry_o;
+      end
+      if (decide_fire && decide == DECIDE_RETRY) begin
+        retry_valid_q <= 1'b1;
+        retry_entry_q <= decide_entry_q;
+      end else if (retry_grant) begin
+        retry_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_retries_used_q <= '0;
+    end else if (decide_fire && decide == DECIDE_RETRY && pf_drain_i
+                 && pf_retries_used_q != '1) begin
+      pf_retries_used_q <= pf_retries_used_q + 8'd1;
+    end
+  end
+
+  // A discard or a power-fail drop moves tail back below the marks of misses
+  // that were accepted before it, and writes accepted later would take those
+  // places. The drain holds at the new tail until no miss has waited for a
+  // few cycles, which also covers a miss still in its lookup.
+  logic [PtrW-1:0] tail_q;
+  logic            tail_back;
+  logic [QuietW-1:0] quiet_q;
+
+  assign tail_back = tail_i != tail_q && tail_i != ptr_next(tail_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q        <= '0;
+      clamp_valid_q <= 1'b0;
+      clamp_q       <= '0;
+      quiet_q       <= '0;
+    end else begin
+      tail_q <= tail_i;
+      if (tail_back) begin
+        quiet_q <= '0;
+        if (!clamp_valid_q) begin
+          clamp_valid_q <= 1'b1;
+          clamp_q       <= tail_i;
+        end
+      end else if (clamp_valid_q) begin
+        if (miss_mark_valid_i) begin
+          quiet_q <= '0;
+        end else if (32'(quiet_q) == ClampQuiet - 1) begin
+          clamp_valid_q <= 1'b0;
+          quiet_q       <= '0;
+        end else begin
+          quiet_q <= quiet_q + QuietW'(1);
+        end
+      end
+    end
+  end
+
+  // skid behind the data ram, flushed when the drain halts
+  drain_line_t [SkidDepth-1:0] skid_q;
+  drain_line_t                 arriving;
+  logic                        arriving_valid;
+  logic                        drain_ready;
+  drain_line_t                 drain_line;
+  logic                        out_free;
+  logic                        pick_record;
+  logic                        pick_drain;
+  logic                        pick_miss;
+  logic                        miss_turn_q;
+  logic                        drain_priority_q;
+  logic                        skid_push;
+  logic                        skid_pop;
+
+  assign arriving.entry = read_entry_q;
+  assign arriving.addr = ram_addr_i;
+  assign arriving.line = ram_data_i;
+  assign arriving_valid = read_pending_q && !pf_halt_i;
+
+  assign drain_ready = skid_count_q != '0 || arriving_valid;
+  assign drain_line = skid_count_q != '0 ? skid_q[0] : arriving;
+
+  // media command arbitration
+  assign out_free = !mc_valid_o || mc_ready_i;
+  assign pick_record = out_free && idle_seen_q && record_valid_i;
+  assign pick_drain = out_free && idle_seen_q && !record_valid_i && drain_ready
+      && (!miss_valid_i || drain_priority_q || !miss_turn_q);
+  assign pick_miss = out_free && idle_seen_q && !record_valid_i && miss_valid_i && !pick_drain;
+
+  assign record_ready_o = pick_record;
+  assign miss_ready_o = pick_miss;
+
+  assign skid_pop = pick_drain && skid_count_q != '0;
+  assign skid_push = arriving_valid && !(pick_drain && skid_count_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_count_q <= '0;
+    end else if (pf_halt_i) begin
+      skid_count_q <= '0;
+    end else begin
+      skid_count_q <= skid_count_q + SkidCountW'(skid_push) - SkidCountW'(skid_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (skid_pop) begin
+      skid_q[0] <= skid_q[1];
+    end
+    if (skid_push) begin
+      skid_q[skid_count_q-SkidCountW'(skid_pop)] <= arriving;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_turn_q <= 1'b0;
+    end else if (pick_drain) begin
+      miss_turn_q <= 1'b1;
+    end else if (pick_miss) begin
+      miss_turn_q <= 1'b0;
+    end
+  end
+
+  // command register
+  logic [IdIndexW-1:0] write_index;
+  logic [IdIndexW-1:0] miss_index;
+
+  always_comb begin
+    write_index = '0;
+    miss_index = '0;
+    write_index[IndexW-1:0] = drain_line.entry;
+    miss_index[SlotW-1:0] = miss_slot_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mc_valid_o <= 1'b0;
+    end else if (pick_record || pick_drain || pick_miss) begin
+      mc_valid_o <= 1'b1;
+    end else if (mc_ready_i) begin
+      mc_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_record) begin
+      mc_write_o  <= 1'b1;
+      mc_id_o     <= {ID_RECORD, IdIndexW'(0)};
+      mc_addr_o   <= record_addr_i;
+      mc_data_o   <= record_line_i.data;
+      mc_meta_o   <= record_line_i.meta;
+      mc_poison_o <= record_line_i.poison;
+    end else if (pick_drain) begin
+      mc_write_o  <= 1'b1;
+      mc_id_o     <= {ID_WRITE, write_index};
+      mc_addr_o   <= drain_line.addr;
+      mc_data_o   <= drain_line.line.data;
+      mc_meta_o   <= drain_line.line.meta;
+      mc_poison_o <= drain_line.line.poison;
+    end else if (pick_miss) begin
+      mc_write_o  <= 1'b0;
+      mc_id_o     <= {ID_READ, miss_index};
+      mc_addr_o   <= miss_addr_i;
+      mc_data_o   <= '0;
+      mc_meta_o   <= '0;
+      mc_poison_o <= 1'b0;
+    end
+  end
+
+  // drain priority
+  logic [CountW-1:0] released_waiting;
+
+  assign released_waiting = ptr_distance(issue_q, commit_ptr_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_priority_q <= 1'b0;
+    end else begin
+      drain_priority_q <= released_waiting > drain_high_i || over_capacity_i || pf_drain_i;
+    end
+  end
+
+  assign drain_priority_o = drain_priority_q;
+
+  // entry state updates
+  logic              sent_write;
+  logic [IndexW-1:0] sent_entry;
+
+  assign sent_write = mc_valid_o && mc_ready_i && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_WRITE;
+  assign sent_entry = mc_id_o[IndexW-1:0];
+
+  always_comb begin
+    issued_d     = issued_q;
+    in_flight_d  = in_flight_q;
+    durable_d    = durable_q;
+    lost_d       = lost_q;
+    error_wait_d = error_wait_q;
+    superseded_d = superseded_q;
+    successor_d  = successor_q;
+    retries_d    = retries_q;
+
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      // entries that take a successor's outcome
+      if (superseded_q[entry] && !finished_now[entry]) begin
+        if (ack_durable && successor_q[entry] == ack_entry_q) begin
+          durable_d[entry] = 1'b1;
+        end
+        if (decide_fire && successor_q[entry] == decide_entry_q) begin
+          case (decide)
+            DECIDE_LOST, DECIDE_SUPERSEDED_LOST: lost_d[entry] = 1'b1;
+            DECIDE_DURABLE: durable_d[entry] = 1'b1;
+            DECIDE_REPOINT: successor_d[entry] = target;
+            default: ;
+          endcase
+        end
+      end
+    end
+
+    if (issue_grant) begin
+      issued_d[issue_q[IndexW-1:0]] = 1'b1;
+    end
+    if (sent_write) begin
+      in_flight_d[sent_entry] = 1'b1;
+    end
+    if (ack_valid_q) begin
+      in_flight_d[ack_entry_q] = 1'b0;
+      if (ack_error_q) begin
+        error_wait_d[ack_entry_q] = 1'b1;
+      end else begin
+        durable_d[ack_entry_q] = 1'b1;
+      end
+    end
+    if (select_fire) begin
+      error_wait_d[select_entry] = 1'b0;
+    end
+
+    if (decide_fire) begin
+      case (decide)
+        DECIDE_RETRY: retries_d[decide_entry_q] = retries_q[decide_entry_q] + RetryW'(1);
+        DECIDE_LOST: lost_d[decide_entry_q] = 1'b1;
+        DECIDE_DURABLE: begin
+          superseded_d[decide_entry_q] = 1'b1;
+          durable_d[decide_entry_q]    = 1'b1;
+        end
+        DECIDE_SUPERSEDED_LOST: begin
+          superseded_d[decide_entry_q] = 1'b1;
+          lost_d[decide_entry_q]       = 1'b1;
+        end
+        default: begin
+          superseded_d[decide_entry_q] = 1'b1;
+          successor_d[decide_entry_q]  = target;
+        end
+      endcase
+    end
+
+    if (retire_valid_i) begin
+      issued_d[retire_entry_i]     = 1'b0;
+      in_flight_d[retire_entry_i]  = 1'b0;
+      durable_d[retire_entry_i]    = 1'b0;
+      lost_d[retire_entry_i]       = 1'b0;
+      error_wait_d[retire_entry_i] = 1'b0;
+      superseded_d[retire_entry_i] = 1'b0;
+      retries_d[retire_entry_i]    = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q     <= '0;
+      in_flight_q  <= '0;
+      durable_q    <= '0;
+      lost_q       <= '0;
+      error_wait_q <= '0;
+      superseded_q <= '0;
+      retries_q    <= '0;
+      lost_new_q   <= '0;
+    end else begin
+      issued_q     <= issued_d;
+      in_flight_q  <= in_flight_d;
+      durable_q    <= durable_d;
+      lost_q       <= lost_d;
+      error_wait_q <= error_wait_d;
+      superseded_q <= superseded_d;
+      retries_q    <= retries_d;
+      lost_new_q   <= lost_d & ~lost_q;
+    end
+  end
+
+  // successors are read only while their superseded flag is set
+  always_ff @(posedge clk_i) begin
+    successor_q <= successor_d;
+  end
+
+  // A lost entry shows as finished only once its loss event is out, so head
+  // cannot pass it before the flush unit has compared its barriers with it.
+  assign finished_o = durable_q | (lost_q & ~lost_new_q);
+  assign lost_o = lost_q & ~lost_new_q;
+
+  // oldest entry of a loss event, searched a cycle after the loss
+  logic [DEPTH-1:0]  lost_upper;
+  logic              upper_found;
+  logic [IndexW-1:0] upper_entry;
+  logic [IndexW-1:0] any_entry;
+  logic [CountW-1:0] lost_count;
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      lost_upper[entry] = lost_new_q[entry] && IndexW'(entry) >= head_i[IndexW-1:0];
+    end
+    upper_found = 1'b0;
+    upper_entry = '0;
+    any_entry   = '0;
+    lost_count  = '0;
+    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
+      if (lost_upper[entry]) begin
+        upper_found = 1'b1;
+        upper_entry = IndexW'(entry);
+      end
+      if (lost_new_q[entry]) begin
+        any_entry = IndexW'(entry);
+      end
+      lost_count += CountW'(lost_new_q[entry]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_valid_o        <= 1'b0;
+      loss_entry_o        <= '0;
+      event_writes_lost_o <= '0;
+    end else begin
+      loss_valid_o        <= |lost_new_q;
+      loss_entry_o        <= upper_found ? upper_entry : any_entry;
+      event_writes_lost_o <= lost_count;
+    end
+  end
+
+  assign loss_pending_o = (ma_valid_i && ma_error_i && ma_kind == ID_WRITE && idle_seen_q)
+      || ack_failed || |error_wait_q || decide_valid_q || |lost_new_q;
+
+  // address of each issued entry, read back for the error log
+  logic              report_q;
+  logic [ADDR_W-1:0] report_addr;
+
+  fer_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(ADDR_W)
+  ) u_address (
+      .clk_i    (clk_i),
+      .wr_en_i  (read_pending_q),
+      .wr_addr_i(read_entry_q),
+      .wr_data_i(ram_addr_i),
+      .rd_en_i  (loss_valid_o),
+      .rd_addr_i(loss_entry_o),
+      .rd_data_o(report_addr)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= 1'b0;
+    end else begin
+      report_q <= loss_valid_o;
+    end
+  end
+
+  assign write_error_o.valid = report_q;
+  assign write_error_o.kind  = ERROR_WRITE_LOST;
+  assign write_error_o.addr  = MaxAddrW'(report_addr);
+
+  assign event_write_error_o = ack_failed;
+  assign event_retry_o = decide_fire && decide == DECIDE_RETRY;
+  assign event_superseded_o = decide_fire && (decide == DECIDE_DURABLE
+      || decide == DECIDE_SUPERSEDED_LOST || decide == DECIDE_REPOINT);
+
+  // handshakes and ordering
+  `FER_ASSERT_HOLD(mc_hold_a, mc_valid_o, mc_ready_i,
+                   {mc_write_o, mc_id_o, mc_addr_o, mc_data_o, mc_meta_o, mc_poison_o})
+  `FER_ASSERT_IMPLY(no_command_before_idle_a, mc_valid_o, idle_seen_q)
+  `FER_ASSERT_IMPLY(no_read_before_idle_a, drain_read_valid_o, idle_seen_q)
+  `FER_ASSERT_IMPLY(write_id_unique_a, sent_write, !in_flight_q[sent_entry])
+  `FER_ASSERT_IMPLY(write_id_in_range_a, sent_write, 32'(sent_entry) < DEPTH)
+  `FER_ASSERT_IMPLY(issue_released_a, issue_grant,
+                    ptr_distance(head_i, issue_q) < ptr_distance(head_i, commit_ptr_i))
+  `FER_ASSERT(issue_within_commit_a,
+              ptr_distance(head_i, issue_q) <= ptr_distance(head_i, commit_ptr_i))
+  `FER_ASSERT_IMPLY(issue_before_mark_a, issue_grant && miss_mark_valid_i,
+                    ptr_distance(head_i, issue_q) < ptr_distance(head_i, miss_mark_i))
+  `FER_ASSERT_IMPLY(retry_no_younger_issued_a, retry_grant,
+                    !(newer_valid_i[retry_entry_q] && issued_q[newer_entry_i[retry_entry_q]]))
+  `FER_ASSERT_IMPLY(ack_in_flight_a, ack_write, in_flight_q[ma_id_i[IndexW-1:0]])
+  `FER_ASSERT_IMPLY(skid_no_overflow_a, skid_push && !skid_pop, 32'(skid_count_q) < SkidDepth)
+  `FER_ASSERT_IMPLY(skid_no_underflow_a, skid_pop, skid_count_q != '0)
+  `FER_ASSERT_IMPLY(retire_finished_a, retire_valid_i, finished_o[retire_entry_i])
+  `FER_ASSERT(outcome_exclusive_a, (durable_q & lost_q) == '0)
+  `FER_ASSERT_IMPLY(one_pick_a, pick_record || pick_drain || pick_miss,
+                    $onehot({pick_record, pick_drain, pick_miss}))
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry_checks
+    `FER_ASSERT_IMPLY(successor_final_a, superseded_q[entry] && !finished_now[entry],
+                      !superseded_q[successor_q[entry]] || finished_now[successor_q[entry]])
+    `FER_ASSERT_IMPLY(failed_not_in_flight_a, error_wait_q[entry], !in_flight_q[entry])
+  end
+
 endmodule

@@ -74,4 +74,425 @@ module fer_pdc_read
     output error_report_t read_error_o
 );
 
+  localparam int unsigned QueueCountW = $clog2(READS + 1);
+  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidCountW = 2;
+
+  typedef struct packed {
+    logic [SlotW-1:0]  slot;
+    logic [IndexW-1:0] entry;
+  } hit_t;
+
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [PtrW-1:0]  mark;
+  } miss_t;
+
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    line_t            line;
+  } hit_line_t;
+
+  function automatic logic [SlotW-1:0] slot_next(input logic [SlotW-1:0] slot);
+    return slot == SlotW'(READS - 1) ? '0 : slot + SlotW'(1);
+  endfunction
+
+  // free list of response slots
+  logic [READS-1:0] free_q;
+  logic             release_valid;
+  logic [SlotW-1:0] release_slot;
+
+  always_comb begin
+    slot_index_o = '0;
+    for (int slot = READS - 1; slot >= 0; slot--) begin
+      if (free_q[slot]) begin
+        slot_index_o = SlotW'(slot);
+      end
+    end
+  end
+
+  assign slot_free_o = |free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+    end else begin
+      if (slot_take_i) begin
+        free_q[slot_index_o] <= 1'b0;
+      end
+      if (release_valid) begin
+        free_q[release_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // per-slot request fields
+  logic [READS-1:0][ TAG_W-1:0] tag_q;
+  logic [READS-1:0][ADDR_W-1:0] addr_q;
+  logic [READS-1:0]             error_q;
+
+  always_ff @(posedge clk_i) begin
+    if (result_valid_i) begin
+      tag_q[result_slot_i]  <= result_tag_i;
+      addr_q[result_slot_i] <= result_addr_i;
+    end
+  end
+
+  assign event_read_hit_o = result_valid_i && result_hit_i;
+
+  // hit queue, bypassed when empty
+  hit_t [READS-1:0]       hit_queue_q;
+  logic [SlotW-1:0]       hit_read_q;
+  logic [SlotW-1:0]       hit_write_q;
+  logic [QueueCountW-1:0] hit_count_q;
+  logic                   hit_new;
+  hit_t                   hit_in;
+  hit_t                   hit_head;
+  logic                   hit_push;
+  logic                   hit_pop;
+  logic                   hit_grant;
+  logic                   hit_pending_q;
+  logic [SlotW-1:0]       hit_pending_slot_q;
+  logic [SkidCountW-1:0]  skid_count_q;
+  logic                   hit_room;
+
+  assign hit_new = result_valid_i && result_hit_i;
+  assign hit_in.slot = result_slot_i;
+  assign hit_in.entry = result_entry_i;
+  assign hit_head = hit_count_q != '0 ? hit_queue_q[hit_read_q] : hit_in;
+
+  assign hit_room = skid_count_q == '0 || (skid_count_q == SkidCountW'(1) && !hit_pending_q);
+  assign hit_read_valid_o = (hit_count_q != '0 || hit_new) && hit_room;
+  assign hit_read_entry_o = hit_head.entry;
+  assign hit_grant = hit_read_valid_o && hit_read_ready_i;
+  assign hit_pop = hit_grant && hit_count_q != '0;
+  assign hit_push = hit_new && !(hit_grant && hit_count_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_read_q         <= '0;
+      hit_write_q        <= '0;
+      hit_count_q        <= '0;
+      hit_pending_q      <= 1'b0;
+      hit_pending_slot_q <= '0;
+    end else begin
+      if (hit_push) begin
+        hit_write_q <= slot_next(hit_write_q);
+      end
+      if (hit_pop) begin
+        hit_read_q <= slot_next(hit_read_q);
+      end
+      hit_count_q   <= hit_count_q + QueueCountW'(hit_push) - QueueCountW'(hit_pop);
+      hit_pending_q <= hit_grant;
+      if (hit_grant) begin
+        hit_pending_slot_q <= hit_head.slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hit_push) begin
+      hit_queue_q[hit_write_q] <= hit_in;
+    end
+  end
+
+  // miss queue
+  miss_t [READS-1:0]       miss_queue_q;
+  logic  [SlotW-1:0]       miss_read_q;
+  logic  [SlotW-1:0]       miss_write_q;
+  logic  [QueueCountW-1:0] miss_count_q;
+  logic                    miss_push;
+  miss_t                   miss_in;
+  miss_t                   miss_head;
+
+  assign miss_push = result_valid_i && !result_hit_i;
+  assign miss_in.slot = result_slot_i;
+  assign miss_in.mark = result_mark_i;
+  assign miss_head = miss_queue_q[miss_read_q];
+
+  assign miss_valid_o = miss_count_q != '0;
+  assign miss_slot_o = miss_head.slot;
+  assign miss_addr_o = addr_q[miss_head.slot];
+
+  // A miss marks the drain from its lookup result on, a cycle before it is
+  // queued, because a write released just after the read can be issued then.
+  assign miss_mark_valid_o = miss_count_q != '0 || miss_push;
+  assign miss_mark_o = miss_count_q != '0 ? miss_head.mark : result_mark_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_read_q  <= '0;
+      miss_write_q <= '0;
+      miss_count_q <= '0;
+    end else begin
+      if (miss_push) begin
+        miss_write_q <= slot_next(miss_write_q);
+      end
+      if (miss_ready_i) begin
+        miss_read_q <= slot_next(miss_read_q);
+      end
+      miss_count_q <= miss_count_q + QueueCountW'(miss_push) - QueueCountW'(miss_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (miss_push) begin
+      miss_queue_q[miss_write_q] <= miss_in;
+    end
+  end
+
+  // media read data, registered
+  id_kind_e         md_kind;
+  logic             md_take;
+  logic             md_valid_q;
+  logic [SlotW-1:0] md_slot_q;
+  line_t            md_line_q;
+  logic             md_error_q;
+  logic [READS-1:0] media_busy_q;
+
+  assign md_kind = id_kind_e'(md_id_i[IdW-1-:2]);
+  assign md_take = md_valid_i && idle_seen_i && md_kind == ID_READ;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      md_valid_q <= 1'b0;
+      md_error_q <= 1'b0;
+      md_slot_q  <= '0;
+    end else begin
+      md_valid_q <= md_take;
+      if (md_take) begin
+        md_error_q <= md_error_i;
+        md_slot_q  <= md_id_i[SlotW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (md_take) begin
+      md_line_q.data   <= md_data_i;
+      md_line_q.meta   <= md_meta_i;
+      md_line_q.poison <= md_poison_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      media_busy_q <= '0;
+    end else begin
+      if (miss_ready_i) begin
+        media_busy_q[miss_head.slot] <= 1'b1;
+      end
+      if (md_valid_q) begin
+        media_busy_q[md_slot_q] <= 1'b0;
+      end
+    end
+  end
+
+  assign event_read_error_o = md_valid_q && md_error_q;
+  assign read_error_o.valid = md_valid_q && md_error_q;
+  assign read_error_o.kind = ERROR_READ;
+  assign read_error_o.addr = MaxAddrW'(addr_q[md_slot_q]);
+
+  // Media data has no ready and takes the response ram first. Hit data
+  // waits in the skid meanwhile.
+  hit_line_t [SkidDepth-1:0] skid_q;
+  hit_line_t                 hit_arriving;
+  logic                      skid_push;
+  logic                      skid_pop;
+  logic                      store_valid;
+  logic [SlotW-1:0]          store_slot;
+  line_t                     store_line;
+  logic                      store_error;
+
+  assign hit_arriving.slot = hit_pending_slot_q;
+  assign hit_arriving.line = ram_data_i;
+
+  assign skid_pop = !md_valid_q && skid_count_q != '0;
+  assign skid_push = hit_pending_q && (md_valid_q || skid_count_q != '0);
+
+  always_comb begin
+    store_valid = md_valid_q || skid_count_q != '0 || hit_pending_q;
+    store_error = 1'b0;
+    if (md_valid_q) begin
+      store_slot  = md_slot_q;
+      store_line  = md_line_q;
+      store_error = md_error_q;
+    end else if (skid_count_q != '0) begin
+      store_slot = skid_q[0].slot;
+      store_line = skid_q[0].line;
+    end else begin
+      store_slot = hit_pending_slot_q;
+      store_line = ram_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_count_q <= '0;
+    end else begin
+      skid_count_q <= skid_count_q + SkidCountW'(skid_push) - SkidCountW'(skid_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (skid_pop) begin
+      skid_q[0] <= skid_q[1];
+    end
+    if (skid_push) begin
+      skid_q[skid_count_q-SkidCountW'(skid_pop)] <= hit_arriving;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_valid) begin
+      error_q[store_slot] <= store_error;
+    end
+  end
+
+  // response ram and the queue of slots ready to answer
+  logic                   pick_read;
+  logic [SlotW-1:0]       done_head;
+  line_t                  rsp_line;
+  logic [SlotW-1:0]       done_queue_q[READS];
+  logic [SlotW-1:0]       done_read_q;
+  logic [SlotW-1:0]       done_write_q;
+  logic [QueueCountW-1:0] done_count_q;
+
+  assign done_head = done_queue_q[done_read_q];
+
+  fer_ram_1r1w #(
+      .DEPTH(READS),
+      .WIDTH(LineBits)
+  ) u_response (
+      .clk_i    (clk_i),
+      .wr_en_i  (store_valid),
+      .wr_addr_i(store_slot),
+      .wr_data_i(store_line),
+      .rd_en_i  (pick_read),
+      .rd_addr_i(done_head),
+      .rd_data_o(rsp_line)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_read_q  <= '0;
+      done_write_q <= '0;
+      done_count_q <= '0;
+    end else begin
+      if (store_valid) begin
+        done_write_q <= slot_next(done_write_q);
+      end
+      if (pick_read) begin
+        done_read_q <= slot_next(done_read_q);
+      end
+      done_count_q <= done_count_q + QueueCountW'(store_valid) - QueueCountW'(pick_read);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_valid) begin
+      done_queue_q[done_write_q] <= store_slot;
+    end
+  end
+
+  // response arbitration, round robin between reads and flushes
+  logic             out_free;
+  logic             stage_free;
+  logic             pick_flush;
+  logic             flush_turn_q;
+  logic             stage_valid_q;
+  rsp_op_e          stage_op_q;
+  logic [SlotW-1:0] stage_slot_q;
+  logic [TAG_W-1:0] stage_tag_q;
+  status_e          stage_status_q;
+  logic [SlotW-1:0] rsp_slot_q;
+
+  assign out_free = !rsp_valid_o || rsp_ready_i;
+  assign stage_free = !stage_valid_q || out_free;
+  assign pick_flush = stage_free && flush_rsp_valid_i && (done_count_q == '0 || flush_turn_q);
+  assign pick_read = stage_free && done_count_q != '0 && !pick_flush;
+  assign flush_rsp_ready_o = pick_flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_turn_q   <= 1'b0;
+      stage_valid_q  <= 1'b0;
+      stage_op_q     <= RSP_READ;
+      stage_slot_q   <= '0;
+      stage_tag_q    <= '0;
+      stage_status_q <= STATUS_OK;
+    end else begin
+      if (pick_read) begin
+        flush_turn_q <= 1'b1;
+      end else if (pick_flush) begin
+        flush_turn_q <= 1'b0;
+      end
+      if (pick_read || pick_flush) begin
+        stage_valid_q <= 1'b1;
+      end else if (out_free) begin
+        stage_valid_q <= 1'b0;
+      end
+      if (pick_read) begin
+        stage_op_q     <= RSP_READ;
+        stage_slot_q   <= done_head;
+        stage_tag_q    <= tag_q[done_head];
+        stage_status_q <= error_q[done_head] ? STATUS_ERROR : STATUS_OK;
+      end else if (pick_flush) begin
+        stage_op_q     <= RSP_FLUSH;
+        stage_tag_q    <= flush_rsp_tag_i;
+        stage_status_q <= flush_rsp_status_i;
+      end
+    end
+  end
+
+  // response register; the ram holds its read data until the next pick
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_o <= 1'b0;
+    end else if (stage_valid_q && out_free) begin
+      rsp_valid_o <= 1'b1;
+    end else if (rsp_ready_i) begin
+      rsp_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q && out_free) begin
+      rsp_op_o     <= stage_op_q;
+      rsp_tag_o    <= stage_tag_q;
+      rsp_status_o <= stage_status_q;
+      rsp_slot_q   <= stage_slot_q;
+      if (stage_op_q == RSP_READ) begin
+        rsp_data_o   <= rsp_line.data;
+        rsp_meta_o   <= rsp_line.meta;
+        rsp_poison_o <= rsp_line.poison;
+      end else begin
+        rsp_data_o   <= '0;
+        rsp_meta_o   <= '0;
+        rsp_poison_o <= 1'b0;
+      end
+    end
+  end
+
+  assign release_valid = rsp_valid_o && rsp_ready_i && rsp_op_o == RSP_READ;
+  assign release_slot = rsp_slot_q;
+
+  // handshakes, queues and the free list
+  `FER_ASSERT_HOLD(rsp_hold_a, rsp_valid_o, rsp_ready_i,
+                   {rsp_op_o, rsp_tag_o, rsp_data_o, rsp_meta_o, rsp_poison_o, rsp_status_o})
+  `FER_ASSERT_IMPLY(take_free_slot_a, slot_take_i, slot_free_o)
+  `FER_ASSERT_IMPLY(no_double_free_a, release_valid, !free_q[release_slot])
+  `FER_ASSERT_IMPLY(take_release_distinct_a, slot_take_i && release_valid,
+                    slot_index_o != release_slot)
+  `FER_ASSERT_IMPLY(result_slot_taken_a, result_valid_i, !free_q[result_slot_i])
+  `FER_ASSERT_IMPLY(hit_queue_no_overflow_a, hit_push, 32'(hit_count_q) < READS)
+  `FER_ASSERT_IMPLY(miss_queue_no_overflow_a, miss_push, 32'(miss_count_q) < READS)
+  `FER_ASSERT_IMPLY(miss_queue_no_underflow_a, miss_ready_i, miss_count_q != '0)
+  `FER_ASSERT_IMPLY(done_queue_no_overflow_a, store_valid && !pick_read, 32'(done_count_q) < READS)
+  `FER_ASSERT_IMPLY(skid_no_overflow_a, skid_push && !skid_pop, 32'(skid_count_q) < SkidDepth)
+  `FER_ASSERT_IMPLY(media_slot_in_flight_a, md_take, media_busy_q[md_id_i[SlotW-1:0]])
+  `FER_ASSERT_IMPLY(media_slot_in_range_a, md_take, 32'(md_id_i[IdIndexW-1:0]) < READS)
+  `FER_ASSERT_IMPLY(miss_slot_idle_a, miss_ready_i, !media_busy_q[miss_head.slot])
+  `FER_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
+
 endmodule
