@@ -334,6 +334,8 @@ module tb_pdc_drain;
   logic [ADDR_W-1:0] mc_addr_q;
   logic [LineDataBits-1:0] mc_data_q;
   logic              last_was_drain;
+  logic              last_was_miss;
+  int unsigned       backlog_q;
   logic              miss_waited_q;
   int unsigned       stream_streak;
 
@@ -459,7 +461,13 @@ module tb_pdc_drain;
         if (id_kind_e'(mc_id[IdW-1-:2]) == ID_WRITE) begin
           if (checking_alternation && last_was_drain && miss_waited_q) fail("two drain commands while a miss waited");
           last_was_drain = 1'b1;
+          last_was_miss = 1'b0;
         end else begin
+          if (checking_alternation && last_was_miss && backlog_q >= 4 && released_seq - next_first_seq >= 4
+              && next_first_seq > rate_start_seq) begin
+            fail("two misses while the drain had a backlog");
+          end
+          last_was_miss = id_kind_e'(mc_id[IdW-1-:2]) == ID_READ;
           if (checking_priority && distance(head, commit_ptr) > 0 && stream_streak > 0
               && released_seq - next_first_seq >= 3) begin
             fail("miss sent ahead of the drain while the drain had priority");
@@ -468,7 +476,9 @@ module tb_pdc_drain;
         end
       end else begin
         last_was_drain = 1'b0;
+        last_was_miss = 1'b0;
       end
+      backlog_q = released_seq - next_first_seq;
       stream_streak = mc_valid && mc_ready && mc_write ? stream_streak + 1 : 0;
       if (checking_rate && next_first_seq > rate_start_seq && released_seq - next_first_seq >= 3 && !(mc_valid && mc_ready)) begin
         fail("drain stream stalled with the media ready");
@@ -684,6 +694,9 @@ module tb_pdc_drain;
     checking_priority = 1'b0;
     checking_rate = 1'b0;
     stream_streak = 0;
+    last_was_drain = 1'b0;
+    last_was_miss = 1'b0;
+    backlog_q = 0;
     ack_latency_max = 8;
     discard_percent = 0;
     set_traffic(100, 100, 0, 64, 0, 0, 0);
@@ -718,15 +731,57 @@ module tb_pdc_drain;
     checking_rate = 1'b0;
     quiesce(4000);
 
-    // alternation between the drain and misses
+    // alternation between the drain and misses, with a backlog ahead of
+    // every mark
     $display("phase: round robin");
     drain_high = CountW'(DEPTH);
-    set_traffic(100, 100, 0, 1024, 100, 100, 60);
-    wait_cycles(8);
-    checking_alternation = 1'b1;
-    wait_cycles(400);
-    checking_alternation = 1'b0;
-    quiesce(4000);
+    for (int round = 0; round < 4; round++) begin
+      set_traffic(100, 100, 0, 1024, 100, 0, 0);
+      wait_cycles(DEPTH - 8);
+      writes_on = 1'b0;
+      miss_percent = 50;
+      commit_percent = 100;
+      wait_cycles(2);
+      rate_start_seq = next_first_seq;
+      checking_alternation = 1'b1;
+      wait_cycles(DEPTH);
+      checking_alternation = 1'b0;
+      quiesce(4000);
+    end
+
+    // misses that share a mark hold later writes until the last is sent
+    $display("phase: marks");
+    for (int round = 0; round < 4; round++) begin
+      set_traffic(100, 100, 0, 1024, 0, 100, 0);
+      for (int count = 0; count < READS / 2; count++) add_miss();
+      writes_on = 1'b1;
+      write_percent = 100;
+      wait_cycles(READS * 2);
+      quiesce(4000);
+    end
+
+    // a discard below the mark of a waiting miss
+    $display("phase: discard under a mark");
+    for (int round = 0; round < 8; round++) begin
+      // the first miss stalls in the command register
+      set_traffic(0, 100, 0, 1024, 0, 0, 0);
+      add_miss();
+      wait_cycles(2);
+      write_percent = 100;
+      wait_cycles($urandom_range(2, 6));
+      add_miss();
+      wait_cycles($urandom_range(0, 3));
+      discard_percent = 100;
+      wait_cycles(1);
+      discard_percent = 0;
+      commit_percent = 100;
+      wait_cycles($urandom_range(1, 6));
+      add_miss();
+      wait_cycles($urandom_range(0, 4));
+      writes_on = 1'b0;
+      ready_percent = 100;
+      quiesce(4000);
+    end
 
     // drain priority over capacity and above the watermark
     $display("phase: priority");
