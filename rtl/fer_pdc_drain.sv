@@ -43,11 +43,11 @@ module fer_pdc_drain
     input logic [IndexW-1:0]             retire_entry_i,
 
     // data ram read port
-    output logic              drain_read_valid_o,
-    output logic [IndexW-1:0] drain_read_entry_o,
-    input  logic              drain_read_ready_i,
-    input  line_t             ram_data_i,
-    input  logic [ADDR_W-1:0] ram_addr_i,
+    output logic               drain_read_valid_o,
+    output logic  [IndexW-1:0] drain_read_entry_o,
+    input  logic               drain_read_ready_i,
+    input  line_t              ram_data_i,
+    input  logic  [ADDR_W-1:0] ram_addr_i,
 
     // outcomes
     output logic [ DEPTH-1:0] finished_o,
@@ -65,12 +65,12 @@ module fer_pdc_drain
     input  logic [  PtrW-1:0] miss_mark_i,
 
     // shutdown record
-    input  logic              record_valid_i,
-    input  logic [ADDR_W-1:0] record_addr_i,
-    input  line_t             record_line_i,
-    output logic              record_ready_o,
-    output logic              record_ack_o,
-    output logic              record_ack_error_o,
+    input  logic               record_valid_i,
+    input  logic  [ADDR_W-1:0] record_addr_i,
+    input  line_t              record_line_i,
+    output logic               record_ready_o,
+    output logic               record_ack_o,
+    output logic               record_ack_error_o,
 
     // priority and limits
     input  logic              over_capacity_i,
@@ -81,11 +81,11 @@ module fer_pdc_drain
     input  logic [       3:0] retry_limit_i,
     output logic              drain_priority_o,
 
-    output logic                event_write_error_o,
-    output logic                event_retry_o,
-    output logic                event_superseded_o,
-    output logic [CountW-1:0]   event_writes_lost_o,
-    output error_report_t       write_error_o
+    output logic                       event_write_error_o,
+    output logic                       event_retry_o,
+    output logic                       event_superseded_o,
+    output logic          [CountW-1:0] event_writes_lost_o,
+    output error_report_t              write_error_o
 );
 
   localparam int unsigned RetryW = 4;
@@ -139,13 +139,13 @@ module fer_pdc_drain
   assign idle_seen_o = idle_seen_q;
 
   // acknowledges
-  id_kind_e          ma_kind;
-  logic              ack_write;
-  logic              ack_valid_q;
-  logic              ack_error_q;
-  logic [IndexW-1:0] ack_entry_q;
-  logic              ack_durable;
-  logic              ack_failed;
+  id_kind_e              ma_kind;
+  logic                  ack_write;
+  logic                  ack_valid_q;
+  logic                  ack_error_q;
+  logic     [IndexW-1:0] ack_entry_q;
+  logic                  ack_durable;
+  logic                  ack_failed;
 
   assign ma_kind = id_kind_e'(ma_id_i[IdW-1-:2]);
   assign ack_write = ma_valid_i && idle_seen_q && ma_kind == ID_WRITE;
@@ -241,13 +241,13 @@ module fer_pdc_drain
   end
 
   // decision on a failed write
-  logic              newer_issued;
-  logic [IndexW-1:0] target;
-  logic              target_durable;
-  logic              target_lost;
-  logic [       7:0] pf_retries_used_q;
-  logic              retry_allowed;
-  decide_e           decide;
+  logic                 newer_issued;
+  logic    [IndexW-1:0] target;
+  logic                 target_durable;
+  logic                 target_lost;
+  logic    [       7:0] pf_retries_used_q;
+  logic                 retry_allowed;
+  decide_e              decide;
 
   assign newer_issued = decide_newer_valid_q && issued_q[decide_newer_q];
   assign target = superseded_q[decide_newer_q] && !finished_now[decide_newer_q]
@@ -274,18 +274,18 @@ module fer_pdc_drain
   end
 
   // issue and retry reads of the data ram
-  logic [    PtrW-1:0] issue_q;
-  logic                read_pending_q;
-  logic [  IndexW-1:0] read_entry_q;
+  logic [      PtrW-1:0] issue_q;
+  logic                  read_pending_q;
+  logic [    IndexW-1:0] read_entry_q;
   logic [SkidCountW-1:0] skid_count_q;
-  logic                blocked;
-  logic                clamp_valid_q;
-  logic [    PtrW-1:0] clamp_q;
-  logic                issue_open;
-  logic                room;
-  logic                read_grant;
-  logic                issue_grant;
-  logic                retry_grant;
+  logic                  blocked;
+  logic                  clamp_valid_q;
+  logic [      PtrW-1:0] clamp_q;
+  logic                  issue_open;
+  logic                  room;
+  logic                  read_grant;
+  logic                  issue_grant;
+  logic                  retry_grant;
 
   assign blocked = ack_failed || |error_wait_q || decide_valid_q || retry_valid_q;
   assign issue_open = issue_q != commit_ptr_i
@@ -336,8 +336,8 @@ module fer_pdc_drain
   // that were accepted before it, and writes accepted later would take those
   // places. The drain holds at the new tail until no miss has waited for a
   // few cycles, which also covers a miss still in its lookup.
-  logic [PtrW-1:0] tail_q;
-  logic            tail_back;
+  logic [  PtrW-1:0] tail_q;
+  logic              tail_back;
   logic [QuietW-1:0] quiet_q;
 
   assign tail_back = tail_i != tail_q && tail_i != ptr_next(tail_q);
@@ -550,7 +550,7 @@ module fer_pdc_drain
     if (decide_fire) begin
       case (decide)
         DECIDE_RETRY: retries_d[decide_entry_q] = retries_q[decide_entry_q] + RetryW'(1);
-        DECIDE_LOST: lost_d[decide_entry_q] = 1'b1;
+        DECIDE_LOST:  lost_d[decide_entry_q] = 1'b1;
         DECIDE_DURABLE: begin
           superseded_d[decide_entry_q] = 1'b1;
           durable_d[decide_entry_q]    = 1'b1;
@@ -610,7 +610,7 @@ module fer_pdc_drain
   assign lost_o = lost_q & ~lost_new_q;
 
   // oldest entry of a loss event, searched a cycle after the loss
-  logic [DEPTH-1:0]  lost_upper;
+  logic [ DEPTH-1:0] lost_upper;
   logic              upper_found;
   logic [IndexW-1:0] upper_entry;
   logic [IndexW-1:0] any_entry;
@@ -677,8 +677,8 @@ module fer_pdc_drain
   end
 
   assign write_error_o.valid = report_q;
-  assign write_error_o.kind  = ERROR_WRITE_LOST;
-  assign write_error_o.addr  = MaxAddrW'(report_addr);
+  assign write_error_o.kind = ERROR_WRITE_LOST;
+  assign write_error_o.addr = MaxAddrW'(report_addr);
 
   assign event_write_error_o = ack_failed;
   assign event_retry_o = decide_fire && decide == DECIDE_RETRY;
@@ -686,18 +686,18 @@ module fer_pdc_drain
       || decide == DECIDE_SUPERSEDED_LOST || decide == DECIDE_REPOINT);
 
   // handshakes and ordering
-  `FER_ASSERT_HOLD(mc_hold_a, mc_valid_o, mc_ready_i,
-                   {mc_write_o, mc_id_o, mc_addr_o, mc_data_o, mc_meta_o, mc_poison_o})
+  `FER_ASSERT_HOLD(mc_hold_a, mc_valid_o, mc_ready_i, {mc_write_o, mc_id_o, mc_addr_o, mc_data_o,
+                                                       mc_meta_o, mc_poison_o})
   `FER_ASSERT_IMPLY(no_command_before_idle_a, mc_valid_o, idle_seen_q)
   `FER_ASSERT_IMPLY(no_read_before_idle_a, drain_read_valid_o, idle_seen_q)
   `FER_ASSERT_IMPLY(write_id_unique_a, sent_write, !in_flight_q[sent_entry])
   `FER_ASSERT_IMPLY(write_id_in_range_a, sent_write, 32'(sent_entry) < DEPTH)
-  `FER_ASSERT_IMPLY(issue_released_a, issue_grant,
-                    ptr_distance(head_i, issue_q) < ptr_distance(head_i, commit_ptr_i))
-  `FER_ASSERT(issue_within_commit_a,
-              ptr_distance(head_i, issue_q) <= ptr_distance(head_i, commit_ptr_i))
-  `FER_ASSERT_IMPLY(issue_before_mark_a, issue_grant && miss_mark_valid_i,
-                    ptr_distance(head_i, issue_q) < ptr_distance(head_i, miss_mark_i))
+  `FER_ASSERT_IMPLY(issue_released_a, issue_grant, ptr_distance(head_i, issue_q) < ptr_distance(
+                    head_i, commit_ptr_i))
+  `FER_ASSERT(issue_within_commit_a, ptr_distance(head_i, issue_q) <= ptr_distance(head_i,
+                                                                                   commit_ptr_i))
+  `FER_ASSERT_IMPLY(issue_before_mark_a, issue_grant && miss_mark_valid_i, ptr_distance(
+                    head_i, issue_q) < ptr_distance(head_i, miss_mark_i))
   `FER_ASSERT_IMPLY(retry_no_younger_issued_a, retry_grant,
                     !(newer_valid_i[retry_entry_q] && issued_q[newer_entry_i[retry_entry_q]]))
   `FER_ASSERT_IMPLY(ack_in_flight_a, ack_write, in_flight_q[ma_id_i[IndexW-1:0]])

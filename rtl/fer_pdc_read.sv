@@ -31,10 +31,10 @@ module fer_pdc_read
     input logic [  PtrW-1:0] result_mark_i,
 
     // hit data from the buffer ram
-    output logic              hit_read_valid_o,
-    output logic [IndexW-1:0] hit_read_entry_o,
-    input  logic              hit_read_ready_i,
-    input  line_t             ram_data_i,
+    output logic               hit_read_valid_o,
+    output logic  [IndexW-1:0] hit_read_entry_o,
+    input  logic               hit_read_ready_i,
+    input  line_t              ram_data_i,
 
     // misses to the media port
     output logic              miss_valid_o,
@@ -54,20 +54,20 @@ module fer_pdc_read
     input logic                    idle_seen_i,
 
     // flush completions
-    input  logic             flush_rsp_valid_i,
-    output logic             flush_rsp_ready_o,
-    input  logic [TAG_W-1:0] flush_rsp_tag_i,
-    input  status_e          flush_rsp_status_i,
+    input  logic                flush_rsp_valid_i,
+    output logic                flush_rsp_ready_o,
+    input  logic    [TAG_W-1:0] flush_rsp_tag_i,
+    input  status_e             flush_rsp_status_i,
 
     // response port
-    output logic                    rsp_valid_o,
-    input  logic                    rsp_ready_i,
-    output rsp_op_e                 rsp_op_o,
-    output logic [       TAG_W-1:0] rsp_tag_o,
-    output logic [LineDataBits-1:0] rsp_data_o,
-    output logic [LineMetaBits-1:0] rsp_meta_o,
-    output logic                    rsp_poison_o,
-    output status_e                 rsp_status_o,
+    output logic                       rsp_valid_o,
+    input  logic                       rsp_ready_i,
+    output rsp_op_e                    rsp_op_o,
+    output logic    [       TAG_W-1:0] rsp_tag_o,
+    output logic    [LineDataBits-1:0] rsp_data_o,
+    output logic    [LineMetaBits-1:0] rsp_meta_o,
+    output logic                       rsp_poison_o,
+    output status_e                    rsp_status_o,
 
     output logic          event_read_hit_o,
     output logic          event_read_error_o,
@@ -141,9 +141,9 @@ module fer_pdc_read
   assign event_read_hit_o = result_valid_i && result_hit_i;
 
   // hit queue, bypassed when empty
-  hit_t [READS-1:0]       hit_queue_q;
-  logic [SlotW-1:0]       hit_read_q;
-  logic [SlotW-1:0]       hit_write_q;
+  hit_t [      READS-1:0] hit_queue_q;
+  logic [      SlotW-1:0] hit_read_q;
+  logic [      SlotW-1:0] hit_write_q;
   logic [QueueCountW-1:0] hit_count_q;
   logic                   hit_new;
   hit_t                   hit_in;
@@ -152,8 +152,8 @@ module fer_pdc_read
   logic                   hit_pop;
   logic                   hit_grant;
   logic                   hit_pending_q;
-  logic [SlotW-1:0]       hit_pending_slot_q;
-  logic [SkidCountW-1:0]  skid_count_q;
+  logic [      SlotW-1:0] hit_pending_slot_q;
+  logic [ SkidCountW-1:0] skid_count_q;
   logic                   hit_room;
 
   assign hit_new = result_valid_i && result_hit_i;
@@ -197,9 +197,9 @@ module fer_pdc_read
   end
 
   // miss queue
-  miss_t [READS-1:0]       miss_queue_q;
-  logic  [SlotW-1:0]       miss_read_q;
-  logic  [SlotW-1:0]       miss_write_q;
+  miss_t [      READS-1:0] miss_queue_q;
+  logic  [      SlotW-1:0] miss_read_q;
+  logic  [      SlotW-1:0] miss_write_q;
   logic  [QueueCountW-1:0] miss_count_q;
   logic                    miss_push;
   miss_t                   miss_in;
@@ -242,13 +242,13 @@ module fer_pdc_read
   end
 
   // media read data, registered
-  id_kind_e         md_kind;
-  logic             md_take;
-  logic             md_valid_q;
-  logic [SlotW-1:0] md_slot_q;
-  line_t            md_line_q;
-  logic             md_error_q;
-  logic [READS-1:0] media_busy_q;
+  id_kind_e             md_kind;
+  logic                 md_take;
+  logic                 md_valid_q;
+  logic     [SlotW-1:0] md_slot_q;
+  line_t                md_line_q;
+  logic                 md_error_q;
+  logic     [READS-1:0] media_busy_q;
 
   assign md_kind = id_kind_e'(md_id_i[IdW-1-:2]);
   assign md_take = md_valid_i && idle_seen_i && md_kind == ID_READ;
@@ -290,8 +290,8 @@ module fer_pdc_read
 
   assign event_read_error_o = md_valid_q && md_error_q;
   assign read_error_o.valid = md_valid_q && md_error_q;
-  assign read_error_o.kind = ERROR_READ;
-  assign read_error_o.addr = MaxAddrW'(addr_q[md_slot_q]);
+  assign read_error_o.kind  = ERROR_READ;
+  assign read_error_o.addr  = MaxAddrW'(addr_q[md_slot_q]);
 
   // Media data has no ready and takes the response ram first. Hit data
   // waits in the skid meanwhile.
@@ -300,7 +300,7 @@ module fer_pdc_read
   logic                      skid_push;
   logic                      skid_pop;
   logic                      store_valid;
-  logic [SlotW-1:0]          store_slot;
+  logic      [    SlotW-1:0] store_slot;
   line_t                     store_line;
   logic                      store_error;
 
@@ -350,13 +350,13 @@ module fer_pdc_read
   end
 
   // response ram and the queue of slots ready to answer
-  logic                   pick_read;
-  logic [SlotW-1:0]       done_head;
-  line_t                  rsp_line;
-  logic [SlotW-1:0]       done_queue_q[READS];
-  logic [SlotW-1:0]       done_read_q;
-  logic [SlotW-1:0]       done_write_q;
-  logic [QueueCountW-1:0] done_count_q;
+  logic                    pick_read;
+  logic  [      SlotW-1:0] done_head;
+  line_t                   rsp_line;
+  logic  [      SlotW-1:0] done_queue_q [READS];
+  logic  [      SlotW-1:0] done_read_q;
+  logic  [      SlotW-1:0] done_write_q;
+  logic  [QueueCountW-1:0] done_count_q;
 
   assign done_head = done_queue_q[done_read_q];
 
@@ -396,16 +396,16 @@ module fer_pdc_read
   end
 
   // response arbitration, round robin between reads and flushes
-  logic             out_free;
-  logic             stage_free;
-  logic             pick_flush;
-  logic             flush_turn_q;
-  logic             stage_valid_q;
-  rsp_op_e          stage_op_q;
-  logic [SlotW-1:0] stage_slot_q;
-  logic [TAG_W-1:0] stage_tag_q;
-  status_e          stage_status_q;
-  logic [SlotW-1:0] rsp_slot_q;
+  logic                out_free;
+  logic                stage_free;
+  logic                pick_flush;
+  logic                flush_turn_q;
+  logic                stage_valid_q;
+  rsp_op_e             stage_op_q;
+  logic    [SlotW-1:0] stage_slot_q;
+  logic    [TAG_W-1:0] stage_tag_q;
+  status_e             stage_status_q;
+  logic    [SlotW-1:0] rsp_slot_q;
 
   assign out_free = !rsp_valid_o || rsp_ready_i;
   assign stage_free = !stage_valid_q || out_free;
@@ -475,11 +475,11 @@ module fer_pdc_read
   end
 
   assign release_valid = rsp_valid_o && rsp_ready_i && rsp_op_o == RSP_READ;
-  assign release_slot = rsp_slot_q;
+  assign release_slot  = rsp_slot_q;
 
   // handshakes, queues and the free list
-  `FER_ASSERT_HOLD(rsp_hold_a, rsp_valid_o, rsp_ready_i,
-                   {rsp_op_o, rsp_tag_o, rsp_data_o, rsp_meta_o, rsp_poison_o, rsp_status_o})
+  `FER_ASSERT_HOLD(rsp_hold_a, rsp_valid_o, rsp_ready_i, {rsp_op_o, rsp_tag_o, rsp_data_o,
+                                                          rsp_meta_o, rsp_poison_o, rsp_status_o})
   `FER_ASSERT_IMPLY(take_free_slot_a, slot_take_i, slot_free_o)
   `FER_ASSERT_IMPLY(no_double_free_a, release_valid, !free_q[release_slot])
   `FER_ASSERT_IMPLY(take_release_distinct_a, slot_take_i && release_valid,

@@ -20,60 +20,60 @@ module tb_pdc_drain;
   always #1.5 clk = ~clk;
 
   // dut ports
-  logic                             mc_valid;
-  logic                             mc_ready;
-  logic                             mc_write;
-  logic [IdW-1:0]                   mc_id;
-  logic [ADDR_W-1:0]                mc_addr;
-  logic [LineDataBits-1:0]          mc_data;
-  logic [LineMetaBits-1:0]          mc_meta;
-  logic                             mc_poison;
-  logic                             ma_valid;
-  logic [IdW-1:0]                   ma_id;
-  logic                             ma_error;
-  logic                             mc_idle;
-  logic                             idle_seen;
-  logic [PtrW-1:0]                  head;
-  logic [PtrW-1:0]                  commit_ptr;
-  logic [PtrW-1:0]                  tail;
-  logic [DEPTH-1:0]                 newer_valid;
-  logic [DEPTH-1:0][IndexW-1:0]     newer_entry;
-  logic                             retire_valid;
-  logic [IndexW-1:0]                retire_entry;
-  logic                             read_valid;
-  logic [IndexW-1:0]                read_entry;
-  logic                             read_ready;
-  line_t                            ram_data;
-  logic [ADDR_W-1:0]                ram_addr;
-  logic [DEPTH-1:0]                 finished;
-  logic [DEPTH-1:0]                 lost;
-  logic                             loss_valid;
-  logic [IndexW-1:0]                loss_entry;
-  logic                             loss_pending;
-  logic                             miss_valid;
-  logic [ADDR_W-1:0]                miss_addr;
-  logic [SlotW-1:0]                 miss_slot;
-  logic                             miss_ready;
-  logic                             miss_mark_valid;
-  logic [PtrW-1:0]                  miss_mark;
-  logic                             record_valid;
-  logic [ADDR_W-1:0]                record_addr;
-  line_t                            record_line;
-  logic                             record_ready;
-  logic                             record_ack;
-  logic                             record_ack_error;
-  logic                             over_capacity;
-  logic                             pf_drain;
-  logic                             pf_halt;
-  logic [7:0]                       pf_retries;
-  logic [CountW-1:0]                drain_high;
-  logic [3:0]                       retry_limit;
-  logic                             drain_priority;
-  logic                             event_write_error;
-  logic                             event_retry;
-  logic                             event_superseded;
-  logic [CountW-1:0]                event_writes_lost;
-  error_report_t                    write_error;
+  logic                                         mc_valid;
+  logic                                         mc_ready;
+  logic                                         mc_write;
+  logic          [         IdW-1:0]             mc_id;
+  logic          [      ADDR_W-1:0]             mc_addr;
+  logic          [LineDataBits-1:0]             mc_data;
+  logic          [LineMetaBits-1:0]             mc_meta;
+  logic                                         mc_poison;
+  logic                                         ma_valid;
+  logic          [         IdW-1:0]             ma_id;
+  logic                                         ma_error;
+  logic                                         mc_idle;
+  logic                                         idle_seen;
+  logic          [        PtrW-1:0]             head;
+  logic          [        PtrW-1:0]             commit_ptr;
+  logic          [        PtrW-1:0]             tail;
+  logic          [       DEPTH-1:0]             newer_valid;
+  logic          [       DEPTH-1:0][IndexW-1:0] newer_entry;
+  logic                                         retire_valid;
+  logic          [      IndexW-1:0]             retire_entry;
+  logic                                         read_valid;
+  logic          [      IndexW-1:0]             read_entry;
+  logic                                         read_ready;
+  line_t                                        ram_data;
+  logic          [      ADDR_W-1:0]             ram_addr;
+  logic          [       DEPTH-1:0]             finished;
+  logic          [       DEPTH-1:0]             lost;
+  logic                                         loss_valid;
+  logic          [      IndexW-1:0]             loss_entry;
+  logic                                         loss_pending;
+  logic                                         miss_valid;
+  logic          [      ADDR_W-1:0]             miss_addr;
+  logic          [       SlotW-1:0]             miss_slot;
+  logic                                         miss_ready;
+  logic                                         miss_mark_valid;
+  logic          [        PtrW-1:0]             miss_mark;
+  logic                                         record_valid;
+  logic          [      ADDR_W-1:0]             record_addr;
+  line_t                                        record_line;
+  logic                                         record_ready;
+  logic                                         record_ack;
+  logic                                         record_ack_error;
+  logic                                         over_capacity;
+  logic                                         pf_drain;
+  logic                                         pf_halt;
+  logic          [             7:0]             pf_retries;
+  logic          [      CountW-1:0]             drain_high;
+  logic          [             3:0]             retry_limit;
+  logic                                         drain_priority;
+  logic                                         event_write_error;
+  logic                                         event_retry;
+  logic                                         event_superseded;
+  logic          [      CountW-1:0]             event_writes_lost;
+  error_report_t                                write_error;
 
   fer_pdc_drain #(
       .DEPTH (DEPTH),
@@ -139,28 +139,28 @@ module tb_pdc_drain;
   );
 
   // knobs of the current phase
-  int unsigned ready_percent;
-  int unsigned grant_percent;
-  int unsigned error_percent;
-  int unsigned ack_latency_max;
-  int unsigned address_pool;
-  logic        checking_alternation;
-  logic        checking_priority;
-  logic        checking_rate;
+  int unsigned              ready_percent;
+  int unsigned              grant_percent;
+  int unsigned              error_percent;
+  int unsigned              ack_latency_max;
+  int unsigned              address_pool;
+  logic                     checking_alternation;
+  logic                     checking_priority;
+  logic                     checking_rate;
 
-  int unsigned errors;
-  int unsigned cycle;
-  logic        mc_idle_seen_tb;
-  logic        pf_halt_seen;
-  int unsigned rate_start_seq;
-  logic        trace = $test$plusargs("trace");
+  int unsigned              errors;
+  int unsigned              cycle;
+  logic                     mc_idle_seen_tb;
+  logic                     pf_halt_seen;
+  int unsigned              rate_start_seq;
+  logic                     trace = $test$plusargs("trace");
 
   // handshakes seen at a rising edge, acted on just after it
-  logic              grant_seen;
-  logic [IndexW-1:0] grant_entry;
-  logic              retire_seen;
-  logic              record_taken;
-  logic              miss_pop;
+  logic                     grant_seen;
+  logic        [IndexW-1:0] grant_entry;
+  logic                     retire_seen;
+  logic                     record_taken;
+  logic                     miss_pop;
 
   task automatic fail(input string text);
     errors++;
@@ -182,12 +182,12 @@ module tb_pdc_drain;
 
 
   // buffer model
-  logic [DEPTH-1:0]              entry_valid;
-  logic [DEPTH-1:0][ADDR_W-1:0]  entry_addr;
-  int unsigned                   entry_seq[DEPTH];
-  int unsigned                   next_seq;
-  int unsigned                   released_seq;
-  logic                          grant_ok;
+  logic        [DEPTH-1:0]             entry_valid;
+  logic        [DEPTH-1:0][ADDR_W-1:0] entry_addr;
+  int unsigned                         entry_seq    [DEPTH];
+  int unsigned                         next_seq;
+  int unsigned                         released_seq;
+  logic                                grant_ok;
 
   function automatic logic [PtrW-1:0] ptr_next(input logic [PtrW-1:0] ptr);
     if (ptr[IndexW-1:0] == IndexW'(DEPTH - 1)) return {~ptr[IndexW], IndexW'(0)};
@@ -205,8 +205,8 @@ module tb_pdc_drain;
 
   function automatic line_t line_of(input int unsigned seq);
     line_t line;
-    line.data = {16{seq}};
-    line.meta = {2{~seq}};
+    line.data   = {16{seq}};
+    line.meta   = {2{~seq}};
     line.poison = seq[3];
     return line;
   endfunction
@@ -230,7 +230,7 @@ module tb_pdc_drain;
 
   task automatic allocate(input logic [ADDR_W-1:0] addr);
     logic [IndexW-1:0] entry;
-    logic [PtrW-1:0] older;
+    logic [  PtrW-1:0] older;
     entry = tail[IndexW-1:0];
     for (older = head; older != tail; older = ptr_next(older)) begin
       if (entry_addr[older[IndexW-1:0]] == addr && !newer_valid[older[IndexW-1:0]]) begin
@@ -250,7 +250,7 @@ module tb_pdc_drain;
     return tail[IndexW-1:0] == head[IndexW-1:0] && tail[IndexW] != head[IndexW];
   endfunction
 
-  assign read_ready = read_valid && grant_ok;
+  assign read_ready   = read_valid && grant_ok;
   assign retire_valid = head != tail && finished[head[IndexW-1:0]];
   assign retire_entry = head[IndexW-1:0];
 
@@ -261,15 +261,15 @@ module tb_pdc_drain;
     logic           error;
   } ack_t;
 
-  ack_t        acks[$];
-  logic        id_busy[logic [IdW-1:0]];
-  int unsigned last_seq_at[logic [ADDR_W-1:0]];
-  int unsigned sends[int unsigned];
-  int unsigned failures[int unsigned];
-  logic        last_ok[int unsigned];
+  ack_t        acks            [$];
+  logic        id_busy         [logic          [   IdW-1:0]];
+  int unsigned last_seq_at     [logic          [ADDR_W-1:0]];
+  int unsigned sends           [int unsigned];
+  int unsigned failures        [int unsigned];
+  logic        last_ok         [int unsigned];
   int unsigned first_sent_cycle[int unsigned];
   int unsigned next_first_seq;
-  logic        dropped[int unsigned];
+  logic        dropped         [int unsigned];
   int unsigned resends;
   int unsigned pf_resends;
   int unsigned error_acks;
@@ -287,9 +287,9 @@ module tb_pdc_drain;
     int unsigned       mark_seq;
   } miss_t;
 
-  miss_t       misses[$];
-  miss_t       picked[$];
-  logic        slot_busy[READS];
+  miss_t       misses       [    $];
+  miss_t       picked       [    $];
+  logic        slot_busy    [READS];
   int unsigned miss_done_due[READS];
   int unsigned misses_sent;
 
@@ -328,16 +328,16 @@ module tb_pdc_drain;
   endtask
 
   // command port checks, sampled at each rising edge
-  logic              mc_valid_q;
-  logic              mc_ready_q;
-  logic [IdW-1:0]    mc_id_q;
-  logic [ADDR_W-1:0] mc_addr_q;
-  logic [LineDataBits-1:0] mc_data_q;
-  logic              last_was_drain;
-  logic              last_was_miss;
-  int unsigned       backlog_q;
-  logic              miss_waited_q;
-  int unsigned       stream_streak;
+  logic                           mc_valid_q;
+  logic                           mc_ready_q;
+  logic        [         IdW-1:0] mc_id_q;
+  logic        [      ADDR_W-1:0] mc_addr_q;
+  logic        [LineDataBits-1:0] mc_data_q;
+  logic                           last_was_drain;
+  logic                           last_was_miss;
+  int unsigned                    backlog_q;
+  logic                           miss_waited_q;
+  int unsigned                    stream_streak;
 
   task automatic command_sent();
     id_kind_e kind;
@@ -350,39 +350,50 @@ module tb_pdc_drain;
     case (kind)
       ID_WRITE: begin
         entry = mc_id[IndexW-1:0];
-        seq = entry_seq[entry];
+        seq   = entry_seq[entry];
         if (!entry_valid[entry]) fail($sformatf("write of entry %0d that is not allocated", entry));
-        if (seq >= released_seq) fail($sformatf("write of unreleased entry %0d (seq %0d)", entry, seq));
-        if (mc_addr != entry_addr[entry]) fail($sformatf("entry %0d sent to a wrong address", entry));
-        if (mc_data != line_of(seq).data || mc_meta != line_of(seq).meta
-            || mc_poison != line_of(seq).poison) begin
+        if (seq >= released_seq)
+          fail($sformatf("write of unreleased entry %0d (seq %0d)", entry, seq));
+        if (mc_addr != entry_addr[entry])
+          fail($sformatf("entry %0d sent to a wrong address", entry));
+        if (mc_data != line_of(
+                seq
+            ).data || mc_meta != line_of(
+                seq
+            ).meta || mc_poison != line_of(
+                seq
+            ).poison) begin
           fail($sformatf("entry %0d sent with wrong data", entry));
         end
         if (last_seq_at.exists(mc_addr) && last_seq_at[mc_addr] > seq) begin
-          fail($sformatf("write seq %0d to %0h after younger seq %0d", seq, mc_addr, last_seq_at[mc_addr]));
+          fail($sformatf(
+               "write seq %0d to %0h after younger seq %0d", seq, mc_addr, last_seq_at[mc_addr]));
         end
         last_seq_at[mc_addr] = seq;
         if (!sends.exists(seq)) begin
           sends[seq] = 0;
           failures[seq] = 0;
           while (dropped.exists(next_first_seq)) next_first_seq++;
-          if (seq != next_first_seq) fail($sformatf("first send of seq %0d, expected %0d", seq, next_first_seq));
+          if (seq != next_first_seq)
+            fail($sformatf("first send of seq %0d, expected %0d", seq, next_first_seq));
           next_first_seq = seq + 1;
           first_sent_cycle[seq] = cycle;
           foreach (misses[index]) begin
             if (seq >= misses[index].mark_seq) begin
-              fail($sformatf("write seq %0d passed the waiting miss of slot %0d", seq, misses[index].slot));
+              fail($sformatf(
+                   "write seq %0d passed the waiting miss of slot %0d", seq, misses[index].slot));
             end
           end
         end else begin
-          if (failures[seq] != sends[seq]) fail($sformatf("seq %0d sent again without a failure", seq));
+          if (failures[seq] != sends[seq])
+            fail($sformatf("seq %0d sent again without a failure", seq));
           resends++;
           if (pf_drain) pf_resends++;
         end
         sends[seq]++;
         if (pf_halt_seen) fail("write issued after the halt");
         acks.push_back('{mc_id, cycle + $urandom_range(1, ack_latency_max),
-                         $urandom_range(0, 99) < error_percent});
+                       $urandom_range(0, 99) < error_percent});
       end
       ID_READ: begin
         if (picked.size() == 0 || picked[0].slot != mc_id[SlotW-1:0]
@@ -399,7 +410,8 @@ module tb_pdc_drain;
         if (!record_expected) fail("record sent without a request");
         record_expected = 1'b0;
         record_sent++;
-        if (mc_addr != record_addr || mc_data != record_line.data) fail("record sent with wrong fields");
+        if (mc_addr != record_addr || mc_data != record_line.data)
+          fail("record sent with wrong fields");
         acks.push_back('{mc_id, cycle + $urandom_range(1, ack_latency_max), 1'b0});
       end
       default: fail("command with a reserved id kind");
@@ -423,24 +435,33 @@ module tb_pdc_drain;
     if (newer_valid[entry] && sends.exists(entry_seq[newer_entry[entry]])) begin
       newer = newer_entry[entry];
       superseded_seen++;
-      if (!finished[newer]) fail($sformatf("superseded entry %0d finished before its successor %0d", entry, newer));
+      if (!finished[newer])
+        fail($sformatf("superseded entry %0d finished before its successor %0d", entry, newer));
       else if (lost[entry] != lost[newer]) begin
-        fail($sformatf("superseded entry %0d lost=%0b, successor %0d lost=%0b", entry, lost[entry], newer, lost[newer]));
+        fail($sformatf(
+             "superseded entry %0d lost=%0b, successor %0d lost=%0b",
+             entry,
+             lost[entry],
+             newer,
+             lost[newer]
+             ));
       end
       return;
     end
-    if (!lost[entry]) fail($sformatf("entry %0d durable without a clean acknowledge or a successor", entry));
+    if (!lost[entry])
+      fail($sformatf("entry %0d durable without a clean acknowledge or a successor", entry));
     if (failures[seq] != 32'(retry_limit) + 1 && !(pf_drain && pf_resends >= 32'(pf_retries))) begin
-      fail($sformatf("entry %0d lost after %0d failures, limit %0d", entry, failures[seq], retry_limit));
+      fail($sformatf(
+           "entry %0d lost after %0d failures, limit %0d", entry, failures[seq], retry_limit));
     end
   endtask
 
-  logic [DEPTH-1:0] finished_q;
-  logic [DEPTH-1:0] lost_q;
-  logic             loss_valid_q;
-  logic [IndexW-1:0] loss_entry_q;
-  logic [ADDR_W-1:0] loss_addr_q;
-  int unsigned      writes_lost_events;
+  logic        [ DEPTH-1:0] finished_q;
+  logic        [ DEPTH-1:0] lost_q;
+  logic                     loss_valid_q;
+  logic        [IndexW-1:0] loss_entry_q;
+  logic        [ADDR_W-1:0] loss_addr_q;
+  int unsigned              writes_lost_events;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -448,35 +469,39 @@ module tb_pdc_drain;
 
       // hold while stalled
       if (mc_valid_q && !mc_ready_q) begin
-        if (!mc_valid || mc_id != mc_id_q || mc_addr != mc_addr_q || mc_data != mc_data_q) fail("command changed while stalled");
+        if (!mc_valid || mc_id != mc_id_q || mc_addr != mc_addr_q || mc_data != mc_data_q)
+          fail("command changed while stalled");
       end
 
       if (trace) begin
-        $display("cycle %0d mc %b/%b id %0h miss %b slot %0d ready %b queue %0d read %b/%b entry %0d",
-                 cycle, mc_valid, mc_ready, mc_id, miss_valid, miss_slot, miss_ready, misses.size(),
-                 read_valid, read_ready, read_entry);
+        $display(
+            "cycle %0d mc %b/%b id %0h miss %b slot %0d ready %b queue %0d read %b/%b entry %0d",
+            cycle, mc_valid, mc_ready, mc_id, miss_valid, miss_slot, miss_ready, misses.size(),
+            read_valid, read_ready, read_entry);
       end
       if (mc_valid && mc_ready) begin
         command_sent();
         if (id_kind_e'(mc_id[IdW-1-:2]) == ID_WRITE) begin
-          if (checking_alternation && last_was_drain && miss_waited_q) fail("two drain commands while a miss waited");
+          if (checking_alternation && last_was_drain && miss_waited_q)
+            fail("two drain commands while a miss waited");
           last_was_drain = 1'b1;
-          last_was_miss = 1'b0;
+          last_was_miss  = 1'b0;
         end else begin
           if (checking_alternation && last_was_miss && backlog_q >= 4 && released_seq - next_first_seq >= 4
               && next_first_seq > rate_start_seq) begin
             fail("two misses while the drain had a backlog");
           end
           last_was_miss = id_kind_e'(mc_id[IdW-1-:2]) == ID_READ;
-          if (checking_priority && distance(head, commit_ptr) > 0 && stream_streak > 0
-              && released_seq - next_first_seq >= 3) begin
+          if (checking_priority && distance(
+                  head, commit_ptr
+              ) > 0 && stream_streak > 0 && released_seq - next_first_seq >= 3) begin
             fail("miss sent ahead of the drain while the drain had priority");
           end
           last_was_drain = 1'b0;
         end
       end else begin
         last_was_drain = 1'b0;
-        last_was_miss = 1'b0;
+        last_was_miss  = 1'b0;
       end
       backlog_q = released_seq - next_first_seq;
       stream_streak = mc_valid && mc_ready && mc_write ? stream_streak + 1 : 0;
@@ -488,9 +513,9 @@ module tb_pdc_drain;
         picked.push_back(misses[0]);
         miss_pop = 1'b1;
       end
-      grant_seen = read_valid && read_ready;
-      grant_entry = read_entry;
-      retire_seen = retire_valid;
+      grant_seen   = read_valid && read_ready;
+      grant_entry  = read_entry;
+      retire_seen  = retire_valid;
       record_taken = record_valid && record_ready;
 
       // acknowledges
@@ -509,7 +534,8 @@ module tb_pdc_drain;
 
       // outcomes
       for (int entry = 0; entry < DEPTH; entry++) begin
-        if (finished[entry] && !finished_q[entry] && entry_valid[entry]) entry_finished(IndexW'(entry));
+        if (finished[entry] && !finished_q[entry] && entry_valid[entry])
+          entry_finished(IndexW'(entry));
         if (lost[entry] && !lost_q[entry]) begin
           lost_total++;
           if (!loss_valid || age_of(loss_entry) > age_of(IndexW'(entry))) begin
@@ -561,8 +587,11 @@ module tb_pdc_drain;
         head = ptr_next(head);
       end
       if ($urandom_range(0, 99) < discard_percent && commit_ptr != tail) begin
-        for (logic [PtrW-1:0] dropped_ptr = commit_ptr; dropped_ptr != tail;
-             dropped_ptr = ptr_next(dropped_ptr)) begin
+        for (
+            logic [PtrW-1:0] dropped_ptr = commit_ptr;
+            dropped_ptr != tail;
+            dropped_ptr = ptr_next(dropped_ptr)
+        ) begin
           entry_valid[dropped_ptr[IndexW-1:0]] = 1'b0;
           dropped[entry_seq[dropped_ptr[IndexW-1:0]]] = 1'b1;
         end
@@ -573,7 +602,7 @@ module tb_pdc_drain;
           allocate(ADDR_W'(32'h200 + $urandom_range(0, address_pool - 1)));
         end
         if ($urandom_range(0, 99) < commit_percent) begin
-          commit_ptr = tail;
+          commit_ptr   = tail;
           released_seq = next_seq;
         end
       end
@@ -624,13 +653,20 @@ module tb_pdc_drain;
       waited++;
     end
     #0.2;
-    if (waited >= limit) fail($sformatf("buffer did not drain: head %0h tail %0h misses %0d acks %0d",
-                                         head, tail, misses.size(), acks.size()));
+    if (waited >= limit)
+      fail($sformatf(
+           "buffer did not drain: head %0h tail %0h misses %0d acks %0d",
+           head,
+           tail,
+           misses.size(),
+           acks.size()
+           ));
     wait_cycles(4);
   endtask
 
-  task automatic set_traffic(input int unsigned ready, input int unsigned grant, input int unsigned error,
-                             input int unsigned pool, input int unsigned write, input int unsigned commit,
+  task automatic set_traffic(input int unsigned ready, input int unsigned grant,
+                             input int unsigned error, input int unsigned pool,
+                             input int unsigned write, input int unsigned commit,
                              input int unsigned miss);
     ready_percent = ready;
     grant_percent = grant;
@@ -747,7 +783,7 @@ module tb_pdc_drain;
     wait_cycles(2);
     rate_start_seq = next_first_seq;
     commit_percent = 100;
-    checking_rate = 1'b1;
+    checking_rate  = 1'b1;
     wait_cycles(DEPTH);
     checking_rate = 1'b0;
     quiesce(4000);
@@ -795,7 +831,7 @@ module tb_pdc_drain;
       discard_percent = 100;
       wait_cycles(1);
       discard_percent = 0;
-      commit_percent = 100;
+      commit_percent  = 100;
       wait_cycles($urandom_range(1, 6));
       add_miss();
       wait_cycles($urandom_range(0, 4));
@@ -845,7 +881,7 @@ module tb_pdc_drain;
     // retries capped in all during a power failure
     $display("phase: power failure");
     retry_limit = 4'd3;
-    pf_retries = 8'($urandom_range(1, 6));
+    pf_retries  = 8'($urandom_range(1, 6));
     set_traffic(100, 100, 0, 3, 100, 0, 0);
     wait_cycles(DEPTH / 2);
     writes_on = 1'b0;
@@ -859,7 +895,8 @@ module tb_pdc_drain;
       drained++;
     end
     #0.2;
-    if (pf_resends > 32'(pf_retries)) fail($sformatf("%0d retries in a power failure, cap %0d", pf_resends, pf_retries));
+    if (pf_resends > 32'(pf_retries))
+      fail($sformatf("%0d retries in a power failure, cap %0d", pf_resends, pf_retries));
     error_percent = 0;
     quiesce(8000);
 
@@ -880,11 +917,14 @@ module tb_pdc_drain;
 
     if (resends != 0 && event_count_retry == 0) fail("retries not counted");
     if (event_count_write_error != error_acks) begin
-      fail($sformatf("%0d error acknowledges counted, %0d given", event_count_write_error, error_acks));
+      fail($sformatf(
+           "%0d error acknowledges counted, %0d given", event_count_write_error, error_acks));
     end
-    if (writes_lost_events != lost_total) fail($sformatf("%0d losses counted, %0d seen", writes_lost_events, lost_total));
-    $display("sent %0d lines, %0d retries, %0d error acknowledges, %0d superseded, %0d lost, %0d misses",
-             next_first_seq, resends, error_acks, superseded_seen, lost_total, misses_sent);
+    if (writes_lost_events != lost_total)
+      fail($sformatf("%0d losses counted, %0d seen", writes_lost_events, lost_total));
+    $display(
+        "sent %0d lines, %0d retries, %0d error acknowledges, %0d superseded, %0d lost, %0d misses",
+        next_first_seq, resends, error_acks, superseded_seen, lost_total, misses_sent);
     if (next_first_seq < 1000 || error_acks == 0 || superseded_seen == 0 || lost_total == 0 || resends == 0) begin
       fail("the run did not reach every outcome");
     end

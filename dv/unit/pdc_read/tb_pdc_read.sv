@@ -20,47 +20,47 @@ module tb_pdc_read;
   initial clk = 1'b0;
   always #1.5 clk = ~clk;
 
-  logic                    slot_free;
-  logic [SlotW-1:0]        slot_index;
-  logic                    slot_take;
-  logic                    result_valid;
-  logic                    result_hit;
-  logic [IndexW-1:0]       result_entry;
-  logic [ADDR_W-1:0]       result_addr;
-  logic [TAG_W-1:0]        result_tag;
-  logic [SlotW-1:0]        result_slot;
-  logic [PtrW-1:0]         result_mark;
-  logic                    hit_read_valid;
-  logic [IndexW-1:0]       hit_read_entry;
-  logic                    hit_read_ready;
-  line_t                   ram_data;
-  logic                    miss_valid;
-  logic [ADDR_W-1:0]       miss_addr;
-  logic [SlotW-1:0]        miss_slot;
-  logic                    miss_ready;
-  logic                    miss_mark_valid;
-  logic [PtrW-1:0]         miss_mark;
-  logic                    md_valid;
-  logic [IdW-1:0]          md_id;
-  logic [LineDataBits-1:0] md_data;
-  logic [LineMetaBits-1:0] md_meta;
-  logic                    md_poison;
-  logic                    md_error;
-  logic                    flush_rsp_valid;
-  logic                    flush_rsp_ready;
-  logic [TAG_W-1:0]        flush_rsp_tag;
-  status_e                 flush_rsp_status;
-  logic                    rsp_valid;
-  logic                    rsp_ready;
-  rsp_op_e                 rsp_op;
-  logic [TAG_W-1:0]        rsp_tag;
-  logic [LineDataBits-1:0] rsp_data;
-  logic [LineMetaBits-1:0] rsp_meta;
-  logic                    rsp_poison;
-  status_e                 rsp_status;
-  logic                    event_read_hit;
-  logic                    event_read_error;
-  error_report_t           read_error;
+  logic                             slot_free;
+  logic          [       SlotW-1:0] slot_index;
+  logic                             slot_take;
+  logic                             result_valid;
+  logic                             result_hit;
+  logic          [      IndexW-1:0] result_entry;
+  logic          [      ADDR_W-1:0] result_addr;
+  logic          [       TAG_W-1:0] result_tag;
+  logic          [       SlotW-1:0] result_slot;
+  logic          [        PtrW-1:0] result_mark;
+  logic                             hit_read_valid;
+  logic          [      IndexW-1:0] hit_read_entry;
+  logic                             hit_read_ready;
+  line_t                            ram_data;
+  logic                             miss_valid;
+  logic          [      ADDR_W-1:0] miss_addr;
+  logic          [       SlotW-1:0] miss_slot;
+  logic                             miss_ready;
+  logic                             miss_mark_valid;
+  logic          [        PtrW-1:0] miss_mark;
+  logic                             md_valid;
+  logic          [         IdW-1:0] md_id;
+  logic          [LineDataBits-1:0] md_data;
+  logic          [LineMetaBits-1:0] md_meta;
+  logic                             md_poison;
+  logic                             md_error;
+  logic                             flush_rsp_valid;
+  logic                             flush_rsp_ready;
+  logic          [       TAG_W-1:0] flush_rsp_tag;
+  status_e                          flush_rsp_status;
+  logic                             rsp_valid;
+  logic                             rsp_ready;
+  rsp_op_e                          rsp_op;
+  logic          [       TAG_W-1:0] rsp_tag;
+  logic          [LineDataBits-1:0] rsp_data;
+  logic          [LineMetaBits-1:0] rsp_meta;
+  logic                             rsp_poison;
+  status_e                          rsp_status;
+  logic                             event_read_hit;
+  logic                             event_read_error;
+  error_report_t                    read_error;
 
   fer_pdc_read #(
       .DEPTH (DEPTH),
@@ -124,8 +124,8 @@ module tb_pdc_read;
 
   function automatic line_t line_of(input int unsigned key);
     line_t line;
-    line.data = {16{key}};
-    line.meta = {2{~key}};
+    line.data   = {16{key}};
+    line.meta   = {2{~key}};
     line.poison = key[2];
     return line;
   endfunction
@@ -137,7 +137,7 @@ module tb_pdc_read;
     status_e     status;
   } expect_t;
 
-  expect_t     expected[int unsigned];
+  expect_t     expected     [int unsigned];
   int unsigned next_tag;
   int unsigned responses;
   int unsigned flushes_sent;
@@ -161,23 +161,23 @@ module tb_pdc_read;
     int unsigned      due;
   } media_t;
 
-  media_t      media[$];
-  logic [SlotW-1:0] miss_tag_slot[int unsigned];
-  int unsigned slot_key[READS];
-  logic        slot_error[READS];
+  media_t                   media           [    $];
+  logic        [ SlotW-1:0] miss_tag_slot   [int unsigned];
+  int unsigned              slot_key        [READS];
+  logic                     slot_error      [READS];
 
-  int unsigned request_percent;
-  int unsigned ready_percent;
-  int unsigned grant_percent;
-  logic        grant_ok;
-  logic        hit_seen;
-  logic [IndexW-1:0] hit_entry_seen;
-  logic        miss_seen;
-  logic [SlotW-1:0] miss_slot_seen;
-  logic        rsp_seen;
-  logic        flush_seen;
-  logic        take_seen;
-  logic [SlotW-1:0] take_slot;
+  int unsigned              request_percent;
+  int unsigned              ready_percent;
+  int unsigned              grant_percent;
+  logic                     grant_ok;
+  logic                     hit_seen;
+  logic        [IndexW-1:0] hit_entry_seen;
+  logic                     miss_seen;
+  logic        [ SlotW-1:0] miss_slot_seen;
+  logic                     rsp_seen;
+  logic                     flush_seen;
+  logic                     take_seen;
+  logic        [ SlotW-1:0] take_slot;
 
   assign hit_read_ready = hit_read_valid && grant_ok;
   assign result_valid = stage2.valid;
@@ -202,16 +202,23 @@ module tb_pdc_read;
       take_slot = slot_index;
       if (rsp_seen) begin
         responses++;
-        if (!expected.exists(rsp_tag)) fail($sformatf("response for tag %0d not outstanding", rsp_tag));
+        if (!expected.exists(rsp_tag))
+          fail($sformatf("response for tag %0d not outstanding", rsp_tag));
         else begin
           if (expected[rsp_tag].flush != (rsp_op == RSP_FLUSH)) fail("response with the wrong op");
-          if (rsp_status != expected[rsp_tag].status) fail($sformatf("tag %0d status %0d", rsp_tag, rsp_status));
-          if (rsp_op == RSP_READ && (rsp_data != line_of(expected[rsp_tag].key).data
-              || rsp_meta != line_of(expected[rsp_tag].key).meta
-              || rsp_poison != line_of(expected[rsp_tag].key).poison)) begin
+          if (rsp_status != expected[rsp_tag].status)
+            fail($sformatf("tag %0d status %0d", rsp_tag, rsp_status));
+          if (rsp_op == RSP_READ && (rsp_data != line_of(
+                  expected[rsp_tag].key
+              ).data || rsp_meta != line_of(
+                  expected[rsp_tag].key
+              ).meta || rsp_poison != line_of(
+                  expected[rsp_tag].key
+              ).poison)) begin
             fail($sformatf("tag %0d returned wrong data", rsp_tag));
           end
-          if (rsp_op == RSP_FLUSH && (rsp_data != '0 || rsp_meta != '0)) fail("flush response with data");
+          if (rsp_op == RSP_FLUSH && (rsp_data != '0 || rsp_meta != '0))
+            fail("flush response with data");
           expected.delete(rsp_tag);
         end
       end
@@ -226,8 +233,13 @@ module tb_pdc_read;
       stage2 = stage1;
       stage1.valid = 1'b0;
       if (take_seen) begin
-        stage1 = '{1'b1, $urandom_range(0, 1), IndexW'($urandom_range(0, DEPTH - 1)), take_slot,
-                   TAG_W'(next_tag)};
+        stage1 = '{
+            1'b1,
+            $urandom_range(0, 1),
+            IndexW'($urandom_range(0, DEPTH - 1)),
+            take_slot,
+            TAG_W'(next_tag)
+        };
         expected[next_tag] = '{1'b0, 0, STATUS_OK};
         if (stage1.hit) expected[next_tag].key = 32'h1000 + stage1.entry;
         next_tag = (next_tag + 1) % (1 << TAG_W);
@@ -265,7 +277,7 @@ module tb_pdc_read;
       end
       slot_take = slot_free && requests < Requests && $urandom_range(0, 99) < request_percent;
       rsp_ready = $urandom_range(0, 99) < ready_percent;
-      grant_ok = $urandom_range(0, 99) < grant_percent;
+      grant_ok  = $urandom_range(0, 99) < grant_percent;
     end
   end
 
