@@ -36,7 +36,6 @@ module fer_pdc_drain
     // buffer state
     input logic [  PtrW-1:0]             head_i,
     input logic [  PtrW-1:0]             commit_ptr_i,
-    input logic [  PtrW-1:0]             tail_i,
     input logic [ DEPTH-1:0]             newer_valid_i,
     input logic [ DEPTH-1:0][IndexW-1:0] newer_entry_i,
     input logic                          retire_valid_i,
@@ -91,9 +90,6 @@ module fer_pdc_drain
   localparam int unsigned RetryW = 4;
   localparam int unsigned SkidDepth = 2;
   localparam int unsigned SkidCountW = 2;
-  // cycles without a waiting miss before a discard's clamp is let go
-  localparam int unsigned ClampQuiet = 4;
-  localparam int unsigned QuietW = 3;
 
   typedef struct packed {
     logic [IndexW-1:0] entry;
@@ -279,8 +275,6 @@ module fer_pdc_drain
   logic [    IndexW-1:0] read_entry_q;
   logic [SkidCountW-1:0] skid_count_q;
   logic                  blocked;
-  logic                  clamp_valid_q;
-  logic [      PtrW-1:0] clamp_q;
   logic                  issue_open;
   logic                  room;
   logic                  read_grant;
@@ -290,7 +284,7 @@ module fer_pdc_drain
   assign blocked = ack_failed || |error_wait_q || decide_valid_q || retry_valid_q;
   assign issue_open = issue_q != commit_ptr_i
       && !(miss_mark_valid_i && issue_q == miss_mark_i)
-      && !(clamp_valid_q && issue_q == clamp_q) && !blocked;
+      && !blocked;
   assign room = skid_count_q == '0 || (skid_count_q == SkidCountW'(1) && !read_pending_q);
 
   assign drain_read_valid_o = idle_seen_q && !pf_halt_i && room && (retry_valid_q || issue_open);
@@ -329,43 +323,6 @@ module fer_pdc_drain
     end else if (decide_fire && decide == DECIDE_RETRY && pf_drain_i
                  && pf_retries_used_q != '1) begin
       pf_retries_used_q <= pf_retries_used_q + 8'd1;
-    end
-  end
-
-  // A discard or a power-fail drop moves tail back below the marks of misses
-  // that were accepted before it, and writes accepted later would take those
-  // places. The drain holds at the new tail until no miss has waited for a
-  // few cycles, which also covers a miss still in its lookup.
-  logic [  PtrW-1:0] tail_q;
-  logic              tail_back;
-  logic [QuietW-1:0] quiet_q;
-
-  assign tail_back = tail_i != tail_q && tail_i != ptr_next(tail_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_q        <= '0;
-      clamp_valid_q <= 1'b0;
-      clamp_q       <= '0;
-      quiet_q       <= '0;
-    end else begin
-      tail_q <= tail_i;
-      if (tail_back) begin
-        quiet_q <= '0;
-        if (!clamp_valid_q) begin
-          clamp_valid_q <= 1'b1;
-          clamp_q       <= tail_i;
-        end
-      end else if (clamp_valid_q) begin
-        if (miss_mark_valid_i) begin
-          quiet_q <= '0;
-        end else if (32'(quiet_q) == ClampQuiet - 1) begin
-          clamp_valid_q <= 1'b0;
-          quiet_q       <= '0;
-        end else begin
-          quiet_q <= quiet_q + QuietW'(1);
-        end
-      end
     end
   end
 

@@ -30,6 +30,10 @@ module fer_pdc_read
     input logic [ SlotW-1:0] result_slot_i,
     input logic [  PtrW-1:0] result_mark_i,
 
+    // buffer pointers, for marks left beyond a discard
+    input logic [PtrW-1:0] head_i,
+    input logic [PtrW-1:0] tail_i,
+
     // hit data from the buffer ram
     output logic               hit_read_valid_o,
     output logic  [IndexW-1:0] hit_read_entry_o,
@@ -92,6 +96,16 @@ module fer_pdc_read
     logic [SlotW-1:0] slot;
     line_t            line;
   } hit_line_t;
+
+  // entries from head to a pointer
+  function automatic logic [PtrW-1:0] age(input logic [PtrW-1:0] pointer);
+    logic [PtrW-1:0] distance;
+    distance = {1'b0, pointer[IndexW-1:0]} - {1'b0, head_i[IndexW-1:0]};
+    if (pointer[IndexW] != head_i[IndexW]) begin
+      distance = distance + PtrW'(DEPTH);
+    end
+    return distance;
+  endfunction
 
   function automatic logic [SlotW-1:0] slot_next(input logic [SlotW-1:0] slot);
     return slot == SlotW'(READS - 1) ? '0 : slot + SlotW'(1);
@@ -205,9 +219,32 @@ module fer_pdc_read
   miss_t                   miss_in;
   miss_t                   miss_head;
 
+  // A discard or a power-fail drop moves tail back, and writes accepted after
+  // it take the places beyond. Every mark taken before it, in the queue or
+  // in the lookup result of this cycle, is pulled back to the new tail.
+  logic [PtrW-1:0] tail_q;
+  logic            tail_back;
+  logic [PtrW-1:0] tail_next;
+
+  assign tail_next = (tail_q[IndexW-1:0] == IndexW'(DEPTH - 1))
+      ? {!tail_q[IndexW], IndexW'(0)} : tail_q + PtrW'(1);
+  assign tail_back = tail_i != tail_q && tail_i != tail_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+    end else begin
+      tail_q <= tail_i;
+    end
+  end
+
+  function automatic logic [PtrW-1:0] pulled_back(input logic [PtrW-1:0] mark);
+    return (tail_back && age(mark) > age(tail_i)) ? tail_i : mark;
+  endfunction
+
   assign miss_push = result_valid_i && !result_hit_i;
   assign miss_in.slot = result_slot_i;
-  assign miss_in.mark = result_mark_i;
+  assign miss_in.mark = pulled_back(result_mark_i);
   assign miss_head = miss_queue_q[miss_read_q];
 
   assign miss_valid_o = miss_count_q != '0;
@@ -217,7 +254,7 @@ module fer_pdc_read
   // A miss marks the drain from its lookup result on, a cycle before it is
   // queued, because a write released just after the read can be issued then.
   assign miss_mark_valid_o = miss_count_q != '0 || miss_push;
-  assign miss_mark_o = miss_count_q != '0 ? miss_head.mark : result_mark_i;
+  assign miss_mark_o = miss_count_q != '0 ? pulled_back(miss_head.mark) : miss_in.mark;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,8 +273,12 @@ module fer_pdc_read
   end
 
   always_ff @(posedge clk_i) begin
-    if (miss_push) begin
-      miss_queue_q[miss_write_q] <= miss_in;
+    for (int index = 0; index < READS; index++) begin
+      if (miss_push && miss_write_q == SlotW'(index)) begin
+        miss_queue_q[index] <= miss_in;
+      end else if (tail_back) begin
+        miss_queue_q[index].mark <= pulled_back(miss_queue_q[index].mark);
+      end
     end
   end
 

@@ -97,7 +97,6 @@ module tb_pdc_drain;
       .idle_seen_o        (idle_seen),
       .head_i             (head),
       .commit_ptr_i       (commit_ptr),
-      .tail_i             (tail),
       .newer_valid_i      (newer_valid),
       .newer_entry_i      (newer_entry),
       .retire_valid_i     (retire_valid),
@@ -192,6 +191,13 @@ module tb_pdc_drain;
   function automatic logic [PtrW-1:0] ptr_next(input logic [PtrW-1:0] ptr);
     if (ptr[IndexW-1:0] == IndexW'(DEPTH - 1)) return {~ptr[IndexW], IndexW'(0)};
     return ptr + PtrW'(1);
+  endfunction
+
+  function automatic int unsigned ptr_age(logic [PtrW-1:0] pointer);
+    int unsigned distance;
+    distance = int'(pointer[IndexW-1:0]) - int'(head[IndexW-1:0]);
+    if (pointer[IndexW] != head[IndexW]) distance = distance + DEPTH;
+    return distance % (2 * DEPTH);
   endfunction
 
   function automatic int unsigned distance(input logic [PtrW-1:0] from, input logic [PtrW-1:0] to);
@@ -595,8 +601,13 @@ module tb_pdc_drain;
           entry_valid[dropped_ptr[IndexW-1:0]] = 1'b0;
           dropped[entry_seq[dropped_ptr[IndexW-1:0]]] = 1'b1;
         end
+        // the read unit pulls every waiting mark beyond the new tail back to it
+        foreach (misses[index]) begin
+          if (ptr_age(misses[index].mark) > ptr_age(commit_ptr)) misses[index].mark = commit_ptr;
+        end
         tail = commit_ptr;
         relink();
+        present_miss();
       end else begin
         if (writes_on && $urandom_range(0, 99) < write_percent && !buffer_full()) begin
           allocate(ADDR_W'(32'h200 + $urandom_range(0, address_pool - 1)));
