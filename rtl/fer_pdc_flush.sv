@@ -36,4 +36,256 @@ module fer_pdc_flush
     output logic [FlushCountW-1:0] event_flushes_failed_o
 );
 
+  localparam int unsigned SlotIndexW = FLUSHES > 1 ? $clog2(FLUSHES) : 1;
+  localparam int unsigned SlotPtrW = SlotIndexW + 1;
+  localparam int unsigned SlotCountW = $clog2(FLUSHES + 1);
+  // signed distance between two buffer pointers, -2*DEPTH to 2*DEPTH
+  localparam int unsigned DistW = PtrW + 2;
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [SlotIndexW-1:0] slot_index_t;
+  typedef logic [SlotPtrW-1:0] slot_ptr_t;
+  typedef logic signed [DistW-1:0] dist_t;
+
+  function automatic slot_ptr_t slot_next(slot_ptr_t ptr);
+    if (ptr[SlotIndexW-1:0] == slot_index_t'(FLUSHES - 1)) begin
+      return {~ptr[SlotPtrW-1], slot_index_t'(0)};
+    end
+    return ptr + slot_ptr_t'(1);
+  endfunction
+
+  // Entries from base to ptr. A pointer up to DEPTH behind its base comes out
+  // negative, which a flush barrier passed by head can be while a loss holds
+  // its completion back.
+  function automatic dist_t distance(ptr_t ptr, ptr_t base);
+    dist_t ptr_pos;
+    dist_t base_pos;
+    dist_t raw;
+    ptr_pos  = dist_t'(ptr[IndexW-1:0]) + (ptr[PtrW-1] ? dist_t'(DEPTH) : dist_t'(0));
+    base_pos = dist_t'(base[IndexW-1:0]) + (base[PtrW-1] ? dist_t'(DEPTH) : dist_t'(0));
+    raw = ptr_pos - base_pos;
+    if (raw < 0) begin
+      raw = raw + dist_t'(2 * DEPTH);
+    end
+    if (raw > dist_t'(DEPTH)) begin
+      raw = raw - dist_t'(2 * DEPTH);
+    end
+    return raw;
+  endfunction
+
+  logic active_q;
+
+  // queue
+  slot_ptr_t                      first_q;
+  slot_ptr_t                      first_d;
+  slot_ptr_t                      last_q;
+  slot_ptr_t                      last_d;
+  logic      [SlotCountW-1:0]     count;
+  logic      [   FLUSHES-1:0]     valid_q;
+  logic      [   FLUSHES-1:0]     valid_d;
+  logic      [   FLUSHES-1:0]     done_q;
+  logic      [   FLUSHES-1:0]     done_d;
+  logic      [   FLUSHES-1:0]     failed_q;
+  logic      [   FLUSHES-1:0]     failed_d;
+  logic      [   FLUSHES-1:0]     sent_q;
+  logic      [   FLUSHES-1:0]     sent_d;
+  logic      [   FLUSHES-1:0][TAG_W-1:0] tag_q;
+  ptr_t      [   FLUSHES-1:0]     barrier_q;
+  logic                           push;
+  slot_index_t                    push_slot;
+  logic                           pop;
+
+  // completion rules
+  ptr_t                           loss_base_q;
+  dist_t                          commit_distance;
+  dist_t                          loss_distance;
+  logic      [   FLUSHES-1:0]     complete_ok;
+  logic      [   FLUSHES-1:0]     complete_failed;
+  logic                           push_failed;
+  logic                           settle;
+
+  // response offer
+  logic      [   FLUSHES-1:0]     ready_mask;
+  logic                           pick_valid;
+  slot_index_t                    pick_slot;
+  logic                           locked_q;
+  slot_index_t                    locked_slot_q;
+  logic                           offer_valid;
+  slot_index_t                    offer_slot;
+  logic                           offer_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // queue space
+  always_comb begin
+    if (first_q[SlotPtrW-1] == last_q[SlotPtrW-1]) begin
+      count = SlotCountW'(last_q[SlotIndexW-1:0]) - SlotCountW'(first_q[SlotIndexW-1:0]);
+    end else begin
+      count = SlotCountW'(FLUSHES) - SlotCountW'(first_q[SlotIndexW-1:0]) +
+          SlotCountW'(last_q[SlotIndexW-1:0]);
+    end
+  end
+
+  assign flush_free_o = active_q && count < SlotCountW'(FLUSHES);
+  assign push = flush_push_i;
+  assign push_slot = last_q[SlotIndexW-1:0];
+  assign pop = valid_q[first_q[SlotIndexW-1:0]] && sent_q[first_q[SlotIndexW-1:0]];
+
+  // A lost entry may retire before its loss is reported, so losses are
+  // placed against the head seen before the loss began.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_base_q <= '0;
+    end else if (!loss_pending_i && !loss_valid_i) begin
+      loss_base_q <= head_i;
+    end
+  end
+
+  assign commit_distance = distance(commit_ptr_i, head_i);
+
+  always_comb begin
+    logic [IndexW:0] loss_index;
+    logic [IndexW:0] base_index;
+    loss_index = (IndexW + 1)'(loss_entry_i);
+    base_index = (IndexW + 1)'(loss_base_q[IndexW-1:0]);
+    if (loss_index >= base_index) begin
+      loss_distance = dist_t'(loss_index) - dist_t'(base_index);
+    end else begin
+      loss_distance = dist_t'(DEPTH) - dist_t'(base_index) + dist_t'(loss_index);
+    end
+  end
+
+  // no completion is decided while a loss or a drop may still fail it
+  assign settle = !loss_pending_i && !loss_valid_i && !drop_valid_i;
+
+  always_comb begin
+    for (int slot = 0; slot < FLUSHES; slot++) begin
+      dist_t barrier_distance;
+      logic  waiting;
+      barrier_distance = distance(barrier_q[slot], head_i);
+      waiting = valid_q[slot] && !done_q[slot];
+      complete_failed[slot] = waiting &&
+          ((drop_valid_i && barrier_distance > commit_distance) ||
+           (loss_valid_i && distance(barrier_q[slot], loss_base_q) > loss_distance));
+      complete_ok[slot] = waiting && settle &&
+          ((protected_i && barrier_distance <= commit_distance) || barrier_distance <= 0);
+    end
+  end
+
+  // the barrier of a flush taken now lies past every entry in the buffer
+  assign push_failed = push &&
+      ((drop_valid_i && flush_barrier_i != commit_ptr_i) || loss_valid_i);
+
+  // response offer, oldest completion first, held until taken
+  always_comb begin
+    slot_index_t slot;
+    ready_mask = valid_q & done_q & ~sent_q;
+    pick_valid = 1'b0;
+    pick_slot  = '0;
+    slot       = first_q[SlotIndexW-1:0];
+    for (int step = 0; step < FLUSHES; step++) begin
+      if (!pick_valid && ready_mask[slot]) begin
+        pick_valid = 1'b1;
+        pick_slot  = slot;
+      end
+      slot = slot == slot_index_t'(FLUSHES - 1) ? '0 : slot + slot_index_t'(1);
+    end
+  end
+
+  assign offer_valid = locked_q || pick_valid;
+  assign offer_slot = locked_q ? locked_slot_q : pick_slot;
+  assign offer_take = offer_valid && flush_rsp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q      <= 1'b0;
+      locked_slot_q <= '0;
+    end else begin
+      locked_q      <= offer_valid && !flush_rsp_ready_i;
+      locked_slot_q <= offer_slot;
+    end
+  end
+
+  assign flush_rsp_valid_o  = offer_valid;
+  assign flush_rsp_tag_o    = tag_q[offer_slot];
+  assign flush_rsp_status_o = failed_q[offer_slot] ? STATUS_FAILED : STATUS_OK;
+
+  // entry state
+  always_comb begin
+    valid_d  = valid_q;
+    done_d   = done_q | complete_ok | complete_failed;
+    failed_d = failed_q | complete_failed;
+    sent_d   = sent_q;
+    if (offer_take) begin
+      sent_d[offer_slot] = 1'b1;
+    end
+    if (pop) begin
+      valid_d[first_q[SlotIndexW-1:0]] = 1'b0;
+    end
+    if (push) begin
+      valid_d[push_slot]  = 1'b1;
+      done_d[push_slot]   = push_failed;
+      failed_d[push_slot] = push_failed;
+      sent_d[push_slot]   = 1'b0;
+    end
+  end
+
+  always_comb begin
+    first_d = pop ? slot_next(first_q) : first_q;
+    last_d  = push ? slot_next(last_q) : last_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q  <= '0;
+      last_q   <= '0;
+      valid_q  <= '0;
+      done_q   <= '0;
+      failed_q <= '0;
+      sent_q   <= '0;
+    end else begin
+      first_q  <= first_d;
+      last_q   <= last_d;
+      valid_q  <= valid_d;
+      done_q   <= done_d;
+      failed_q <= failed_d;
+      sent_q   <= sent_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      tag_q[push_slot]     <= flush_tag_i;
+      barrier_q[push_slot] <= flush_barrier_i;
+    end
+  end
+
+  // failures counted in this cycle
+  always_comb begin
+    event_flushes_failed_o = FlushCountW'(push_failed);
+    for (int slot = 0; slot < FLUSHES; slot++) begin
+      event_flushes_failed_o += FlushCountW'(complete_failed[slot]);
+    end
+  end
+
+  `FER_ASSERT_IMPLY(push_into_free_a, flush_push_i, flush_free_o)
+  `FER_ASSERT(count_within_queue_a, count <= SlotCountW'(FLUSHES))
+  `FER_ASSERT_IMPLY(push_into_empty_slot_a, flush_push_i, !valid_q[push_slot])
+  `FER_ASSERT(flags_on_valid_a, ((done_q | failed_q | sent_q) & ~valid_q) == '0)
+  `FER_ASSERT(sent_only_done_a, (sent_q & ~done_q) == '0)
+  `FER_ASSERT(failed_is_done_a, (failed_q & ~done_q) == '0)
+  `FER_ASSERT(one_outcome_a, (complete_ok & complete_failed) == '0)
+  `FER_ASSERT_IMPLY(offer_is_ready_a, offer_valid, ready_mask[offer_slot])
+  `FER_ASSERT_HOLD(response_hold_a, flush_rsp_valid_o, flush_rsp_ready_i,
+                   {flush_rsp_tag_o, flush_rsp_status_o})
+  `FER_ASSERT_IMPLY(no_ok_during_loss_a, loss_pending_i || loss_valid_i || drop_valid_i,
+                    complete_ok == '0)
+  `FER_ASSERT_KNOWN(control_known_a, {flush_free_o, flush_rsp_valid_o})
+
 endmodule

@@ -16,3 +16,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 
 // Containment needs only the type of each flit sent.
 lint_off -rule UNUSEDSIGNAL -file "*/fer_contain.sv" -match "*tx_flit_hdr_i*"
+
+// The intake takes the block's whole parameter set, like its neighbours, but
+// the flush queue reports its own space.
+lint_off -rule UNUSEDPARAM -file "*/fer_pdc_intake.sv" -match "*FLUSHES*"
