@@ -471,6 +471,12 @@ module fer_pdc_buffer
   logic   scan_released_twice;
   logic   scan_valid_wrong;
   logic   scan_released_wrong;
+  logic   [DEPTH-1:0] link_wrong;
+  logic   [DEPTH-1:0] lookup_entry_mask;
+
+  // a write between accept and lookup has neither flag nor link yet
+  assign link_wrong = valid_q & ~(newer_valid_q ^ youngest_q);
+  assign lookup_entry_mask = lookup_write ? DEPTH'(1) << lookup_entry_i : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,7 +517,7 @@ module fer_pdc_buffer
   // flags only on live entries, and a link exactly where a newer write exists
   `FER_ASSERT(flags_on_valid_a, ((youngest_q | youngest_released_q | released_q) & ~valid_q) == '0)
   `FER_ASSERT(released_flag_on_released_a, (youngest_released_q & ~released_q) == '0)
-  `FER_ASSERT(newer_link_not_youngest_a, (valid_q & (newer_valid_q ^ ~youngest_q)) == '0)
+  `FER_ASSERT(newer_link_not_youngest_a, (link_wrong & ~lookup_entry_mask) == '0)
 
   // allocation
   `FER_ASSERT_IMPLY(alloc_into_free_a, alloc_i, entry_free_o)

@@ -1,0 +1,1 @@
+tb_pdc_buffer.sv
