@@ -3,7 +3,6 @@ package fer_pdc_pkg;
   // line geometry
   localparam int unsigned LineDataBits = 512;
   localparam int unsigned LineMetaBits = 64;
-  localparam int unsigned LineBytes = LineDataBits / 8;
   localparam int unsigned MaxAddrW = 40;
 
   // registers
@@ -109,7 +108,7 @@ package fer_pdc_pkg;
     logic                   retry;
     logic                   superseded;
     logic [CountW-1:0]      writes_lost;
-    logic                   pf_drained;
+    logic [CountW-1:0]      pf_drained;
     logic [CountW-1:0]      pf_dropped;
   } events_t;
 
