@@ -1,0 +1,869 @@
+module fer_pdc_ref_model
+  import fer_pdc_tb_pkg::*;
+#(
+    parameter int DEPTH = 128,
+    parameter int ADDR_W = 34,
+    parameter int TAG_W = 10,
+    parameter int ID_W = 9,
+    parameter int MaxErrors = 20,
+    // cycles around a change of AUTO_COMMIT in which a write may be released either way
+    parameter int ModeWindow = 3,
+    // most cycles of the capacity computation
+    parameter int ComputeCycles = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                req_valid,
+    input logic                req_ready,
+    input logic [         1:0] req_op,
+    input logic [   TAG_W-1:0] req_tag,
+    input logic [  ADDR_W-1:0] req_addr,
+    input logic [DataBits-1:0] req_data,
+    input logic [MetaBits-1:0] req_meta,
+    input logic                req_poison,
+
+    input logic commit_valid,
+    input logic commit_ready,
+    input logic commit_discard,
+
+    input logic                rsp_valid,
+    input logic                rsp_ready,
+    input logic                rsp_op,
+    input logic [   TAG_W-1:0] rsp_tag,
+    input logic [DataBits-1:0] rsp_data,
+    input logic [MetaBits-1:0] rsp_meta,
+    input logic                rsp_poison,
+    input logic [         1:0] rsp_status,
+
+    input logic                mc_valid,
+    input logic                mc_ready,
+    input logic                mc_write,
+    input logic [    ID_W-1:0] mc_id,
+    input logic [  ADDR_W-1:0] mc_addr,
+    input logic [DataBits-1:0] mc_data,
+    input logic [MetaBits-1:0] mc_meta,
+    input logic                mc_poison,
+
+    input logic            ma_valid,
+    input logic [ID_W-1:0] ma_id,
+    input logic            ma_error,
+
+    input logic            md_valid,
+    input logic [ID_W-1:0] md_id,
+
+    input logic mc_idle,
+
+    input logic pf_active,
+    input logic pf_done,
+
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [11:0] paddr,
+    input logic [31:0] pwdata,
+    input logic        pready,
+    input logic        pslverr
+);
+
+  typedef enum int {
+    WriteUnreleased,
+    WriteReleased,
+    WriteDurable,
+    WriteLost,
+    WriteDiscarded,
+    WriteDropped,
+    WriteReset
+  } write_state_e;
+
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    line_t             line;
+    write_state_e      state;
+    longint            accept_cycle;
+    longint            release_cycle;
+    longint            final_cycle;
+    bit                issued;
+    bit                offered;
+    bit                retry_wait;
+    bit                superseded;
+    int                successor;
+    int                retries;
+    bit                either_mode;
+  } write_t;
+
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    int                write;
+    longint            accept_cycle;
+  } read_t;
+
+  typedef struct {
+    int     barrier;
+    longint accept_cycle;
+    longint ok_cycle;
+    longint bad_cycle;
+  } flush_t;
+
+  longint cycle;
+  int errors;
+
+  // writes by acceptance order, and by address
+  write_t writes[$];
+  int writes_of[logic [ADDR_W-1:0]][$];
+  int unreleased_from;
+  int pending_from;
+  int issue_next;
+  int epoch_start;
+  int usage;
+  int usage_history[16];
+  int retry_q[$];
+  int superseded_q[$];
+  int write_of_id[logic [ID_W-1:0]];
+  bit record_id_valid;
+  logic [ID_W-1:0] record_id;
+
+  read_t reads[int];
+  flush_t flushes[int];
+
+  // the media as the model last took it over, after a reset of the block
+  cell_t image[logic [63:0]];
+  bit sync_wanted;
+  bit media_wait;
+  int read_errors_owed[logic [ADDR_W-1:0]];
+
+  // registers as written over APB
+  bit protect;
+  bit auto_commit;
+  longint mode_change_cycle;
+  int retry_limit;
+  longint shadow_budget;
+  longint shadow_cost_line;
+  longint shadow_cost_fixed;
+  longint shadow_pf_retries;
+  longint budget;
+  longint cost_line;
+  longint cost_fixed;
+  int pf_retries;
+  int capacity;
+  bit capacity_met;
+  int capacity_before;
+  longint capacity_cycle;
+  int pf_filter;
+  int commit_wait;
+  longint pf_deadline;
+  longint record_reserve;
+  longint record_wait;
+  logic [63:0] record_addr;
+
+  // power failure
+  bit in_pf;
+  longint pf_start_cycle;
+  longint stop_end_cycle;
+  longint holdup_cycle;
+  int pf_retries_used;
+  int dirty_status;
+  bit record_seen;
+  bit record_acked;
+  bit record_error;
+  longint record_cycle;
+  longint record_ack_cycle;
+  record_t record_expected;
+  record_t last_prediction;
+  record_t abort_record[3];
+  int abort_records;
+  bit done_seen;
+
+  // what was compared, reported at the end of a run
+  int reads_checked;
+  int reads_error;
+  int flushes_checked;
+  int flushes_failed;
+  int writes_checked;
+  int retries_seen;
+  int superseded_seen;
+  int lost_seen;
+  int durable_seen;
+  int discarded_seen;
+  int records_checked;
+  int acks_checked;
+  int acks_ignored;
+  int commits_seen;
+  int discards_seen;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= MaxErrors) $error("model: cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void set_defaults();
+    protect = 1'b1;
+    auto_commit = 1'b0;
+    mode_change_cycle = -100;
+    retry_limit = 3;
+    shadow_budget = 0;
+    shadow_cost_line = 1;
+    shadow_cost_fixed = 0;
+    shadow_pf_retries = 0;
+    budget = 0;
+    cost_line = 1;
+    cost_fixed = 0;
+    pf_retries = 0;
+    capacity = 0;
+    capacity_met = 1'b0;
+    capacity_before = 0;
+    capacity_cycle = -100;
+    pf_filter = 4;
+    commit_wait = 64;
+    pf_deadline = 100000;
+    record_reserve = 256;
+    record_wait = 1024;
+    record_addr = '0;
+    in_pf = 1'b0;
+    pf_start_cycle = -1;
+    stop_end_cycle = -1;
+    holdup_cycle = -1;
+    pf_retries_used = 0;
+    dirty_status = -1;
+    record_seen = 1'b0;
+    record_acked = 1'b0;
+    record_error = 1'b0;
+    record_cycle = -1;
+    record_ack_cycle = -1;
+    done_seen = 1'b0;
+    record_id_valid = 1'b0;
+    abort_records = 0;
+  endfunction
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    unreleased_from = 0;
+    pending_from = 0;
+    issue_next = 0;
+    epoch_start = 0;
+    usage = 0;
+    sync_wanted = 1'b0;
+    media_wait = 1'b1;
+    reads_checked = 0;
+    reads_error = 0;
+    flushes_checked = 0;
+    flushes_failed = 0;
+    writes_checked = 0;
+    retries_seen = 0;
+    superseded_seen = 0;
+    lost_seen = 0;
+    durable_seen = 0;
+    discarded_seen = 0;
+    records_checked = 0;
+    acks_checked = 0;
+    acks_ignored = 0;
+    commits_seen = 0;
+    discards_seen = 0;
+    set_defaults();
+  end
+
+  // line as it must read back, for a line with no write since the last reset
+  function automatic cell_t image_of(logic [ADDR_W-1:0] addr);
+    if (image.exists(64'(addr))) return image[64'(addr)];
+    return '{initial_line(64'(addr)), 1'b0};
+  endfunction
+
+  function automatic bit is_final(write_state_e state);
+    return state != WriteUnreleased && state != WriteReleased;
+  endfunction
+
+  function automatic int effective_capacity();
+    if (cycle <= capacity_cycle + ComputeCycles)
+      return capacity < capacity_before ? capacity : capacity_before;
+    return capacity;
+  endfunction
+
+  function automatic bit protected_now();
+    return protect && capacity_met && usage <= effective_capacity();
+  endfunction
+
+  function automatic bit retry_pending();
+    return retry_q.size() > 0;
+  endfunction
+
+  // outcomes
+
+  function automatic void flushes_hit(int serial);
+    foreach (flushes[tag])
+    if (flushes[tag].barrier > serial && flushes[tag].bad_cycle < 0)
+      flushes[tag].bad_cycle = cycle;
+  endfunction
+
+  function automatic void finish(int serial, write_state_e state);
+    if (is_final(writes[serial].state)) return;
+    if (writes[serial].state == WriteReleased) usage--;
+    writes[serial].state = state;
+    writes[serial].final_cycle = cycle;
+    writes[serial].retry_wait = 1'b0;
+    if (state == WriteLost) begin
+      lost_seen++;
+      flushes_hit(serial);
+    end else begin
+      durable_seen++;
+    end
+  endfunction
+
+  // superseded writes take the outcome of the end of their chain
+  function automatic void resolve_superseded();
+    bit changed;
+    do begin
+      changed = 1'b0;
+      for (int i = superseded_q.size() - 1; i >= 0; i--) begin
+        int serial;
+        int next;
+        serial = superseded_q[i];
+        next = writes[serial].successor;
+        if (writes[next].superseded && !is_final(writes[next].state)) begin
+          writes[serial].successor = writes[next].successor;
+          changed = 1'b1;
+        end else if (writes[next].state == WriteDurable || writes[next].state == WriteLost) begin
+          finish(serial, writes[next].state);
+          superseded_q.delete(i);
+          changed = 1'b1;
+        end else if (writes[next].state == WriteReset) begin
+          superseded_q.delete(i);
+        end
+      end
+    end while (changed);
+  endfunction
+
+  function automatic int youngest_issued(int serial);
+    int found;
+    found = -1;
+    foreach (writes_of[writes[serial].addr][i]) begin
+      int other;
+      other = writes_of[writes[serial].addr][i];
+      if (other > serial && (writes[other].issued || writes[other].offered)
+          && writes[other].state != WriteReset)
+        found = other;
+    end
+    return found;
+  endfunction
+
+  function automatic void supersede(int serial, int successor);
+    writes[serial].superseded = 1'b1;
+    writes[serial].retry_wait = 1'b0;
+    writes[serial].successor = successor;
+    superseded_q.push_back(serial);
+    superseded_seen++;
+    foreach (retry_q[i]) if (retry_q[i] == serial) begin
+      retry_q.delete(i);
+      break;
+    end
+  endfunction
+
+  function automatic bit may_retry(int serial);
+    if (writes[serial].retries >= retry_limit) return 1'b0;
+    if (in_pf && pf_retries_used >= pf_retries) return 1'b0;
+    if (dirty_status >= 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void write_failed(int serial);
+    int younger;
+    younger = youngest_issued(serial);
+    if (younger >= 0) supersede(serial, younger);
+    else if (may_retry(serial)) begin
+      writes[serial].retry_wait = 1'b1;
+      retry_q.push_back(serial);
+    end else finish(serial, WriteLost);
+  endfunction
+
+  // requests and commits
+
+  function automatic void release_before(int count, bit either);
+    for (int i = unreleased_from; i < count; i++) begin
+      if (writes[i].state == WriteUnreleased) begin
+        writes[i].state = WriteReleased;
+        writes[i].release_cycle = cycle;
+        writes[i].either_mode = writes[i].either_mode || either;
+        usage++;
+      end
+    end
+  endfunction
+
+  function automatic void discard_unreleased();
+    for (int i = unreleased_from; i < writes.size(); i++) begin
+      if (writes[i].state == WriteUnreleased) begin
+        writes[i].state = in_pf ? WriteDropped : WriteDiscarded;
+        writes[i].final_cycle = cycle;
+        discarded_seen++;
+        flushes_hit(i);
+      end
+    end
+  endfunction
+
+  function automatic void take_request();
+    case (req_op)
+      OpWrite: begin
+        write_t write;
+        write.addr = req_addr;
+        write.line = '{req_poison, req_meta, req_data};
+        write.state = WriteUnreleased;
+        write.accept_cycle = cycle;
+        write.release_cycle = -1;
+        write.final_cycle = -1;
+        write.issued = 1'b0;
+        write.offered = 1'b0;
+        write.retry_wait = 1'b0;
+        write.superseded = 1'b0;
+        write.successor = -1;
+        write.retries = 0;
+        write.either_mode = cycle <= mode_change_cycle + ModeWindow;
+        writes.push_back(write);
+        writes_of[req_addr].push_back(writes.size() - 1);
+        if (auto_commit) release_before(writes.size(), 1'b0);
+      end
+      OpRead: begin
+        read_t read;
+        if (reads.exists(int'(req_tag)) || flushes.exists(int'(req_tag)))
+          fail($sformatf("testbench reused tag %0h while outstanding", req_tag));
+        read.addr = req_addr;
+        read.write = -1;
+        read.accept_cycle = cycle;
+        if (writes_of.exists(req_addr))
+          foreach (writes_of[req_addr][i]) begin
+            int serial;
+            serial = writes_of[req_addr][i];
+            if (serial >= epoch_start && writes[serial].state != WriteDiscarded
+                && writes[serial].state != WriteDropped && writes[serial].state != WriteReset)
+              read.write = serial;
+          end
+        reads[int'(req_tag)] = read;
+      end
+      OpFlush: begin
+        if (reads.exists(int'(req_tag)) || flushes.exists(int'(req_tag)))
+          fail($sformatf("testbench reused tag %0h while outstanding", req_tag));
+        flushes[int'(req_tag)] = '{writes.size(), cycle, -1, -1};
+      end
+      default: fail($sformatf("request op %0d accepted", req_op));
+    endcase
+  endfunction
+
+  // media commands and completions
+
+  function automatic bit same_line(int serial);
+    return writes[serial].addr == mc_addr && writes[serial].line == '{mc_poison, mc_meta, mc_data};
+  endfunction
+
+  function automatic void take_command();
+    int serial;
+    if (!mc_write) return;
+    if (in_pf && mc_addr == record_addr[ADDR_W-1:0] && !record_seen) begin
+      take_record();
+      return;
+    end
+    if (record_seen) fail($sformatf("write to %0h issued after the shutdown record", mc_addr));
+
+    // a retry, or the next released write in acceptance order
+    serial = -1;
+    foreach (retry_q[i]) if (same_line(retry_q[i])) begin
+      serial = retry_q[i];
+      retry_q.delete(i);
+      break;
+    end
+    if (serial >= 0) begin
+      int younger;
+      younger = youngest_issued(serial);
+      if (younger >= 0)
+        fail($sformatf("retry of write %0d to %0h issued after the younger write %0d", serial,
+                       mc_addr, younger));
+      writes[serial].retries++;
+      writes[serial].retry_wait = 1'b0;
+      retries_seen++;
+      if (in_pf) pf_retries_used++;
+      if (writes[serial].retries > retry_limit)
+        fail($sformatf("write %0d retried %0d times, limit %0d", serial, writes[serial].retries,
+                       retry_limit));
+    end else begin
+      while (issue_next < writes.size() && writes[issue_next].state != WriteUnreleased
+             && writes[issue_next].state != WriteReleased)
+        issue_next++;
+      if (issue_next < writes.size() && same_line(issue_next)) begin
+        serial = issue_next;
+        issue_next++;
+        if (writes[serial].state == WriteUnreleased) begin
+          if (writes[serial].either_mode || auto_commit && cycle <= mode_change_cycle + ModeWindow)
+            release_before(serial + 1, 1'b1);
+          else fail($sformatf("unreleased write %0d to %0h reached the media", serial, mc_addr));
+        end
+        writes[serial].issued = 1'b1;
+        foreach (writes_of[mc_addr][i]) begin
+          int older;
+          older = writes_of[mc_addr][i];
+          if (older < serial && writes[older].retry_wait) supersede(older, serial);
+        end
+      end else begin
+        for (int i = writes.size() - 1; i >= epoch_start; i--)
+        if (same_line(i)) begin
+          serial = i;
+          break;
+        end
+        if (serial >= 0)
+          fail($sformatf("write %0d to %0h issued out of order, %0d expected next (%s)", serial,
+                         mc_addr, issue_next, writes[serial].state.name()));
+        else fail($sformatf("media write to %0h matches no accepted write", mc_addr));
+        return;
+      end
+    end
+    writes_checked++;
+    if (write_of_id.exists(mc_id)) fail($sformatf("write id %0h reused in flight", mc_id));
+    write_of_id[mc_id] = serial;
+  endfunction
+
+  // a write offered but not yet taken already counts as issued for the supersede rule
+  function automatic void mark_offered();
+    int next;
+    next = issue_next;
+    while (next < writes.size() && writes[next].state != WriteUnreleased
+           && writes[next].state != WriteReleased)
+      next++;
+    if (next < writes.size() && same_line(next)) writes[next].offered = 1'b1;
+  endfunction
+
+  function automatic void take_ack();
+    int serial;
+    if (record_id_valid && ma_id == record_id) begin
+      record_id_valid = 1'b0;
+      record_acked = 1'b1;
+      record_ack_cycle = cycle;
+      record_error = ma_error;
+      return;
+    end
+    if (!write_of_id.exists(ma_id)) begin
+      fail($sformatf("acknowledge of id %0h, which has no write in flight", ma_id));
+      return;
+    end
+    serial = write_of_id[ma_id];
+    write_of_id.delete(ma_id);
+    acks_checked++;
+    if (!ma_error) finish(serial, WriteDurable);
+    else write_failed(serial);
+    resolve_superseded();
+  endfunction
+
+  // power failure and the shutdown record
+
+  function automatic record_t predict_record();
+    record_t record;
+    record.written = 0;
+    record.failed = 0;
+    record.dropped = 0;
+    record.unwritten = 0;
+    for (int i = epoch_start; i < writes.size(); i++) begin
+      case (writes[i].state)
+        WriteDurable: if (writes[i].final_cycle >= pf_start_cycle) record.written++;
+        WriteLost: if (writes[i].final_cycle >= pf_start_cycle) record.failed++;
+        WriteUnreleased: record.dropped++;
+        WriteDropped: if (writes[i].final_cycle >= pf_start_cycle) record.dropped++;
+        WriteReleased: record.unwritten++;
+        default: ;
+      endcase
+    end
+    if (dirty_status >= 0) record.status = dirty_status;
+    else record.status = record.failed > 0 ? RecordMediaError : RecordClean;
+    return record;
+  endfunction
+
+  function automatic void take_record();
+    logic [DataBits-1:0] expected;
+    record_seen = 1'b1;
+    record_cycle = cycle;
+    record_expected = predict_record();
+    expected = record_line(record_expected);
+    records_checked++;
+    // at an abort an acknowledge of the trigger cycle or the one before can go either way
+    for (int i = 0; i < abort_records; i++)
+    if (mc_data === record_line(abort_record[i])) begin
+      record_expected = abort_record[i];
+      expected = record_line(record_expected);
+    end
+    if (abort_records > 0 && mc_data !== expected) begin
+      record_expected = abort_record[1];
+      expected = record_line(record_expected);
+    end
+    if (mc_data !== expected || mc_meta !== '0 || mc_poison !== 1'b0)
+      fail($sformatf("shutdown record %h, meta %h, poison %b; expected %s, line %h", mc_data,
+                     mc_meta, mc_poison, record_text(record_expected), expected));
+    else $display("model: shutdown record at cycle %0d, %s", cycle, record_text(record_expected));
+    if (dirty_status < 0 && usage > 0)
+      fail($sformatf("clean shutdown record with %0d released lines not durable", usage));
+    for (int i = epoch_start; i < writes.size(); i++)
+    if (writes[i].state == WriteUnreleased) begin
+      writes[i].state = WriteDropped;
+      writes[i].final_cycle = cycle;
+    end
+    record_id_valid = 1'b1;
+    record_id = mc_id;
+  endfunction
+
+  // The deadline and hold-up low end the drain early only where it had not
+  // ended by itself, so the dirty status is decided at the trigger.
+  function automatic void watch_triggers();
+    longint deadline_at;
+    bit running;
+    if (!in_pf || record_seen) return;
+    if (dirty_status >= 0) begin
+      if (abort_records == 2) begin
+        abort_record[2] = predict_record();
+        abort_records = 3;
+      end
+      return;
+    end
+    deadline_at = pf_start_cycle + pf_deadline - record_reserve;
+    if (record_reserve >= pf_deadline) deadline_at = pf_start_cycle;
+    running = usage > 0 || retry_pending() || cycle <= stop_end_cycle;
+    if (running && holdup_cycle >= 0 && cycle >= holdup_cycle) dirty_status = RecordHoldupLow;
+    else if (running && cycle >= deadline_at) dirty_status = RecordDeadline;
+    if (dirty_status >= 0) begin
+      drop_unreleased();
+      abort_record[0] = last_prediction;
+      abort_record[0].status = dirty_status;
+      abort_record[1] = predict_record();
+      abort_records = 2;
+    end else begin
+      last_prediction = predict_record();
+    end
+  endfunction
+
+  // the start of the drain step drops what the stop step left unreleased
+  function automatic void drop_unreleased();
+    for (int i = unreleased_from; i < writes.size(); i++)
+    if (writes[i].state == WriteUnreleased) begin
+      writes[i].state = WriteDropped;
+      writes[i].final_cycle = cycle;
+      flushes_hit(i);
+    end
+  endfunction
+
+  // registers
+
+  function automatic void take_register_write();
+    case (paddr & 12'hffc)
+      RegCtrl: begin
+        if (pwdata[1] != auto_commit) mode_change_cycle = cycle;
+        protect = pwdata[0];
+        auto_commit = pwdata[1];
+        if (auto_commit) release_before(writes.size(), 1'b0);
+      end
+      RegCommand: begin
+        if (pwdata[0] && !in_pf) begin
+          budget = shadow_budget;
+          cost_line = shadow_cost_line;
+          cost_fixed = shadow_cost_fixed;
+          pf_retries = int'(shadow_pf_retries);
+          capacity_before = capacity;
+          capacity = capacity_of(budget, cost_line, cost_fixed, pf_retries, DEPTH);
+          capacity_met = cost_fixed + longint'(pf_retries) * cost_line <= budget;
+          capacity_cycle = cycle;
+        end
+      end
+      RegBudget: shadow_budget = longint'(pwdata);
+      RegCostLine: shadow_cost_line = longint'(pwdata[15:0]);
+      RegCostFixed: shadow_cost_fixed = longint'(pwdata);
+      RegPfRetries: shadow_pf_retries = longint'(pwdata[7:0]);
+      RegPfFilter: pf_filter = int'(pwdata[7:0]);
+      RegCommitWait: commit_wait = int'(pwdata[15:0]);
+      RegPfDeadline: pf_deadline = longint'(pwdata[23:0]);
+      RegRecordReserve: record_reserve = longint'(pwdata[15:0]);
+      RegRecordWait: record_wait = longint'(pwdata[15:0]);
+      RegRecordAddrLo: record_addr[31:0] = pwdata;
+      RegRecordAddrHi: record_addr[39:32] = pwdata[7:0];
+      RegRetryLimit: retry_limit = int'(pwdata[3:0]);
+      default: ;
+    endcase
+    record_addr = record_addr & ((64'd1 << ADDR_W) - 1);
+  endfunction
+
+  // responses
+
+  function automatic void check_read(int tag, read_t read);
+    bit may_error;
+    bit must_error;
+    line_t expected;
+    bit owed;
+    owed = read_errors_owed.exists(read.addr) && read_errors_owed[read.addr] > 0;
+    if (read.write >= 0) begin
+      write_t write;
+      write = writes[read.write];
+      expected = write.line;
+      may_error = write.state == WriteLost && write.final_cycle <= read.accept_cycle;
+      must_error = write.state == WriteLost && write.final_cycle < read.accept_cycle;
+    end else begin
+      cell_t cell;
+      cell = image_of(read.addr);
+      expected = cell.line;
+      must_error = cell.error;
+      may_error = cell.error;
+    end
+    reads_checked++;
+    if (rsp_status == StatusError) begin
+      reads_error++;
+      if (!(may_error || owed))
+        fail($sformatf("read %0h of %0h returned an error, expected data", tag, read.addr));
+      else if (owed && !may_error) read_errors_owed[read.addr]--;
+    end else if (rsp_status == StatusOk) begin
+      if (must_error)
+        fail($sformatf("read %0h of %0h returned OK, expected an error (its last write was lost)",
+                       tag, read.addr));
+      else if (rsp_data !== expected.data || rsp_meta !== expected.meta
+               || rsp_poison !== expected.poison)
+        fail($sformatf(
+             "read %0h of %0h accepted at cycle %0d returned data %h meta %h poison %b, expected %h %h %b (%s)",
+             tag, read.addr, read.accept_cycle, rsp_data[63:0], rsp_meta, rsp_poison,
+             expected.data[63:0], expected.meta, expected.poison,
+             read.write >= 0 ? $sformatf("write %0d", read.write) : "media"));
+    end else fail($sformatf("read %0h returned status %0d", tag, rsp_status));
+  endfunction
+
+  function automatic void check_flush(int tag, flush_t flush);
+    flushes_checked++;
+    if (rsp_data !== '0 || rsp_meta !== '0 || rsp_poison !== 1'b0)
+      fail($sformatf("flush %0h returned nonzero data, meta or poison", tag));
+    if (rsp_status == StatusOk) begin
+      if (flush.ok_cycle < 0 || flush.bad_cycle >= 0 && flush.bad_cycle <= flush.ok_cycle)
+        fail($sformatf(
+             "flush %0h accepted at cycle %0d completed OK while a write before it could still be lost%s",
+             tag, flush.accept_cycle, flush.bad_cycle >= 0 ? $sformatf(
+             " (a write before it was lost or discarded at cycle %0d)", flush.bad_cycle) : ""));
+    end else if (rsp_status == StatusFailed) begin
+      flushes_failed++;
+      if (flush.bad_cycle < 0)
+        fail($sformatf("flush %0h accepted at cycle %0d failed, but no write before it was lost",
+                       tag, flush.accept_cycle));
+    end else fail($sformatf("flush %0h returned status %0d", tag, rsp_status));
+  endfunction
+
+  function automatic void take_response();
+    int tag;
+    tag = int'(rsp_tag);
+    if (rsp_op == RspRead) begin
+      if (!reads.exists(tag)) fail($sformatf("read response with tag %0h, not outstanding", tag));
+      else begin
+        check_read(tag, reads[tag]);
+        reads.delete(tag);
+      end
+    end else begin
+      if (!flushes.exists(tag)) fail($sformatf("flush response with tag %0h, not outstanding", tag));
+      else begin
+        check_flush(tag, flushes[tag]);
+        flushes.delete(tag);
+      end
+    end
+  endfunction
+
+  // the block loses its buffer; the media keeps its commands
+  function automatic void block_reset();
+    for (int i = epoch_start; i < writes.size(); i++)
+    if (!is_final(writes[i].state)) writes[i].state = WriteReset;
+    epoch_start = writes.size();
+    unreleased_from = epoch_start;
+    pending_from = epoch_start;
+    issue_next = epoch_start;
+    usage = 0;
+    retry_q.delete();
+    superseded_q.delete();
+    write_of_id.delete();
+    reads.delete();
+    flushes.delete();
+    read_errors_owed.delete();
+    set_defaults();
+    sync_wanted = 1'b1;
+    media_wait = 1'b1;
+  endfunction
+
+  function automatic void take_image(cell_t store[logic [63:0]]);
+    image = store;
+    sync_wanted = 1'b0;
+  endfunction
+
+  function automatic void media_read_error(logic [ADDR_W-1:0] addr);
+    if (read_errors_owed.exists(addr)) read_errors_owed[addr]++;
+    else read_errors_owed[addr] = 1;
+  endfunction
+
+  // the hold-up low input as it passes the filter
+  function automatic void holdup_low_at(longint at);
+    holdup_cycle = at;
+  endfunction
+
+  // usage over the last cycles, for a register read that lags the model
+  function automatic int lowest_recent_usage();
+    int lowest;
+    lowest = usage;
+    foreach (usage_history[i]) if (usage_history[i] < lowest) lowest = usage_history[i];
+    return lowest;
+  endfunction
+
+  function automatic int pending_requests();
+    return reads.num() + flushes.num();
+  endfunction
+
+  function automatic bit quiet();
+    return reads.num() == 0 && flushes.num() == 0 && usage == 0 && retry_q.size() == 0
+        && write_of_id.num() == 0;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n !== 1'b1) begin
+      if (epoch_start != writes.size() || !sync_wanted) block_reset();
+    end else begin
+      if (psel && penable && pready && pwrite && !pslverr) take_register_write();
+
+      if (pf_active && !in_pf) begin
+        in_pf = 1'b1;
+        pf_start_cycle = cycle;
+        stop_end_cycle = cycle + commit_wait;
+      end
+
+      if (commit_valid && commit_ready) begin
+        if (in_pf && cycle < stop_end_cycle) stop_end_cycle = cycle;
+        if (commit_discard) begin
+          discards_seen++;
+          if (req_valid && req_ready) fail("a request was accepted in the cycle of a discard");
+          discard_unreleased();
+        end else begin
+          commits_seen++;
+          release_before(writes.size(), 1'b0);
+        end
+      end
+      if (req_valid && req_ready) take_request();
+
+      if (media_wait && mc_idle) media_wait = 1'b0;
+      if (!media_wait) begin
+        if (mc_valid && mc_write && !mc_ready) mark_offered();
+        if (mc_valid && mc_ready) take_command();
+        if (ma_valid) take_ack();
+      end else if (ma_valid || md_valid) acks_ignored++;
+
+      if (rsp_valid && rsp_ready) take_response();
+      if (pf_done && !done_seen) begin
+        done_seen = 1'b1;
+        if (!record_seen) fail("pf_done_o rose without a shutdown record");
+        else if (!record_acked && cycle < record_cycle + record_wait)
+          fail("pf_done_o rose before the record was acknowledged or its wait ran out");
+      end
+
+      // pointers over finished writes, then the flushes now allowed to complete
+      while (unreleased_from < writes.size() && writes[unreleased_from].state != WriteUnreleased)
+        unreleased_from++;
+      while (pending_from < writes.size() && is_final(writes[pending_from].state)) pending_from++;
+      if (in_pf && cycle > stop_end_cycle) drop_unreleased();
+      watch_triggers();
+      usage_history[cycle % 16] = usage;
+      foreach (flushes[tag])
+      if (flushes[tag].ok_cycle < 0 && flushes[tag].bad_cycle < 0
+          && (pending_from >= flushes[tag].barrier
+              || protected_now() && unreleased_from >= flushes[tag].barrier))
+        flushes[tag].ok_cycle = cycle;
+    end
+  end
+
+endmodule

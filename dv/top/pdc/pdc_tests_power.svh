@@ -1,0 +1,366 @@
+// energy costs of the hold-up model, in the budget's unit
+localparam int CostWrite = 4;
+localparam int CostCycle = 1;
+localparam int PowerDownCycles = 8;
+
+// COST_LINE and COST_FIXED by the specification's rule, for a media taking a
+// line every `line_cycles` cycles at worst and acknowledging within its latency
+function automatic longint rule_cost_line(int line_cycles);
+  return CostWrite + longint'(line_cycles) * CostCycle;
+endfunction
+
+function automatic longint rule_cost_fixed();
+  longint cycles_fixed;
+  cycles_fixed = 3 + (u_model.pf_filter < 1 ? 1 : u_model.pf_filter) + 2 + u_model.commit_wait
+               + READS + u_media.latency_max + u_model.record_wait + PowerDownCycles;
+  return cycles_fixed * CostCycle + CostWrite * (READS + 1);
+endfunction
+
+// budget for a capacity of `lines` with the reserve, by the rule
+task automatic set_rule_energy(int lines, int retries, int line_cycles);
+  longint cost_line;
+  longint cost_fixed;
+  cost_line = rule_cost_line(line_cycles);
+  cost_fixed = rule_cost_fixed();
+  set_energy(cost_fixed + longint'(lines + retries) * cost_line, cost_line, cost_fixed, retries);
+  check(u_model.capacity == lines, $sformatf("budget for %0d lines gave a capacity of %0d", lines,
+                                             u_model.capacity));
+endtask
+
+task automatic charge_supply();
+  u_supply.charge(u_model.budget, CostWrite, CostCycle);
+endtask
+
+// The store must last until every promised write is durable and the record
+// is acknowledged.
+task automatic check_ledger(string what);
+  longint needed_until;
+  needed_until = u_model.record_ack_cycle;
+  $display("ledger: %s, store %0d at pf_i, %0d left at least, %0d cycles and %0d writes drawn, empty at %0d, record acknowledged at %0d",
+           what, u_model.budget, u_supply.min_store, u_supply.drawn_cycles, u_supply.drawn_writes,
+           u_supply.empty_cycle, needed_until);
+  check(needed_until >= 0, $sformatf("%s: the record was never acknowledged", what));
+  check(u_supply.empty_cycle < 0 || u_supply.empty_cycle > needed_until,
+        $sformatf("%s: the hold-up store ran out at cycle %0d, before the record at %0d", what,
+                  u_supply.empty_cycle, needed_until));
+endtask
+
+task automatic power_fail_and_wait(string what);
+  charge_supply();
+  power_fail();
+  wait_done(what);
+  cycles(20);
+endtask
+
+// Write errors in the power-fail drain up to the reserve and past it, with
+// the hold-up ledger. Each round ends in reset.
+task automatic test_p4_retry_reserve();
+  needs = NeedWrites | NeedRecord | NeedErrors;
+  for (int round = 0; round < 3; round++) begin
+    int failing;
+    failing = round == 0 ? 5 : round == 1 ? 8 : 2;
+    apb_write(RegCommitWait, 16);
+    apb_write(RegRetryLimit, round == 2 ? 1 : 3);
+    set_rule_energy(64, 5, 1);
+    u_media.set_ready_pace(PaceNever);
+    for (int i = 0; i < 48; i++) write(line_at(100 * round + i));
+    commit();
+    wait_requests("writes before the power failure");
+    cycles(4);
+    // one failure on each of the first lines, and in the last round repeated ones
+    for (int i = 0; i < failing; i++) u_media.fail_writes(line_at(100 * round + 4 * i), round == 2 ? 3 : 1);
+    u_media.set_ready_pace(PaceAlways);
+    power_fail_and_wait($sformatf("round %0d", round));
+    check_ledger($sformatf("round %0d, %0d lines failing", round, failing));
+    apb_check(RegCntPfDrained, 32'(u_model.record_expected.written));
+    check(u_model.record_expected.status == (round == 0 ? RecordClean : RecordMediaError),
+          $sformatf("round %0d: record status %0d", round, u_model.record_expected.status));
+    u_supply.restore();
+    reset_block();
+    apb_write(RegRecordAddrLo, 32'(64'(RecordLine)));
+  end
+endtask
+
+// Reset alone with a read and writes in flight at the media, and an access on
+// every port in the first cycle after it.
+task automatic test_p5_reset_inflight();
+  logic [31:0] status;
+  needs = NeedReads | NeedWrites;
+  set_capacity(64);
+  for (int round = 0; round < 3; round++) begin
+    logic [ADDR_W-1:0] fresh;
+    fresh = line_at(500 + 10 * round);
+    for (int i = 0; i < 4; i++) write(line_at(10 * round + i));
+    commit();
+    read(line_at(400 + round));
+    wait_requests("traffic before the reset");
+    u_media.hold = 1'b1;
+    while (u_media.writes + u_media.reads < 5 * (round + 1)) tick();
+    cycles(round);
+
+    rst_n <= 1'b0;
+    cycles(3);
+    u_req.clear();
+    tag_busy.delete();
+    write(fresh);
+    read(fresh);
+    read(line_at(10 * round));
+    commit();
+    @(posedge clk);
+    rst_n <= 1'b1;
+    if (round > 0) u_media.hold = 1'b0;
+    fork
+      apb_read(RegStatus, status);
+      begin
+        tick();
+        if (round == 0) begin
+          cycles(30);
+          check(u_model.writes_checked == 0 || !mc_valid || mc_idle,
+                "media command before mc_idle_i was seen");
+          u_media.hold = 1'b0;
+        end
+      end
+    join
+    check((status & StatusMediaIdleSeen) == 0 && (status & StatusStepMask) == StepIdle,
+          $sformatf("STATUS %h in the first cycle after reset", status));
+    apb_write(RegRecordAddrLo, 32'(64'(RecordLine)));
+    set_capacity(64);
+    wait_settled($sformatf("after reset %0d", round));
+    for (int i = 0; i < 4; i++) read(line_at(10 * round + i));
+    read(fresh);
+    write(fresh);
+    commit();
+    read(fresh);
+    wait_settled("reads after reset");
+    apb_check(RegStatus, StatusMediaIdleSeen, StatusMediaIdleSeen);
+  end
+endtask
+
+// a power failure during each other activity, chosen by +pf_case
+task automatic test_pf_during();
+  string pf_case;
+  needs = NeedWrites | NeedRecord;
+  if (!$value$plusargs("pf_case=%s", pf_case)) pf_case = "unreleased";
+  apb_write(RegCommitWait, 24);
+  set_rule_energy(48, 4, 2);
+  for (int i = 0; i < 24; i++) write(line_at(i));
+  commit();
+  for (int i = 0; i < 8; i++) read(line_at(200 + i));
+  wait_requests("traffic");
+  case (pf_case)
+    "compute": begin
+      apb_write(RegBudget, 32'(u_model.budget / 2));
+      apb_write(RegCommand, CommandShadowCommit);
+      power_fail();
+      cycles(24);
+      apb_check(RegCapacity, 32'(u_model.capacity));
+      apb_write(RegBudget, 32'(u_model.budget * 2));
+      apb_write(RegCommand, CommandShadowCommit);
+      cycles(24);
+      apb_check(RegCapacity, 32'(u_model.capacity));
+    end
+    "discard": begin
+      for (int i = 0; i < 6; i++) write(line_at(40 + i));
+      flush();
+      wait_requests("unreleased writes");
+      charge_supply();
+      power_fail();
+      while (!pf_active) tick();
+      discard();
+      needs |= NeedFailed;
+    end
+    "retry": begin
+      u_media.set_latency(8, 8);
+      u_media.fail_writes(line_at(60), 2);
+      write(line_at(60));
+      commit();
+      wait_requests("failing write");
+      while (u_media.write_errors == 0) tick();
+      charge_supply();
+      power_fail();
+      needs |= NeedErrors;
+    end
+    "stall": begin
+      u_media.set_ready_pace(PaceNever);
+      for (int i = 0; i < 8; i++) write(line_at(70 + i));
+      commit();
+      wait_requests("writes held at the media");
+      charge_supply();
+      power_fail();
+      cycles(60);
+      u_media.set_ready_pace(PaceRandom, 40);
+    end
+    "rsp_stall": begin
+      u_req.set_response_pace(PaceNever);
+      for (int i = 0; i < 8; i++) read(line_at(i));
+      flush();
+      wait_requests("reads held at the response port");
+      charge_supply();
+      power_fail();
+      wait_done("stalled response port");
+      u_req.set_response_pace(PaceAlways);
+      needs |= NeedReads;
+    end
+    default: begin
+      for (int i = 0; i < 6; i++) write(line_at(80 + i));
+      flush();
+      wait_requests("unreleased writes");
+      charge_supply();
+      power_fail();
+      needs |= NeedFailed;
+    end
+  endcase
+  wait_done(pf_case);
+  cycles(40);
+  check(u_model.record_acked, "the record was not acknowledged");
+  if (pf_case == "discard" || pf_case == "default" || pf_case == "unreleased")
+    check(u_model.record_expected.dropped == 6, $sformatf("%0d lines dropped, expected 6",
+                                                          u_model.record_expected.dropped));
+  apb_check(RegStatus, StepDone, StatusStepMask);
+  apb_check(RegCntPfDropped, 32'(u_model.record_expected.dropped));
+  wait_pending_responses();
+endtask
+
+task automatic wait_pending_responses();
+  int waited;
+  waited = 0;
+  while (u_model.pending_requests() > 0 && waited < idle_limit) begin
+    tick();
+    waited++;
+  end
+  check(u_model.pending_requests() == 0, $sformatf("%0d responses never offered after the power failure",
+                                                   u_model.pending_requests()));
+endtask
+
+// the deadline and hold-up low aborts, with the drain held at the media
+task automatic test_pf_abort();
+  string abort;
+  needs = NeedWrites | NeedRecord;
+  if (!$value$plusargs("abort=%s", abort)) abort = "deadline";
+  apb_write(RegCommitWait, 16);
+  apb_write(RegPfDeadline, 400);
+  apb_write(RegRecordReserve, 100);
+  apb_write(RegRecordWait, 64);
+  set_rule_energy(64, 2, 1);
+  for (int i = 0; i < 16; i++) write(line_at(i));
+  commit();
+  wait_requests("writes");
+  cycles(40);
+  u_media.set_ready_pace(PaceNever);
+  for (int i = 0; i < 32; i++) write(line_at(100 + i));
+  commit();
+  for (int i = 0; i < 5; i++) write(line_at(300 + i));
+  wait_requests("writes held at the media");
+  charge_supply();
+  power_fail();
+  while (!pf_active) tick();
+  commit();
+  cycles(20);
+  u_media.set_ready_pace(PaceBursty, 50, 8);
+  cycles(20);
+  u_media.set_ready_pace(PaceNever);
+  while (u_media.pending() > 0) tick();
+  if (abort == "holdup") begin
+    u_supply.set_holdup_low(1'b1);
+    u_model.holdup_low_at(filtered_at(cycle));
+  end
+  if (abort == "both") begin
+    while (cycle < u_model.pf_start_cycle + 300 - 3 - u_model.pf_filter) tick();
+    u_supply.set_holdup_low(1'b1);
+    u_model.holdup_low_at(filtered_at(cycle));
+  end
+  // the record waits behind the stalled port until RECORD_WAIT runs out
+  cycles(500);
+  check(pf_done === 1'b1, "pf_done_o not high after RECORD_WAIT with the port stalled");
+  u_media.set_ready_pace(PaceAlways);
+  cycles(100);
+  check(u_model.records_checked == 1, "the record was never taken");
+  if (abort != "both")
+    check(u_model.record_expected.status == (abort == "deadline" ? RecordDeadline : RecordHoldupLow),
+          $sformatf("record status %0d", u_model.record_expected.status));
+  check(u_model.record_expected.unwritten > 0, "no line left unwritten by the abort");
+  apb_check(RegStatus, StepDone, StatusStepMask);
+  apb_check(RegErrLog, 1 | (ErrKindRecordFailed << 1), 32'h7);
+endtask
+
+// pf_i glitches shorter than the filter start nothing, pf_i falling in the
+// sequence changes nothing, and software starts one alone
+task automatic test_pf_fall();
+  needs = NeedWrites | NeedRecord;
+  set_rule_energy(32, 2, 1);
+  for (int i = 0; i < 16; i++) write(line_at(i));
+  commit();
+  wait_requests("writes");
+  for (int width = 1; width < 4; width++) begin
+    u_supply.glitch(width);
+    cycles(20);
+    check(!pf_active, $sformatf("a glitch of %0d cycles started a sequence", width));
+  end
+  apb_check(RegStatus, StepIdle, StatusStepMask);
+  if ($test$plusargs("software")) begin
+    for (int i = 0; i < 8; i++) write(line_at(40 + i));
+    commit();
+    wait_requests("writes");
+    charge_supply();
+    apb_write(RegCommand, CommandPfStart);
+  end else begin
+    u_media.set_ready_pace(PaceRandom, 30);
+    for (int i = 0; i < 8; i++) write(line_at(40 + i));
+    commit();
+    wait_requests("writes");
+    power_fail_and_wait("pf_i");
+    u_supply.set_pf(1'b0);
+    cycles(3);
+    u_supply.set_pf(1'b1);
+    cycles(2);
+    u_supply.set_pf(1'b0);
+  end
+  wait_done("sequence");
+  cycles(50);
+  check(u_model.records_checked == 1, $sformatf("%0d records written", u_model.records_checked));
+  check(pf_active && pf_done, "pf_active_o or pf_done_o fell after pf_i fell");
+endtask
+
+// budget shrinks and grows under traffic
+task automatic test_budget_change();
+  int line;
+  needs = NeedFlushes | NeedWrites | NeedReads;
+  line = 0;
+  u_media.set_ready_pace(PaceRandom, 40);
+  u_media.set_latency(4, 30);
+  for (int step = 0; step < 12; step++) begin
+    int lines;
+    lines = step % 4 == 0 ? 0 : step % 4 == 1 ? DEPTH / 2 : step % 4 == 2 ? 8 : DEPTH;
+    for (int burst = 0; burst < 6; burst++) begin
+      for (int i = 0; i < 12; i++) write(line_at(line++ % 300));
+      flush();
+      read(line_at($urandom_range(300)));
+      commit();
+    end
+    cycles($urandom_range(30, 5));
+    set_capacity(lines);
+    apb_check(RegCapacity, 32'(lines));
+  end
+  wait_settled("budget changes");
+endtask
+
+// PROTECT and AUTO_COMMIT changed under traffic
+task automatic test_mode_live();
+  int line;
+  needs = NeedFlushes | NeedWrites;
+  set_capacity(DEPTH / 2);
+  line = 0;
+  u_media.set_ready_pace(PaceRandom, 60);
+  for (int step = 0; step < 16; step++) begin
+    for (int burst = 0; burst < 4; burst++) begin
+      for (int i = 0; i < 8; i++) write(line_at(line++ % 200), $urandom_range(1));
+      flush();
+      commit($urandom_range(3));
+    end
+    cycles($urandom_range(12));
+    set_ctrl(step % 3 != 1, step % 4 >= 2);
+  end
+  set_ctrl(1'b1, 1'b0);
+  commit();
+  wait_settled("mode changes");
+endtask

@@ -1,0 +1,92 @@
+# top-level tests of the persistence-domain controller: name, test, seeds, depth
+define pdc_test
+TESTS += $(1)
+$(1).files := dv/top/pdc/tb.f
+$(1).list := rtl/fer_pdc.f
+$(1).top := tb_fer_pdc
+$(1).seeds := $(3)
+$(1).args := +test=$(2)
+$(1).params := DEPTH=$(4)
+endef
+
+PDC_TESTS :=
+pdc_add = $(eval $(call pdc_test,$(1),$(2),$(3),$(4)))$(eval PDC_TESTS += $(1))
+
+$(call pdc_add,pdc_smoke,smoke,1,128)
+$(call pdc_add,pdc_smoke_d64,smoke,1,64)
+$(call pdc_add,pdc_smoke_d256,smoke,1,256)
+$(call pdc_add,pdc_registers,registers,1,128)
+$(call pdc_add,pdc_p1_unreleased_burst,p1_unreleased_burst,1,128)
+$(call pdc_add,pdc_p1_unreleased_burst_d64,p1_unreleased_burst,1,64)
+$(call pdc_add,pdc_p1_unreleased_burst_d256,p1_unreleased_burst,1,256)
+$(call pdc_add,pdc_p2_miss_order,p2_miss_order,1 2,128)
+$(call pdc_add,pdc_p2_miss_order_d64,p2_miss_order,1,64)
+$(call pdc_add,pdc_p3_supersede_ok,p3_supersede_ok,1,128)
+$(call pdc_add,pdc_p3_supersede_lost,p3_supersede_lost,1,128)
+$(call pdc_add,pdc_p4_retry_reserve,p4_retry_reserve,1,128)
+$(call pdc_add,pdc_p5_reset_inflight,p5_reset_inflight,1 2,128)
+$(call pdc_add,pdc_p6_flush_fail_all,p6_flush_fail_all,1,128)
+$(call pdc_add,pdc_p7_read_after_loss,p7_read_after_loss,1,128)
+$(call pdc_add,pdc_same_line,same_line,1 2,128)
+$(call pdc_add,pdc_same_line_d64,same_line,1,64)
+$(call pdc_add,pdc_pf_compute,pf_during,1,128)
+pdc_pf_compute.args += +pf_case=compute
+$(call pdc_add,pdc_pf_discard,pf_during,1,128)
+pdc_pf_discard.args += +pf_case=discard
+$(call pdc_add,pdc_pf_retry,pf_during,1,128)
+pdc_pf_retry.args += +pf_case=retry
+$(call pdc_add,pdc_pf_media_stall,pf_during,1,128)
+pdc_pf_media_stall.args += +pf_case=stall
+$(call pdc_add,pdc_pf_rsp_stall,pf_during,1,128)
+pdc_pf_rsp_stall.args += +pf_case=rsp_stall
+$(call pdc_add,pdc_pf_unreleased,pf_during,1,128)
+pdc_pf_unreleased.args += +pf_case=unreleased
+$(call pdc_add,pdc_pf_deadline,pf_abort,1,128)
+pdc_pf_deadline.args += +abort=deadline
+$(call pdc_add,pdc_pf_holdup_low,pf_abort,1,128)
+pdc_pf_holdup_low.args += +abort=holdup
+$(call pdc_add,pdc_pf_abort_both,pf_abort,1,128)
+pdc_pf_abort_both.args += +abort=both
+$(call pdc_add,pdc_pf_fall,pf_fall,1,128)
+$(call pdc_add,pdc_pf_software,pf_fall,1,128)
+pdc_pf_software.args += +software
+$(call pdc_add,pdc_budget_change,budget_change,1 2,128)
+$(call pdc_add,pdc_mode_live,mode_live,1 2,128)
+$(call pdc_add,pdc_budget_write_rate,budget_write_rate,1,128)
+$(call pdc_add,pdc_budget_read_rate,budget_read_rate,1,128)
+$(call pdc_add,pdc_budget_hit_latency,budget_hit_latency,1,128)
+$(call pdc_add,pdc_budget_miss_latency,budget_miss_latency,1,128)
+$(call pdc_add,pdc_budget_commit_latency,budget_commit_latency,1,128)
+$(call pdc_add,pdc_budget_flush_latency,budget_flush_latency,1,128)
+$(call pdc_add,pdc_budget_pf_stop,budget_pf_stop,1,128)
+$(call pdc_add,pdc_budget_pf_drain_rate,budget_pf_drain_rate,1,128)
+$(call pdc_add,pdc_budget_record_latency,budget_record_latency,1,128)
+$(call pdc_add,pdc_energy_ledger,energy_ledger,1,128)
+$(call pdc_add,pdc_random,random,1 2 3 4,128)
+$(call pdc_add,pdc_random_d64,random,1 2,64)
+$(call pdc_add,pdc_random_d256,random,1 2,256)
+
+# The random test over many seeds, outside CI, lists every failing seed:
+# make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100 PDC_REGRESS_DEPTH=128
+PDC_REGRESS_FIRST ?= 1
+PDC_REGRESS_SEEDS ?= 50
+PDC_REGRESS_DEPTH ?= 128
+ifneq ($(filter pdc-regress,$(MAKECMDGOALS)),)
+$(eval $(call pdc_test,pdc_random_sweep_d$(PDC_REGRESS_DEPTH),random,$(shell seq $(PDC_REGRESS_FIRST) $$(($(PDC_REGRESS_FIRST) + $(PDC_REGRESS_SEEDS) - 1))),$(PDC_REGRESS_DEPTH)))
+endif
+PDC_SWEEP = pdc_random_sweep_d$(PDC_REGRESS_DEPTH)
+
+.PHONY: pdc-test pdc-regress
+# every controller test in the current simulator
+pdc-test:
+	@$(MAKE) --no-print-directory test TESTS_ONLY="$(PDC_TESTS)"
+
+pdc-regress: $$(foreach s,$$($$(PDC_SWEEP).seeds),$$(RUN_DIR)/$$(PDC_SWEEP)/$$(s)/status)
+	@failed=0; \
+	for seed in $($(PDC_SWEEP).seeds); do \
+	  result=$$(cat $(RUN_DIR)/$(PDC_SWEEP)/$$seed/status 2>/dev/null || echo missing); \
+	  if [ "$$result" != pass ]; then failed=$$((failed + 1)); \
+	    echo "FAIL seed $$seed ($$result), see $(RUN_DIR)/$(PDC_SWEEP)/$$seed"; fi; \
+	done; \
+	echo "$$failed of $(words $($(PDC_SWEEP).seeds)) seeds failed with DEPTH $(PDC_REGRESS_DEPTH)"; \
+	[ $$failed -eq 0 ]
