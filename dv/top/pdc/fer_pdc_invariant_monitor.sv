@@ -172,7 +172,7 @@ module fer_pdc_invariant_monitor
     key = line_key(mc_addr, mc_data, mc_meta, mc_poison);
     serial = -1;
     if (writes_by_line.exists(key))
-      foreach (writes_by_line[key][i]) if (writes_by_line[key][i] >= epoch_start)
+      for (int i = 0; i < writes_by_line[key].size(); i++) if (writes_by_line[key][i] >= epoch_start)
         serial = writes_by_line[key][i];
     if (serial < 0) return;
     unreleased_checks++;
@@ -188,7 +188,7 @@ module fer_pdc_invariant_monitor
 
     // a miss to this line accepted before this write must be at the media by now
     if (reads_of.exists(mc_addr))
-      foreach (reads_of[mc_addr][i]) begin
+      for (int i = 0; i < reads_of[mc_addr].size(); i++) begin
         int tag;
         tag = reads_of[mc_addr][i];
         if (reads[tag].miss && reads[tag].after <= serial) begin
@@ -202,7 +202,7 @@ module fer_pdc_invariant_monitor
 
   function automatic void take_read_command();
     if (!reads_of.exists(mc_addr)) return;
-    foreach (reads_of[mc_addr][i]) begin
+    for (int i = 0; i < reads_of[mc_addr].size(); i++) begin
       int tag;
       tag = reads_of[mc_addr][i];
       if (reads[tag].miss && !reads[tag].issued) begin
@@ -216,7 +216,7 @@ module fer_pdc_invariant_monitor
     int tag;
     tag = int'(rsp_tag);
     if (rsp_op == RspRead && reads.exists(tag)) begin
-      foreach (reads_of[reads[tag].addr][i]) if (reads_of[reads[tag].addr][i] == tag) begin
+      for (int i = 0; i < reads_of[reads[tag].addr].size(); i++) if (reads_of[reads[tag].addr][i] == tag) begin
         reads_of[reads[tag].addr].delete(i);
         break;
       end

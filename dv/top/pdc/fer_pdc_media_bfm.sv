@@ -75,7 +75,7 @@ module fer_pdc_media_bfm
     if (errors <= MaxErrors) $error("media: %s", text);
   endfunction
 
-  function automatic cell_t cell(logic [ADDR_W-1:0] addr);
+  function automatic cell_t state_of(logic [ADDR_W-1:0] addr);
     if (store.exists(64'(addr))) return store[64'(addr)];
     return '{initial_line(64'(addr)), 1'b0};
   endfunction
@@ -159,7 +159,7 @@ module fer_pdc_media_bfm
         end
         if (error) begin
           cell_t failed;
-          failed = cell(mc_addr);
+          failed = state_of(mc_addr);
           failed.error = 1'b1;
           store[64'(mc_addr)] = failed;
           write_errors++;
@@ -170,7 +170,7 @@ module fer_pdc_media_bfm
       end else begin
         cell_t now;
         reads++;
-        now = cell(mc_addr);
+        now = state_of(mc_addr);
         done.line = now.line;
         done.error = now.error;
         if (!now.error && $urandom_range(99) < read_error_percent) begin

@@ -336,7 +336,7 @@ module fer_pdc_ref_model
   function automatic int youngest_issued(int serial);
     int found;
     found = -1;
-    foreach (writes_of[writes[serial].addr][i]) begin
+    for (int i = 0; i < writes_of[writes[serial].addr].size(); i++) begin
       int other;
       other = writes_of[writes[serial].addr][i];
       if (other > serial && (writes[other].issued || writes[other].offered)
@@ -428,7 +428,7 @@ module fer_pdc_ref_model
         read.write = -1;
         read.accept_cycle = cycle;
         if (writes_of.exists(req_addr))
-          foreach (writes_of[req_addr][i]) begin
+          for (int i = 0; i < writes_of[req_addr].size(); i++) begin
             int serial;
             serial = writes_of[req_addr][i];
             if (serial >= epoch_start && writes[serial].state != WriteDiscarded
@@ -449,7 +449,7 @@ module fer_pdc_ref_model
   // media commands and completions
 
   function automatic bit same_line(int serial);
-    return writes[serial].addr == mc_addr && writes[serial].line == '{mc_poison, mc_meta, mc_data};
+    return writes[serial].addr == mc_addr && writes[serial].line == line_t'{mc_poison, mc_meta, mc_data};
   endfunction
 
   function automatic void take_command();
@@ -494,7 +494,7 @@ module fer_pdc_ref_model
           else fail($sformatf("unreleased write %0d to %0h reached the media", serial, mc_addr));
         end
         writes[serial].issued = 1'b1;
-        foreach (writes_of[mc_addr][i]) begin
+        for (int i = 0; i < writes_of[mc_addr].size(); i++) begin
           int older;
           older = writes_of[mc_addr][i];
           if (older < serial && writes[older].retry_wait) supersede(older, serial);
@@ -696,11 +696,11 @@ module fer_pdc_ref_model
       may_error = write.state == WriteLost && write.final_cycle <= read.accept_cycle;
       must_error = write.state == WriteLost && write.final_cycle < read.accept_cycle;
     end else begin
-      cell_t cell;
-      cell = image_of(read.addr);
-      expected = cell.line;
-      must_error = cell.error;
-      may_error = cell.error;
+      cell_t state;
+      state = image_of(read.addr);
+      expected = state.line;
+      must_error = state.error;
+      may_error = state.error;
     end
     reads_checked++;
     if (rsp_status == StatusError) begin

@@ -187,8 +187,8 @@ task automatic reset_block(int length = 4);
   tick();
 endtask
 
+// the reset falls after time zero, so that its edge reaches every flop
 task automatic start_block();
-  rst_n = 1'b0;
   cycles(4);
   @(posedge clk);
   rst_n <= 1'b1;
@@ -277,7 +277,8 @@ endtask
 // test selection and watchdog
 
 initial begin
-  rst_n = 1'b0;
+  rst_n = 1'b1;
+  #1 rst_n = 1'b0;
   errors = 0;
   write_serial = 0;
   tag_next = 0;

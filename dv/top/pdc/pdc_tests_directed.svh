@@ -59,14 +59,14 @@ task automatic test_p1_unreleased_burst();
 endtask
 
 // A read miss and a later write to its line, with the media port held, at
-// each phase of the arbitration and with and without drain priority.
+// each phase of the arbitration and with and without drain drain_first.
 task automatic test_p2_miss_order();
   int line;
   needs = NeedReads | NeedWrites | NeedMissOrder;
   set_capacity(DEPTH);
   line = 0;
-  for (int priority = 0; priority < 2; priority++) begin
-    apb_write(RegDrainHigh, priority ? 0 : DEPTH / 2);
+  for (int drain_first = 0; drain_first < 2; drain_first++) begin
+    apb_write(RegDrainHigh, drain_first ? 0 : DEPTH / 2);
     for (int phase = 0; phase < 8; phase++) begin
       for (int ahead = 0; ahead < 3; ahead++) begin
         int miss_line;

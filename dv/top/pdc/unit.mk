@@ -2,7 +2,7 @@
 define pdc_test
 TESTS += $(1)
 $(1).files := dv/top/pdc/tb.f
-$(1).list := rtl/fer_pdc.f
+$(1).list := fer_pdc.f
 $(1).top := tb_fer_pdc
 $(1).seeds := $(3)
 $(1).args := +test=$(2)
