@@ -273,6 +273,7 @@ endtask
 `include "pdc_tests_power.svh"
 `include "pdc_tests_budget.svh"
 `include "pdc_tests_random.svh"
+`include "pdc_tests_cex.svh"
 
 // test selection and watchdog
 
@@ -319,6 +320,14 @@ initial begin
     "budget_record_latency": test_budget_record_latency();
     "energy_ledger": test_energy_ledger();
     "random": test_random();
+    "cex_released_only": test_cex_released_only();
+    "cex_supersede_younger_issued": test_cex_supersede_younger_issued();
+    "cex_supersede_only_issued": test_cex_supersede_only_issued();
+    "cex_fail_all_waiting": test_cex_fail_all_waiting();
+    "cex_discard_fails_flushes": test_cex_discard_fails_flushes();
+    "cex_discard_clamps_marks": test_cex_discard_clamps_marks();
+    "cex_protect_within_capacity": test_cex_protect_within_capacity();
+    "cex_pf_retry_cap": test_cex_pf_retry_cap();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

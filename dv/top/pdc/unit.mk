@@ -62,6 +62,10 @@ $(call pdc_add,pdc_budget_pf_stop,budget_pf_stop,1,128)
 $(call pdc_add,pdc_budget_pf_drain_rate,budget_pf_drain_rate,1,128)
 $(call pdc_add,pdc_budget_record_latency,budget_record_latency,1,128)
 $(call pdc_add,pdc_energy_ledger,energy_ledger,1,128)
+# counterexamples of the protocol models, one test for each
+$(foreach c,released_only supersede_younger_issued supersede_only_issued fail_all_waiting \
+  discard_fails_flushes discard_clamps_marks protect_within_capacity pf_retry_cap,\
+  $(call pdc_add,pdc_cex_$(c),cex_$(c),1,128))
 $(call pdc_add,pdc_random,random,1 2 3 4,128)
 $(call pdc_add,pdc_random_d64,random,1 2,64)
 $(call pdc_add,pdc_random_d256,random,1 2,256)
