@@ -147,7 +147,7 @@ module fer_pdc_invariant_monitor
   function automatic void take_request();
     int tag;
     tag = int'(req_tag);
-    if (pf_cycles > 2) fail("request accepted more than 2 cycles into the power failure");
+    if (pf_cycles > 0) fail("request accepted with pf_active_o high");
     case (req_op)
       OpWrite: begin
         writes.push_back('{req_addr, auto_release, 1'b0, 1'b0});

@@ -855,7 +855,10 @@ module fer_pdc_ref_model
       while (unreleased_from < writes.size() && writes[unreleased_from].state != WriteUnreleased)
         unreleased_from++;
       while (pending_from < writes.size() && is_final(writes[pending_from].state)) pending_from++;
-      if (in_pf && cycle > stop_end_cycle) drop_unreleased();
+      // the drain step shows as the commit port closing, or the wait running out
+      if (in_pf && (commit_ready === 1'b0 && !(commit_valid && commit_discard)
+                    || cycle > stop_end_cycle + 2))
+        drop_unreleased();
       watch_triggers();
       usage_history[cycle % 16] = usage;
       foreach (flushes[tag])

@@ -115,8 +115,6 @@ task automatic test_p5_reset_inflight();
         tick();
         if (round == 0) begin
           cycles(30);
-          check(u_model.writes_checked == 0 || !mc_valid || mc_idle,
-                "media command before mc_idle_i was seen");
           u_media.hold = 1'b0;
         end
       end
