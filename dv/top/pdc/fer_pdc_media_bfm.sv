@@ -141,7 +141,8 @@ module fer_pdc_media_bfm
       done.write = mc_write;
       done.id = mc_id;
       done.addr = mc_addr;
-      done.due = cycle + $urandom_range(latency_max, latency_min);
+      // presented in the cycle after `due`, so sampled `latency` edges after the command
+      done.due = cycle + $urandom_range(latency_max, latency_min) - 1;
       if (in_order && pending_q.size() > 0 && done.due < pending_q[$].due)
         done.due = pending_q[$].due;
       if (mc_write) begin

@@ -107,6 +107,7 @@ module fer_pdc_ref_model
 
   longint cycle;
   int errors;
+  bit trace;
 
   // writes by acceptance order, and by address
   write_t writes[$];
@@ -172,6 +173,7 @@ module fer_pdc_ref_model
   record_t last_prediction;
   record_t abort_record[3];
   int abort_records;
+  longint abort_cycle;
   bit done_seen;
 
   // what was compared, reported at the end of a run
@@ -238,6 +240,7 @@ module fer_pdc_ref_model
   initial begin
     cycle = 0;
     errors = 0;
+    trace = $test$plusargs("model_trace");
     unreleased_from = 0;
     pending_from = 0;
     issue_next = 0;
@@ -436,6 +439,8 @@ module fer_pdc_ref_model
               read.write = serial;
           end
         reads[int'(req_tag)] = read;
+        if (trace)
+          $display("model: cycle %0d read %0h of %0h, write %0d", cycle, req_tag, req_addr, read.write);
       end
       OpFlush: begin
         if (reads.exists(int'(req_tag)) || flushes.exists(int'(req_tag)))
@@ -513,6 +518,7 @@ module fer_pdc_ref_model
       end
     end
     writes_checked++;
+    if (trace) $display("model: cycle %0d command of write %0d to %0h, id %0h", cycle, serial, mc_addr, mc_id);
     if (write_of_id.exists(mc_id)) fail($sformatf("write id %0h reused in flight", mc_id));
     write_of_id[mc_id] = serial;
   endfunction
@@ -543,6 +549,7 @@ module fer_pdc_ref_model
     serial = write_of_id[ma_id];
     write_of_id.delete(ma_id);
     acks_checked++;
+    if (trace) $display("model: cycle %0d acknowledge of write %0d, error %b", cycle, serial, ma_error);
     if (!ma_error) finish(serial, WriteDurable);
     else write_failed(serial);
     resolve_superseded();
@@ -627,6 +634,7 @@ module fer_pdc_ref_model
       abort_record[0].status = dirty_status;
       abort_record[1] = predict_record();
       abort_records = 2;
+      abort_cycle = cycle;
     end else begin
       last_prediction = predict_record();
     end
@@ -818,6 +826,7 @@ module fer_pdc_ref_model
       if (psel && penable && pready && pwrite && !pslverr) take_register_write();
 
       if (pf_active && !in_pf) begin
+        if (trace) $display("model: cycle %0d power-fail sequence starts", cycle);
         in_pf = 1'b1;
         pf_start_cycle = cycle;
         stop_end_cycle = cycle + commit_wait;
@@ -846,7 +855,9 @@ module fer_pdc_ref_model
       if (rsp_valid && rsp_ready) take_response();
       if (pf_done && !done_seen) begin
         done_seen = 1'b1;
-        if (!record_seen) fail("pf_done_o rose without a shutdown record");
+        // after an abort the record can still wait behind a command the media has not taken
+        if (!record_seen && (dirty_status < 0 || cycle < abort_cycle + record_wait))
+          fail("pf_done_o rose with no shutdown record taken");
         else if (!record_acked && cycle < record_cycle + record_wait)
           fail("pf_done_o rose before the record was acknowledged or its wait ran out");
       end

@@ -54,6 +54,7 @@ module fer_pdc_req_bfm
   int commit_gap;
   int ready_low_cycles;
   int stall_cycles;
+  longint stall_cycle_q[$];
   bit hold;
 
   // Like a link token, which covers every slot delivered before it, a commit
@@ -126,6 +127,7 @@ module fer_pdc_req_bfm
       request_gap = request_q.size() > 0 ? request_q[0].gap : 0;
     end
     if (req_valid && !req_ready) begin
+      if (stall_cycle_q.size() < 16) stall_cycle_q.push_back(cycle);
       ready_low_cycles++;
       stall_cycles++;
     end else stall_cycles = 0;

@@ -77,6 +77,7 @@ task automatic test_budget_write_rate();
   measure("pdc_budget_write_rate writes per cycle",
           real'(u_req.accepted - 1) / real'(u_req.last_accept_cycle - first), 1.0, 1'b1);
   measure("pdc_budget_write_rate stall cycles", u_req.ready_low_cycles - stalls, 0);
+  if (u_req.stall_cycle_q.size() > 0) $display("first refused cycles: %p", u_req.stall_cycle_q);
 endtask
 
 task automatic read_stream(string name, int count, int lines, int base);
@@ -115,6 +116,20 @@ task automatic test_budget_read_rate();
   u_media.set_latency(READS - 8, READS - 8);
   read_stream("misses", 512, 512, 1000);
   wait_settled("misses");
+
+  // a shorter latency, reported only
+  u_media.set_latency(READS - 12, READS - 12);
+  begin
+    longint start_accepted;
+    start_accepted = u_req.accepted;
+    for (int i = 0; i < 512; i++) read(line_at(4000 + i));
+    while (u_req.accepted == start_accepted) tick();
+    first = u_req.last_accept_cycle;
+    wait_requests("misses at READS - 12");
+    $display("MEASURE pdc_budget_read_rate misses at a latency of READS - 12, reads per cycle %0.3f (reported only)",
+             real'(u_req.accepted - start_accepted - 1) / real'(u_req.last_accept_cycle - first));
+  end
+  wait_settled("misses at READS - 12");
 
   // at the full READS the slots cannot carry one read a cycle, which the figure reports
   u_media.set_latency(READS, READS);
@@ -266,10 +281,17 @@ endtask
 task automatic test_budget_record_latency();
   needs = NeedRecord | NeedWrites | NeedMeasure;
   set_capacity(DEPTH);
+  u_media.set_ready_pace(PaceNever);
   for (int i = 0; i < 32; i++) write(line_at(i));
   commit();
   wait_requests("writes");
-  power_fail_and_wait("record");
+  charge_supply();
+  power_fail();
+  while (!pf_active) tick();
+  commit();
+  wait_requests("commit ending the stop step");
+  u_media.set_ready_pace(PaceAlways);
+  wait_done("record");
   measure("pdc_budget_record_latency cycles", probe_record_latency, 4);
 endtask
 

@@ -1,0 +1,152 @@
+Persistence-domain controller verification
+==========================================
+
+The controller is verified at its top level by one SystemVerilog testbench,
+``tb_fer_pdc`` in ``dv/top/pdc``, built from modules and tasks. It
+instantiates ``fer_pdc`` with the tested ``DEPTH`` and the default ``ADDR_W``,
+``TAG_W``, ``READS`` and ``FLUSHES``, and surrounds it with bus-functional
+models of the transaction layer, the media, the hold-up supply and the APB4
+master, a transaction-level reference model and an invariant monitor. The
+testbench and its tests were written from *Persistence-domain controller
+interface* and *Persistence-domain controller registers* and the top level's
+port list, without the RTL of the units. The same sources run in the simulator
+and in Verilator. A test is chosen with ``+test=<name>`` and runs on a fixed
+seed.
+
+.. code-block:: text
+
+   request model --- req, commit ---> +---------+ --- mc ---> media model
+        ^                             |         | <-- ma, md, mc_idle ---
+        +------------ rsp ----------- | fer_pdc |
+   supply model --- pf, holdup_low -> |         | <-- APB4 --- APB model
+                                      +---------+
+        reference model and invariant monitor watch every port
+
+Testbench
+---------
+
+Every model drives the controller's inputs at the rising edge with
+nonblocking assignments, so the controller and the models sample values from
+before the edge. The test thread steps at the falling edge. Only ``pf_i`` and
+``holdup_low_i`` change part way into a cycle, at a random offset, because
+they are asynchronous.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``fer_pdc_req_bfm``
+     - Drives the request and commit ports from two queues and takes
+       responses with a programmable ``rsp_ready_i`` pattern. A commit or a
+       discard is queued behind a count of requests and is offered as soon as
+       that many are accepted, never later, which is the source's commit
+       rule. With ``stall_commit`` set it also offers a commit for every
+       accepted write once the request port has refused for that many
+       cycles, as a link token covers the slots delivered before it. Tests
+       use it for commits after every burst, coalesced commits over several
+       bursts, and a discard after a cold start.
+   * - ``fer_pdc_media_bfm``
+     - Takes commands under a ready pattern (always, random, bursty or
+       never), applies them to its line store in command order, and returns
+       one acknowledge or read data per command after a random latency in a
+       set range, in or out of order, or holds them all. It injects write
+       errors by rate, by count or on chosen lines, and transient read
+       errors by rate. It enforces the media contract of *Persistence-domain
+       controller interface*: a failed write leaves its line in error until a
+       later write succeeds, a read returns the line as the commands taken
+       before it left it, ids are unique in flight, and ``mc_idle_i`` is high
+       only with nothing in flight and nothing presented. It ignores the
+       controller's reset and keeps its commands across it.
+   * - ``fer_pdc_supply``
+     - Drives ``pf_i`` and ``holdup_low_i``, glitches included, and holds an
+       energy store charged to ``BUDGET`` at the power failure. Each cycle
+       after ``pf_i`` rises and each media write taken draws on it, and a
+       ledger records its lowest level, the cycle it ran out and its level
+       in every cycle.
+   * - ``fer_apb_bfm``
+     - The link's APB4 model, used unchanged with the offsets of the
+       controller's register header.
+   * - ``fer_pdc_ref_model``
+     - The reference model described below.
+   * - ``fer_pdc_invariant_monitor``
+     - The invariants and port rules described below.
+
+Reference model
+---------------
+
+The model sees only the ports, in transactions: requests, commits and
+discards as they are accepted, media commands as they are taken, acknowledges,
+responses, ``pf_active_o``, ``pf_done_o`` and the register writes on APB4. It
+keeps every write in acceptance order with its line, its release, its
+commands, its retries, its successor and its outcome, and from the register
+writes it computes the capacity by the energy rule. From these it predicts:
+
+* every read response: the data, metadata and poison of the latest write to
+  the line accepted before the read and not dropped by an earlier discard,
+  or the media's content where no such write exists, with ``STATUS_ERROR``
+  where that write was lost before the read, as *Read forwarding* defines;
+* every flush status: ``STATUS_OK`` only once the protected rule or the media
+  rule held, and ``STATUS_FAILED`` only once a write in its barrier was
+  dropped or lost while the flush waited;
+* every media write, in acceptance order, each retry only for a failed write
+  that is neither superseded nor past ``RETRY_LIMIT`` or the power-fail
+  reserve, and every outcome, superseded writes taking that of their
+  successor;
+* the shutdown record, field by field, with a CRC-32 computed in the
+  testbench.
+
+Where the interface leaves an outcome free, the model accepts each allowed
+one and no other:
+
+* a read accepted in the cycle of the acknowledge that decides a loss can
+  return the write's data or an error;
+* a flush that could have completed before a loss can report either status,
+  because completion is not visible until the response;
+* a read error is accepted where the media injected one;
+* a write offered but not yet taken already counts as issued for the
+  supersede rule, as the interface allows;
+* at an abort, the record may count an acknowledge of the trigger cycle or
+  the one before it either way;
+* around a change of ``CTRL.AUTO_COMMIT`` a write accepted within three
+  cycles may be released either way, and a media write of it marks it
+  released.
+
+While a capacity computation may be running (16 cycles after a shadow
+commit) the model allows the protected rule only within the smaller of the
+old and new capacity. After a reset of the controller it takes the media's
+content as the expected content of every line once ``mc_idle_i`` is high,
+because commands issued before the reset may still have landed.
+
+Checks
+------
+
+The invariant monitor keeps its own account of the writes from the ports and
+checks the rules of the plan:
+
+* no unreleased write reaches the media;
+* writes to one line reach the media in acceptance order, retries included;
+* a read that cannot hit (no write to its line since reset) reaches the media
+  ahead of every write accepted after it;
+* no flush completes with ``STATUS_OK`` while a write before it is
+  unreleased, or is neither durable nor covered by protection;
+* at a clean ``pf_done_o`` every released write is durable;
+* ``mc_*`` and ``rsp_*`` hold their payload while stalled, no media command
+  is issued after reset before ``mc_idle_i`` is seen, no request is accepted
+  while ``pf_active_o`` is high, and at most one commit is accepted in a
+  power failure.
+
+The testbench also checks that every output listed for reset is low in
+reset, that control outputs are known from the end of reset, and, where a
+test says so, register values against the specification. Every run prints
+what its checkers compared in lines that begin with ``checks:``, and each
+test names the checks it depends on (reads, flushes, media writes, a record,
+a miss ordered against a later write, a failed flush, an injected error, a
+measurement). A run in which one of them never ran fails. A cycle watchdog
+(200,000 cycles unless ``+watchdog=`` says otherwise) ends a hung run with a
+fatal error. ``TEST PASSED`` is printed only when the testbench, the model,
+the monitor, the media model and the APB model found no error and the run
+reached its end.
+
+Budget figures are printed as ``MEASURE`` lines with the specification's
+target and fail the run when the target is missed.
