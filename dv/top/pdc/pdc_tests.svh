@@ -302,6 +302,14 @@ initial begin
     "p5_reset_inflight": test_p5_reset_inflight();
     "p6_flush_fail_all": test_p6_flush_fail_all();
     "p7_read_after_loss": test_p7_read_after_loss();
+    "p8_discard_lookup": test_p8_discard_lookup();
+    "p9_hit_reuse": test_p9_hit_reuse();
+    "p10_commit_lookup": test_p10_commit_lookup();
+    "p11_miss_discard": test_cex_discard_clamps_marks();
+    "p12_read_lost_inflight": test_p12_read_lost_inflight();
+    "p13_retry_offered": test_p13_retry_offered();
+    "p14_pf_at_reset": test_p14_pf_at_reset();
+    "p15_budget_short": test_p15_budget_short();
     "same_line": test_same_line();
     "registers": test_registers();
     "pf_during": test_pf_during();

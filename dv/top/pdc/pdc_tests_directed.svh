@@ -338,3 +338,195 @@ task automatic test_registers();
   apb_check(RegCapacity, 0);
   apb_check(RegStatus, StatusMediaIdleSeen, StatusMediaIdleSeen);
 endtask
+
+// a discard offered while a write to the line of an older released write is in its lookup
+task automatic test_p8_discard_lookup();
+  int line;
+  needs = NeedReads | NeedWrites;
+  set_capacity(DEPTH);
+  u_media.hold = 1'b1;
+  line = 0;
+  for (int gap = 0; gap < 3; gap++) begin
+    logic [ADDR_W-1:0] x;
+    x = line_at(line++);
+    write(x);
+    commit();
+    wait_requests("older write");
+    write(x);
+    discard(gap);
+    read(x);
+    read(x, 1);
+    write(x);
+    discard();
+    write(line_at(line++));
+    read(x);
+    wait_requests("discard after a write");
+  end
+  u_media.hold = 1'b0;
+  wait_settled("discard in a lookup");
+endtask
+
+// a hit whose entry a discard or a retirement frees before the hit reads it
+task automatic test_p9_hit_reuse();
+  int line;
+  needs = NeedReads | NeedWrites;
+  set_capacity(DEPTH);
+  line = 0;
+  for (int gap = 0; gap < 3; gap++) begin
+    logic [ADDR_W-1:0] x;
+    x = line_at(line++);
+    write(x);
+    read(x);
+    discard(gap);
+    write(line_at(line++));
+    write(line_at(line++));
+    commit();
+    wait_requests("hit across a discard");
+  end
+  wait_settled("discard cases");
+
+  // a full ring whose entries retire while reads of them are in their lookup
+  u_media.hold = 1'b1;
+  for (int i = 0; i < DEPTH; i++) write(line_at(100 + i));
+  commit();
+  wait_requests("full ring");
+  for (int i = 0; i < 3 * DEPTH; i++) begin
+    read(line_at(100 + (i * 7) % DEPTH));
+    write(line_at(1000 + i));
+    if (i % 8 == 7) commit();
+  end
+  commit();
+  cycles(10);
+  u_media.set_latency(1, 3);
+  u_media.hold = 1'b0;
+  wait_settled("retirement under hits");
+endtask
+
+// W(X) accepted in t and a commit in t + 1, then a discard of a later write
+task automatic test_p10_commit_lookup();
+  int line;
+  needs = NeedReads | NeedWrites;
+  set_capacity(DEPTH);
+  u_media.hold = 1'b1;
+  line = 0;
+  for (int gap = 0; gap < 3; gap++) begin
+    logic [ADDR_W-1:0] x;
+    x = line_at(line++);
+    write(x);
+    commit();
+    wait_requests("older write");
+    write(x);
+    commit(gap);
+    write(line_at(line++));
+    discard();
+    read(x);
+    wait_requests("commit in a lookup");
+  end
+  u_media.hold = 1'b0;
+  wait_settled("commit in a lookup");
+endtask
+
+// a read of a line lost while an older line is still in the drain
+task automatic test_p12_read_lost_inflight();
+  int behind;
+  needs = NeedReads | NeedWrites | NeedErrors;
+  set_capacity(DEPTH);
+  apb_write(RegRetryLimit, 2);
+  behind = 0;
+  for (int round = 0; round < 8; round++) begin
+    logic [ADDR_W-1:0] older;
+    logic [ADDR_W-1:0] x;
+    older = line_at(2 * round);
+    x = line_at(2 * round + 1);
+    u_media.fail_writes(older, 2);
+    u_media.fail_writes(x, 3);
+    u_media.set_latency(2, 20);
+    write(older);
+    write(x);
+    commit();
+    wait_requests("two writes");
+    while (u_model.lost_seen <= round) tick();
+    if (!u_model.is_final(u_model.writes[u_model.writes.size() - 2].state)) behind++;
+    read(x);
+    wait_settled("read after the loss");
+  end
+  $display("p12: %0d of 8 losses came with the older line still in the drain", behind);
+  check(behind > 0, "no loss came while the older line was still in the drain");
+endtask
+
+// W1(X) fails while W2(X) is offered on a stalled media port
+task automatic test_p13_retry_offered();
+  needs = NeedWrites | NeedErrors | NeedReads;
+  set_capacity(DEPTH);
+  apb_write(RegRetryLimit, 2);
+  for (int round = 0; round < 4; round++) begin
+    logic [ADDR_W-1:0] x;
+    x = line_at(round);
+    u_media.set_latency(3 + round, 3 + round);
+    u_media.fail_writes(x, 1);
+    u_media.set_ready_pace(PaceNever);
+    write(x);
+    write(x);
+    commit();
+    wait_requests("two writes to one line");
+    cycles(6);
+    u_media.set_ready_pace(PaceAlways);
+    while (u_media.writes == 2 * round) tick();
+    u_media.set_ready_pace(PaceNever);
+    cycles(12);
+    u_media.set_ready_pace(PaceAlways);
+    wait_settled("retry and offered write");
+    read(x);
+    wait_settled("read");
+  end
+  check(u_model.superseded_seen == 4, $sformatf("%0d writes superseded, expected 4",
+                                                 u_model.superseded_seen));
+endtask
+
+// pf_i high when reset ends starts nothing until it has been low
+task automatic test_p14_pf_at_reset();
+  needs = NeedWrites | NeedRecord;
+  rst_n <= 1'b0;
+  u_supply.pf = 1'b1;
+  cycles(4);
+  @(posedge clk);
+  rst_n <= 1'b1;
+  tick();
+  cycles(60);
+  check(pf_active === 1'b0, "a sequence started from pf_i high at the end of reset");
+  apb_check(RegStatus, StepIdle, StatusStepMask);
+  apb_write(RegRecordAddrLo, 32'(64'(RecordLine)));
+  set_capacity(16);
+  for (int i = 0; i < 8; i++) write(line_at(i));
+  commit();
+  wait_settled("writes with pf_i high");
+  check(pf_active === 1'b0, "a sequence started while pf_i stayed high");
+  u_supply.pf = 1'b0;
+  cycles(20);
+  for (int i = 0; i < 8; i++) write(line_at(8 + i));
+  commit();
+  wait_requests("writes");
+  power_fail_and_wait("pf_i rising after reset");
+endtask
+
+// a budget below the fixed cost leaves the block unprotected even at zero usage
+task automatic test_p15_budget_short();
+  logic [31:0] status;
+  needs = NeedWrites | NeedFlushes;
+  set_energy(100, 10, 200, 0);
+  apb_check(RegCapacity, 0);
+  apb_read(RegStatus, status);
+  check((status & StatusProtected) == 0, "protected with a budget below the fixed cost");
+  u_media.hold = 1'b1;
+  write(line_at(0));
+  commit();
+  flush();
+  wait_requests("write and flush");
+  cycles(30);
+  check(u_model.flushes_checked == 0, "the flush completed before the media acknowledged its write");
+  u_media.hold = 1'b0;
+  wait_settled("flush by the media rule");
+  set_energy(1000, 10, 200, 0);
+  apb_read(RegStatus, status);
+  check((status & StatusProtected) != 0, "not protected with a budget that meets the rule");
+endtask
