@@ -50,45 +50,32 @@ module fer_pdc_energy
 
   // usage
   // Entries that have finished but not yet retired still count in the
-  // released entries, so they are counted here and taken off. The counts lag
-  // the outcomes by a cycle, which only ever overstates the usage.
-  logic [DEPTH-1:0] finished_seen_q;
-  logic [DEPTH-1:0] finished_rose_q;
-  logic [DEPTH-1:0] lost_rose_q;
-  logic             retire_seen_q;
+  // released entries, so they are counted here and taken off.
+  logic [ DEPTH-1:0] finished_seen_q;
+  logic [ DEPTH-1:0] finished_rose;
   logic [CountW-1:0] durable_count;
   logic [CountW-1:0] lost_count;
   logic [CountW-1:0] waiting_q;
   logic [CountW-1:0] usage;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      finished_seen_q <= '0;
-      finished_rose_q <= '0;
-      lost_rose_q     <= '0;
-      retire_seen_q   <= 1'b0;
-    end else begin
-      finished_seen_q <= finished_i;
-      finished_rose_q <= finished_i & ~finished_seen_q & ~lost_i;
-      lost_rose_q     <= finished_i & ~finished_seen_q & lost_i;
-      retire_seen_q   <= retire_valid_i;
-    end
-  end
+  assign finished_rose = finished_i & ~finished_seen_q;
 
   always_comb begin
     durable_count = '0;
     lost_count    = '0;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      durable_count += CountW'(finished_rose_q[entry]);
-      lost_count    += CountW'(lost_rose_q[entry]);
+      durable_count += CountW'(finished_rose[entry] && !lost_i[entry]);
+      lost_count    += CountW'(finished_rose[entry] && lost_i[entry]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q <= '0;
+      finished_seen_q <= '0;
+      waiting_q       <= '0;
     end else begin
-      waiting_q <= waiting_q + durable_count + lost_count - CountW'(retire_seen_q);
+      finished_seen_q <= finished_i;
+      waiting_q       <= waiting_q + durable_count + lost_count - CountW'(retire_valid_i);
     end
   end
 
@@ -193,7 +180,7 @@ module fer_pdc_energy
   `FER_ASSERT(capacity_bounded_a, capacity_q <= CountW'(DEPTH))
   `FER_ASSERT(state_legal_a, state_q inside {IDLE, DIVIDE, FINISH})
   `FER_ASSERT(step_bounded_a, step_q <= StepW'(QuotientW))
-  `FER_ASSERT(waiting_within_released_a, waiting_q <= released_i + CountW'(retire_seen_q))
+  `FER_ASSERT(waiting_within_released_a, waiting_q <= released_i)
   `FER_ASSERT(usage_within_depth_a, usage <= CountW'(DEPTH))
 
   // The energy rule, checked with a multiply that only simulation evaluates.
