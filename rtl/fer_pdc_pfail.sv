@@ -195,6 +195,9 @@ module fer_pdc_pfail
             abort_status_q <= holdup_filtered ? RECORD_HOLDUP_LOW : RECORD_DEADLINE;
           end else if (drained) begin
             step_q <= STEP_RECORD;
+            if (record_valid_o && record_ready_i) begin
+              record_sent_q <= 1'b1;
+            end
           end
         end
 
@@ -246,13 +249,33 @@ module fer_pdc_pfail
   assign step_o = step_q;
 
   // record counts
+  // The drain reports a write durable two cycles after its acknowledge, so
+  // the count of written lines starts two cycles into the sequence and takes
+  // only acknowledges from its first cycle on.
+  localparam int unsigned DurableLatency = 2;
+
+  logic       counting_durable;
+  logic [1:0] sequence_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sequence_age_q <= '0;
+    end else if (sequence_on && sequence_age_q != 2'(DurableLatency)) begin
+      sequence_age_q <= sequence_age_q + 1'b1;
+    end
+  end
+
+  assign counting_durable = sequence_on && sequence_age_q == 2'(DurableLatency);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q       <= '0;
       failed_q        <= '0;
       dropped_lines_q <= '0;
     end else if (sequence_on && !record_formed_q) begin
-      written_q <= written_q + LineCountW'(durable_count_i);
+      if (counting_durable) begin
+        written_q <= written_q + LineCountW'(durable_count_i);
+      end
       failed_q  <= failed_q + LineCountW'(lost_count_i);
       if (drop_valid_i) begin
         dropped_lines_q <= dropped_lines_q + LineCountW'(drop_count_i);
@@ -276,29 +299,12 @@ module fer_pdc_pfail
 
   logic [RecordBodyBytes*8-1:0] record_body;
   record_status_e               record_status;
-  logic                         entering_record;
-  logic                         form_record;
+  line_t                        record_now;
 
-  // The line is formed again in every cycle until it is offered, and the
-  // counts freeze once it is.
-  assign form_record = entering_record || (step_q == STEP_RECORD && !record_valid_o
-      && !record_formed_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_formed_q <= 1'b0;
-    end else if (record_valid_o) begin
-      record_formed_q <= 1'b1;
-    end
-  end
-
-  assign entering_record = (step_q inside {STEP_STOP, STEP_DRAIN})
-      && (abort || (step_q == STEP_DRAIN && drained));
-
+  // The line is formed from the counts of the cycle in which it is first
+  // offered, and holds from then on.
   always_comb begin
-    if (abort) begin
-      record_status = holdup_filtered ? RECORD_HOLDUP_LOW : RECORD_DEADLINE;
-    end else if (aborted_q) begin
+    if (aborted_q) begin
       record_status = abort_status_q;
     end else if (failed_q != '0) begin
       record_status = RECORD_MEDIA_ERROR;
@@ -306,33 +312,39 @@ module fer_pdc_pfail
       record_status = RECORD_CLEAN;
     end
 
-    record_body             = '0;
-    record_body[31:0]       = RecordSignature;
-    record_body[47:32]      = RecordVersion;
-    record_body[55:48]      = record_status;
-    record_body[95:64]      = written_q + LineCountW'(durable_count_i);
-    record_body[127:96]     = failed_q + LineCountW'(lost_count_i);
-    record_body[159:128]    = dropped_lines_q + (drop_valid_i ? LineCountW'(drop_count_i) : '0);
-    record_body[191:160]    = LineCountW'(usage_i);
+    record_body          = '0;
+    record_body[31:0]    = RecordSignature;
+    record_body[47:32]   = RecordVersion;
+    record_body[55:48]   = record_status;
+    record_body[95:64]   = written_q;
+    record_body[127:96]  = failed_q;
+    record_body[159:128] = dropped_lines_q;
+    record_body[191:160] = LineCountW'(usage_i);
+
+    record_now      = '0;
+    record_now.data = {crc32_bytes(record_body), record_body};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_line_q <= '0;
-    end else if (form_record) begin
-      record_line_q.data <= {crc32_bytes(record_body), record_body};
+      record_formed_q <= 1'b0;
+      record_line_q   <= '0;
+    end else if (record_valid_o && !record_formed_q) begin
+      record_formed_q <= 1'b1;
+      record_line_q   <= record_now;
     end
   end
 
-  // An abort in the stop step still drops the unreleased writes first, and
-  // the record waits two cycles for their count. A record not taken by the
-  // end of its step stays offered.
-  assign record_valid_o = (step_q inside {STEP_RECORD, STEP_DONE}) && !record_sent_q
-      && (drop_age_q == 2'd2);
+  // The record goes out in the cycle the drain ends. An abort in the stop
+  // step still drops the unreleased writes first, and the record waits two
+  // cycles for their count. A record not taken by the end of its step stays
+  // offered.
+  assign record_valid_o = !record_sent_q && (drop_age_q == 2'd2)
+      && ((step_q inside {STEP_RECORD, STEP_DONE}) || (step_q == STEP_DRAIN && drained && !abort));
   assign record_addr_o = config_i.record_addr[ADDR_W-1:0];
-  assign record_line_o = record_line_q;
+  assign record_line_o = record_formed_q ? record_line_q : record_now;
 
-  assign event_drained_o = (sequence_on && !record_formed_q) ? durable_count_i : '0;
+  assign event_drained_o = (counting_durable && !record_formed_q) ? durable_count_i : '0;
   assign event_dropped_o = (sequence_on && !record_formed_q && drop_valid_i) ? drop_count_i : '0;
 
   always_comb begin
