@@ -320,8 +320,7 @@ module fer_pdc_drain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_retries_used_q <= '0;
-    end else if (decide_fire && decide == DECIDE_RETRY && pf_drain_i
-                 && pf_retries_used_q != '1) begin
+    end else if (retry_grant && pf_drain_i && pf_retries_used_q != '1) begin
       pf_retries_used_q <= pf_retries_used_q + 8'd1;
     end
   end

@@ -243,7 +243,7 @@ module fer_pdc_pfail
   assign pf_active_o = sequence_on;
   assign pf_stop_o = sequence_on;
   assign pf_commit_close_o = step_q inside {STEP_DRAIN, STEP_RECORD, STEP_DONE};
-  assign pf_drain_o = pf_commit_close_o;
+  assign pf_drain_o = sequence_on;
   assign pf_halt_o = aborted_q || (step_q inside {STEP_RECORD, STEP_DONE});
   assign pf_done_o = step_q == STEP_DONE;
   assign step_o = step_q;
