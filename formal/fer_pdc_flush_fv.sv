@@ -1,0 +1,144 @@
+module fer_pdc_flush_fv
+  import fer_pdc_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned TAG_W   = 2,
+    parameter  int unsigned FLUSHES = 3,
+    localparam int unsigned IndexW  = $clog2(DEPTH),
+    localparam int unsigned PtrW    = IndexW + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic              flush_valid_i,
+    input logic [ TAG_W-1:0] flush_tag_i,
+    input logic              alloc_i,
+    input logic              commit_i,
+    input logic              drop_i,
+    input logic              retire_i,
+    input logic              protected_i,
+    input logic              loss_start_i,
+    input logic [IndexW-1:0] loss_pick_i,
+    input logic              loss_report_i,
+    input logic              flush_rsp_ready_i
+);
+
+  localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [CountW-1:0] count_t;
+
+  function automatic ptr_t ptr_next(ptr_t ptr);
+    if (ptr[IndexW-1:0] == IndexW'(DEPTH - 1)) return {~ptr[PtrW-1], IndexW'(0)};
+    return ptr + ptr_t'(1);
+  endfunction
+
+  function automatic count_t span(ptr_t ptr, ptr_t base);
+    if (ptr[PtrW-1] == base[PtrW-1]) return count_t'(ptr[IndexW-1:0]) - count_t'(base[IndexW-1:0]);
+    return count_t'(DEPTH) - count_t'(base[IndexW-1:0]) + count_t'(ptr[IndexW-1:0]);
+  endfunction
+
+  function automatic count_t age(logic [IndexW-1:0] entry, ptr_t base);
+    if (entry >= base[IndexW-1:0]) return count_t'(entry) - count_t'(base[IndexW-1:0]);
+    return count_t'(DEPTH) - count_t'(base[IndexW-1:0]) + count_t'(entry);
+  endfunction
+
+  logic                   flush_free;
+  logic                   flush_push;
+  logic                   flush_rsp_valid;
+  logic [      TAG_W-1:0] flush_rsp_tag;
+  status_e                flush_rsp_status;
+  logic [FlushCountW-1:0] flushes_failed;
+
+  // buffer pointers and the drain's losses
+  ptr_t              head_q;
+  ptr_t              commit_q;
+  ptr_t              tail_q;
+  logic              loss_active_q;
+  logic [IndexW-1:0] loss_entry_q;
+  logic              loss_valid;
+  logic              alloc;
+  logic              retire;
+
+  assign flush_push = flush_valid_i && flush_free;
+  assign loss_valid = loss_active_q && loss_report_i;
+  assign alloc = alloc_i && span(tail_q, head_q) < count_t'(DEPTH) && !drop_i;
+  assign retire = retire_i && head_q != commit_q
+      && !(loss_active_q && !loss_valid && head_q[IndexW-1:0] == loss_entry_q)
+      && !(!loss_active_q && loss_start_i && head_q[IndexW-1:0] == loss_pick_i);
+
+  fer_pdc_flush #(
+      .DEPTH  (DEPTH),
+      .TAG_W  (TAG_W),
+      .FLUSHES(FLUSHES)
+  ) u_flush (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .flush_free_o          (flush_free),
+      .flush_push_i          (flush_push),
+      .flush_tag_i           (flush_tag_i),
+      .flush_barrier_i       (tail_q),
+      .head_i                (head_q),
+      .commit_ptr_i          (commit_q),
+      .protected_i           (protected_i),
+      .drop_valid_i          (drop_i),
+      .loss_valid_i          (loss_valid),
+      .loss_entry_i          (loss_entry_q),
+      .loss_pending_i        (loss_active_q),
+      .flush_rsp_valid_o     (flush_rsp_valid),
+      .flush_rsp_ready_i     (flush_rsp_ready_i),
+      .flush_rsp_tag_o       (flush_rsp_tag),
+      .flush_rsp_status_o    (flush_rsp_status),
+      .event_flushes_failed_o(flushes_failed)
+  );
+
+  // A commit releases the entries before this cycle's tail, a drop moves the
+  // tail back to the commit pointer, and head passes finished entries. A
+  // lost entry holds head until its loss is reported.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q        <= '0;
+      commit_q      <= '0;
+      tail_q        <= '0;
+      loss_active_q <= 1'b0;
+      loss_entry_q  <= '0;
+    end else begin
+      if (retire) head_q <= ptr_next(head_q);
+      if (commit_i && !drop_i) commit_q <= tail_q;
+      if (drop_i) tail_q <= commit_q;
+      else if (alloc) tail_q <= ptr_next(tail_q);
+      if (loss_valid) begin
+        loss_active_q <= 1'b0;
+      end else if (!loss_active_q && loss_start_i) begin
+        loss_active_q <= 1'b1;
+        loss_entry_q  <= loss_pick_i;
+      end
+    end
+  end
+
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  always_comb begin
+    if (init_q) assume (!rst_ni);
+    assume (!loss_start_i || (32'(loss_pick_i) < DEPTH && age(loss_pick_i, head_q) < span(commit_q, head_q)));
+  end
+
+  // the environment's own pointers, proof helpers
+  always_comb begin
+    if (rst_ni) begin
+      environment_order : assert (span(commit_q, head_q) <= span(tail_q, head_q)
+          && span(tail_q, head_q) <= count_t'(DEPTH)
+          && 32'(head_q[IndexW-1:0]) < DEPTH && 32'(commit_q[IndexW-1:0]) < DEPTH
+          && 32'(tail_q[IndexW-1:0]) < DEPTH);
+      environment_loss : assert (!loss_active_q || (32'(loss_entry_q) < DEPTH
+          && age(loss_entry_q, head_q) < span(commit_q, head_q)));
+      loss_base_behind_head : assert (loss_active_q ?
+          span(head_q, u_flush.loss_base_q) <= age(loss_entry_q, u_flush.loss_base_q) :
+          span(head_q, u_flush.loss_base_q) <= count_t'(DEPTH));
+      loss_base_in_range : assert (32'(u_flush.loss_base_q[IndexW-1:0]) < DEPTH);
+    end
+  end
+
+endmodule

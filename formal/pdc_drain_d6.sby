@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFER_NO_ASSERT -DFER_RAM_BEHAVIOURAL -I rtl rtl/fer_pdc_pkg.sv rtl/fer_ram_1r1w.sv rtl/fer_pdc_drain.sv fer_pdc_drain_props.sv fer_pdc_drain_fv.sv --top fer_pdc_drain_fv -G DEPTH=6
+prep -top fer_pdc_drain_fv
+
+[files]
+rtl/fer_pdc_pkg.sv rtl/fer_pdc_pkg.sv
+rtl/fer_assert.svh rtl/fer_assert.svh
+rtl/fer_ram_1r1w.sv rtl/fer_ram_1r1w.sv
+rtl/fer_pdc_drain.sv rtl/fer_pdc_drain.sv
+formal/fer_pdc_drain_props.sv
+formal/fer_pdc_drain_fv.sv
