@@ -424,14 +424,19 @@ build/mutants/%/result: FORCE
 
 FORMAL_JOBS := $(wildcard formal/*.sby)
 
+# A job listed in the known failures is excused only by a counterexample,
+# never by an error or an undecided proof.
 formal:
 	@$(call need_tool,sby)
+	@$(call need_file,$(KNOWN_FAILING))
 	@if [ -z "$(FORMAL_JOBS)" ]; then echo "no formal jobs exist in formal/"; exit $(if $(FORMAL_REQUIRED),1,0); fi
 	@mkdir -p build/formal
 	@fail=0; for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
+	  name=$$(basename $$job .sby); start=$$(date +%s); \
 	  if sby -f -d build/formal/$$name $$job > build/formal/$$name.log 2>&1 \
-	     && grep -q "DONE (PASS" build/formal/$$name.log; then echo "PASS $$name"; \
+	     && grep -q "DONE (PASS" build/formal/$$name.log; then echo "PASS $$name in $$(( $$(date +%s) - start )) s"; \
+	  elif grep -q "DONE (FAIL" build/formal/$$name.log && grep -Eq "^$$name[[:space:]]*#" $(KNOWN_FAILING); then \
+	    echo "FAIL $$name (counterexample), known failing, see build/formal/$$name.log"; \
 	  else echo "FAIL $$name: see build/formal/$$name.log"; fail=1; fi; \
 	done; exit $$fail
 
