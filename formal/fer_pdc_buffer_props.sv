@@ -8,24 +8,24 @@ module fer_pdc_buffer_props
     localparam int unsigned PtrW   = IndexW + 1,
     localparam int unsigned HoldW  = $clog2(READS + 1)
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic [ DEPTH-1:0]                     valid_q,
-    input logic [ DEPTH-1:0]                     released_q,
-    input logic [ DEPTH-1:0]                     youngest_q,
-    input logic [ DEPTH-1:0]                     youngest_released_q,
-    input logic [ DEPTH-1:0]                     newer_valid_q,
-    input logic [ DEPTH-1:0][IndexW-1:0]         newer_entry_q,
-    input logic [ DEPTH-1:0][ HoldW-1:0]         hold_q,
-    input logic [ DEPTH-1:0][ADDR_W-1:0]         addr_q,
-    input logic [  PtrW-1:0]                     head_q,
-    input logic [  PtrW-1:0]                     commit_q,
-    input logic [  PtrW-1:0]                     tail_q,
-    input logic                                  alloc_i,
-    input logic                                  lookup_write,
-    input logic [IndexW-1:0]                     lookup_entry_i,
-    input logic                                  hit_grant,
-    input logic [IndexW-1:0]                     hit_read_entry_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic [ DEPTH-1:0]             valid_q,
+    input logic [ DEPTH-1:0]             released_q,
+    input logic [ DEPTH-1:0]             youngest_q,
+    input logic [ DEPTH-1:0]             youngest_released_q,
+    input logic [ DEPTH-1:0]             newer_valid_q,
+    input logic [ DEPTH-1:0][IndexW-1:0] newer_entry_q,
+    input logic [ DEPTH-1:0][ HoldW-1:0] hold_q,
+    input logic [ DEPTH-1:0][ADDR_W-1:0] addr_q,
+    input logic [  PtrW-1:0]             head_q,
+    input logic [  PtrW-1:0]             commit_q,
+    input logic [  PtrW-1:0]             tail_q,
+    input logic                          alloc_i,
+    input logic                          lookup_write,
+    input logic [IndexW-1:0]             lookup_entry_i,
+    input logic                          hit_grant,
+    input logic [IndexW-1:0]             hit_read_entry_i
 );
 
   localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
@@ -43,14 +43,14 @@ module fer_pdc_buffer_props
     return count_t'(DEPTH) - count_t'(base[IndexW-1:0]) + count_t'(entry);
   endfunction
 
-  count_t     allocated;
-  count_t     released;
-  logic [DEPTH-1:0] settled;
-  logic [DEPTH-1:0] newest;
-  logic [DEPTH-1:0] newest_released;
-  logic       youngest_twice;
-  logic       released_twice;
-  logic       link_wrong;
+  count_t             allocated;
+  count_t             released;
+  logic   [DEPTH-1:0] settled;
+  logic   [DEPTH-1:0] newest;
+  logic   [DEPTH-1:0] newest_released;
+  logic               youngest_twice;
+  logic               released_twice;
+  logic               link_wrong;
 
   assign allocated = span(tail_q, head_q);
   assign released  = span(commit_q, head_q);
@@ -86,11 +86,21 @@ module fer_pdc_buffer_props
       if (valid_q[entry] && newer_valid_q[entry]) begin
         link_wrong |= 32'(newer_entry_q[entry]) >= DEPTH || !valid_q[newer_entry_q[entry]]
             || addr_q[newer_entry_q[entry]] != addr_q[entry]
-            || age(newer_entry_q[entry], head_q) <= age(entry, head_q);
+            || age(
+            newer_entry_q[entry], head_q
+        ) <= age(
+            entry, head_q
+        );
         for (int other = 0; other < DEPTH; other++) begin
-          if (valid_q[other] && addr_q[other] == addr_q[entry]
-              && age(other, head_q) > age(entry, head_q)
-              && age(other, head_q) < age(newer_entry_q[entry], head_q)) begin
+          if (valid_q[other] && addr_q[other] == addr_q[entry] && age(
+                  other, head_q
+              ) > age(
+                  entry, head_q
+              ) && age(
+                  other, head_q
+              ) < age(
+                  newer_entry_q[entry], head_q
+              )) begin
             link_wrong = 1'b1;
           end
         end
@@ -132,7 +142,8 @@ module fer_pdc_buffer_props
   // entries held by a hit
   always_comb begin
     if (rst_ni) begin
-      alloc_not_held : assert (!alloc_i || (hold_q[tail_q[IndexW-1:0]] == '0 && !valid_q[tail_q[IndexW-1:0]]));
+      alloc_not_held :
+      assert (!alloc_i || (hold_q[tail_q[IndexW-1:0]] == '0 && !valid_q[tail_q[IndexW-1:0]]));
       hit_read_of_held_entry : assert (!hit_grant || hold_q[hit_read_entry_i] != '0);
     end
   end

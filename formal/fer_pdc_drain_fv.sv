@@ -55,60 +55,60 @@ module fer_pdc_drain_fv
     return count_t'(DEPTH) - count_t'(base[IndexW-1:0]) + count_t'(entry);
   endfunction
 
-  logic                    mc_valid;
-  logic                    mc_write;
-  logic [         IdW-1:0] mc_id;
-  logic [      ADDR_W-1:0] mc_addr;
-  logic [LineDataBits-1:0] mc_data;
-  logic [LineMetaBits-1:0] mc_meta;
-  logic                    mc_poison;
-  logic                    idle_seen;
-  logic                    drain_read_valid;
-  logic [      IndexW-1:0] drain_read_entry;
-  logic [       DEPTH-1:0] finished;
-  logic [       DEPTH-1:0] lost;
-  logic                    loss_valid;
-  logic [      IndexW-1:0] loss_entry;
-  logic                    loss_pending;
-  logic                    miss_ready;
-  logic                    record_ready;
-  logic                    record_ack;
-  logic                    record_ack_error;
-  logic                    drain_priority;
-  logic                    event_write_error;
-  logic                    event_retry;
-  logic                    event_superseded;
-  logic [       8:0]       event_writes_lost;
-  error_report_t           write_error;
+  logic                                         mc_valid;
+  logic                                         mc_write;
+  logic          [         IdW-1:0]             mc_id;
+  logic          [      ADDR_W-1:0]             mc_addr;
+  logic          [LineDataBits-1:0]             mc_data;
+  logic          [LineMetaBits-1:0]             mc_meta;
+  logic                                         mc_poison;
+  logic                                         idle_seen;
+  logic                                         drain_read_valid;
+  logic          [      IndexW-1:0]             drain_read_entry;
+  logic          [       DEPTH-1:0]             finished;
+  logic          [       DEPTH-1:0]             lost;
+  logic                                         loss_valid;
+  logic          [      IndexW-1:0]             loss_entry;
+  logic                                         loss_pending;
+  logic                                         miss_ready;
+  logic                                         record_ready;
+  logic                                         record_ack;
+  logic                                         record_ack_error;
+  logic                                         drain_priority;
+  logic                                         event_write_error;
+  logic                                         event_retry;
+  logic                                         event_superseded;
+  logic          [             8:0]             event_writes_lost;
+  error_report_t                                write_error;
 
   // buffer pointers and newer links
-  ptr_t                          head_q;
-  ptr_t                          commit_q;
-  ptr_t                          tail_q;
-  logic [DEPTH-1:0]              newer_valid_q;
-  logic [DEPTH-1:0][IndexW-1:0]  newer_entry_q;
-  logic [DEPTH-1:0]              linked_q;
-  logic                          alloc;
-  logic                          retire;
-  logic [IndexW-1:0]             head_index;
-  logic [IndexW-1:0]             tail_index;
+  ptr_t                                         head_q;
+  ptr_t                                         commit_q;
+  ptr_t                                         tail_q;
+  logic          [       DEPTH-1:0]             newer_valid_q;
+  logic          [       DEPTH-1:0][IndexW-1:0] newer_entry_q;
+  logic          [       DEPTH-1:0]             linked_q;
+  logic                                         alloc;
+  logic                                         retire;
+  logic          [      IndexW-1:0]             head_index;
+  logic          [      IndexW-1:0]             tail_index;
 
   // media: writes in flight, the record, the line address read back
-  logic [DEPTH-1:0]  in_flight_q;
-  logic              record_flight_q;
-  logic [IndexW-1:0] read_entry_q;
-  logic              sent_write;
-  logic              sent_record;
-  logic              ack_write;
-  logic              ack_record;
+  logic          [       DEPTH-1:0]             in_flight_q;
+  logic                                         record_flight_q;
+  logic          [      IndexW-1:0]             read_entry_q;
+  logic                                         sent_write;
+  logic                                         sent_record;
+  logic                                         ack_write;
+  logic                                         ack_record;
 
   // waiting misses, the oldest offered
-  logic [1:0]        marks_q;
-  ptr_t [1:0]        mark_q;
-  ptr_t [1:0]        tail_history_q;
-  logic [1:0]        alloc_history_q;
-  logic              miss_valid;
-  logic              miss_arrive;
+  logic          [             1:0]             marks_q;
+  ptr_t          [             1:0]             mark_q;
+  ptr_t          [             1:0]             tail_history_q;
+  logic          [             1:0]             alloc_history_q;
+  logic                                         miss_valid;
+  logic                                         miss_arrive;
 
   assign head_index = head_q[IndexW-1:0];
   assign tail_index = tail_q[IndexW-1:0];
@@ -201,8 +201,11 @@ module fer_pdc_drain_fv
           newer_valid_q[entry] <= 1'b0;
           linked_q[entry]      <= 1'b0;
         end
-        if (drop_i && newer_valid_q[entry]
-            && age(newer_entry_q[entry], head_q) >= span(commit_q, head_q)) begin
+        if (drop_i && newer_valid_q[entry] && age(
+                newer_entry_q[entry], head_q
+            ) >= span(
+                commit_q, head_q
+            )) begin
           newer_valid_q[entry] <= 1'b0;
         end
       end
@@ -238,7 +241,7 @@ module fer_pdc_drain_fv
   // A read accepted in cycle t, with no write beside it, waits from t + 3
   // with the tail of t as its mark. A drop pulls the marks back to the new
   // tail.
-  assign miss_valid = marks_q != '0;
+  assign miss_valid  = marks_q != '0;
   assign miss_arrive = miss_arrive_i && marks_q != 2'd2 && !alloc_history_q[1];
 
   function automatic ptr_t pulled(ptr_t mark);
@@ -253,7 +256,7 @@ module fer_pdc_drain_fv
       tail_history_q  <= '0;
       alloc_history_q <= '0;
     end else begin
-      tail_history_q  <= {pulled(tail_history_q[0]), pulled(tail_q)};
+      tail_history_q <= {pulled(tail_history_q[0]), pulled(tail_q)};
       alloc_history_q <= {alloc_history_q[0], alloc};
       marks_q <= marks_q + 2'(miss_arrive) - 2'(miss_ready);
       mark_q[0] <= pulled(miss_ready ? mark_q[1] : mark_q[0]);
@@ -283,8 +286,11 @@ module fer_pdc_drain_fv
     assume (!ma_valid_i || ack_write || ack_record);
     assume (!ack_write || (32'(ma_id_i[IndexW-1:0]) < DEPTH && in_flight_q[ma_id_i[IndexW-1:0]]));
     assume (!ack_record || record_flight_q);
-    assume (!(alloc_i && link_i) || (32'(link_entry_i) < DEPTH
-        && age(link_entry_i, head_q) < span(tail_q, head_q) && !linked_q[link_entry_i]));
+    assume (!(alloc_i && link_i) || (32'(link_entry_i) < DEPTH && age(
+        link_entry_i, head_q
+    ) < span(
+        tail_q, head_q
+    ) && !linked_q[link_entry_i]));
     assume (!record_held_q || record_valid_i);
     assume (!halt_q || pf_halt_i);
   end
@@ -295,10 +301,10 @@ module fer_pdc_drain_fv
 
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
-      marks_wrong[slot] = slot < marks_q && (span(mark_q[slot], head_q) > span(tail_history_q[1], head_q)
-          || span(mark_q[slot], head_q) < span(u_drain.issue_q, head_q)
-          || 32'(mark_q[slot][IndexW-1:0]) >= DEPTH
-          || (slot == 1 && span(mark_q[1], head_q) < span(mark_q[0], head_q)));
+      marks_wrong[slot] = slot < marks_q &&
+          (span(mark_q[slot], head_q) > span(tail_history_q[1], head_q) || span(
+           mark_q[slot], head_q) < span(u_drain.issue_q, head_q) || 32'(mark_q[slot][IndexW-1:0]) >=
+           DEPTH || (slot == 1 && span(mark_q[1], head_q) < span(mark_q[0], head_q)));
     end
   end
 
@@ -306,31 +312,49 @@ module fer_pdc_drain_fv
     links_wrong = 1'b0;
     for (int entry = 0; entry < DEPTH; entry++) begin
       if (newer_valid_q[entry]) begin
-        links_wrong |= !linked_q[entry] || 32'(newer_entry_q[entry]) >= DEPTH
-            || age(IndexW'(entry), head_q) >= span(tail_q, head_q)
-            || age(newer_entry_q[entry], head_q) >= span(tail_q, head_q)
-            || age(newer_entry_q[entry], head_q) <= age(IndexW'(entry), head_q);
+        links_wrong |= !linked_q[entry] || 32'(newer_entry_q[entry]) >= DEPTH ||
+            age(IndexW'(entry), head_q) >= span(tail_q, head_q) ||
+            age(newer_entry_q[entry], head_q) >= span(tail_q, head_q) ||
+            age(newer_entry_q[entry], head_q) <= age(IndexW'(entry), head_q);
       end
     end
   end
 
   always_comb begin
     if (rst_ni) begin
-      environment_order : assert (span(commit_q, head_q) <= span(tail_q, head_q)
-          && span(tail_q, head_q) <= count_t'(DEPTH)
-          && 32'(head_q[IndexW-1:0]) < DEPTH && 32'(commit_q[IndexW-1:0]) < DEPTH
-          && 32'(tail_q[IndexW-1:0]) < DEPTH);
+      environment_order :
+      assert (span(
+          commit_q, head_q
+      ) <= span(
+          tail_q, head_q
+      ) && span(
+          tail_q, head_q
+      ) <= count_t'(DEPTH) && 32'(head_q[IndexW-1:0]) < DEPTH &&
+          32'(commit_q[IndexW-1:0]) < DEPTH && 32'(tail_q[IndexW-1:0]) < DEPTH);
       environment_links : assert (!links_wrong);
       environment_halt : assert (halt_q == u_drain.u_drain_props.halted_q);
-      environment_line_read : assert (!u_drain.read_pending_q || u_drain.read_entry_q == read_entry_q);
-      environment_skid_lines : assert ((u_drain.skid_count_q < 2'd1 || u_drain.skid_q[0].addr == u_drain.skid_q[0].entry)
+      environment_line_read :
+      assert (!u_drain.read_pending_q || u_drain.read_entry_q == read_entry_q);
+      environment_skid_lines :
+      assert ((u_drain.skid_count_q < 2'd1 || u_drain.skid_q[0].addr == u_drain.skid_q[0].entry)
           && (u_drain.skid_count_q < 2'd2 || u_drain.skid_q[1].addr == u_drain.skid_q[1].entry)
           && u_drain.skid_count_q <= 2'd2);
       environment_marks : assert (marks_q <= 2'd2 && marks_wrong == '0);
-      environment_tail_history : assert (span(u_drain.issue_q, head_q) <= span(tail_history_q[1], head_q)
-          && span(tail_history_q[1], head_q) <= span(tail_history_q[0], head_q)
-          && span(tail_history_q[0], head_q) <= span(tail_q, head_q)
-          && 32'(tail_history_q[0][IndexW-1:0]) < DEPTH && 32'(tail_history_q[1][IndexW-1:0]) < DEPTH);
+      environment_tail_history :
+      assert (span(
+          u_drain.issue_q, head_q
+      ) <= span(
+          tail_history_q[1], head_q
+      ) && span(
+          tail_history_q[1], head_q
+      ) <= span(
+          tail_history_q[0], head_q
+      ) && span(
+          tail_history_q[0], head_q
+      ) <= span(
+          tail_q, head_q
+      ) && 32'(tail_history_q[0][IndexW-1:0]) < DEPTH &&
+          32'(tail_history_q[1][IndexW-1:0]) < DEPTH);
       environment_in_flight :
       assert (u_drain.in_flight_q == (in_flight_q | (u_drain.ack_valid_q ? DEPTH'(1) << u_drain.ack_entry_q : '0)));
     end

@@ -13,42 +13,42 @@ module fer_pdc_drain_props
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [  PtrW-1:0] head_i,
-    input logic [  PtrW-1:0] commit_ptr_i,
-    input logic [  PtrW-1:0] issue_q,
-    input logic              issue_grant,
-    input logic              retry_grant,
-    input logic              read_pending_q,
-    input logic [IndexW-1:0] read_entry_q,
-    input logic [       1:0] skid_count_q,
-    input logic [IndexW-1:0] skid_entry_0,
-    input logic [IndexW-1:0] skid_entry_1,
-    input logic              mc_valid_o,
-    input logic              mc_ready_i,
-    input logic [   IdW-1:0] mc_id_o,
-    input logic              miss_mark_valid_i,
-    input logic [  PtrW-1:0] miss_mark_i,
-    input logic              pf_halt_i,
-    input logic              retire_valid_i,
-    input logic [IndexW-1:0] retire_entry_i,
-    input logic [ DEPTH-1:0] issued_q,
-    input logic [ DEPTH-1:0] in_flight_q,
-    input logic [ DEPTH-1:0] durable_q,
-    input logic [ DEPTH-1:0] lost_q,
-    input logic [ DEPTH-1:0] finished_o,
-    input logic [ DEPTH-1:0] error_wait_q,
-    input logic [ DEPTH-1:0] superseded_q,
+    input logic [  PtrW-1:0]             head_i,
+    input logic [  PtrW-1:0]             commit_ptr_i,
+    input logic [  PtrW-1:0]             issue_q,
+    input logic                          issue_grant,
+    input logic                          retry_grant,
+    input logic                          read_pending_q,
+    input logic [IndexW-1:0]             read_entry_q,
+    input logic [       1:0]             skid_count_q,
+    input logic [IndexW-1:0]             skid_entry_0,
+    input logic [IndexW-1:0]             skid_entry_1,
+    input logic                          mc_valid_o,
+    input logic                          mc_ready_i,
+    input logic [   IdW-1:0]             mc_id_o,
+    input logic                          miss_mark_valid_i,
+    input logic [  PtrW-1:0]             miss_mark_i,
+    input logic                          pf_halt_i,
+    input logic                          retire_valid_i,
+    input logic [IndexW-1:0]             retire_entry_i,
+    input logic [ DEPTH-1:0]             issued_q,
+    input logic [ DEPTH-1:0]             in_flight_q,
+    input logic [ DEPTH-1:0]             durable_q,
+    input logic [ DEPTH-1:0]             lost_q,
+    input logic [ DEPTH-1:0]             finished_o,
+    input logic [ DEPTH-1:0]             error_wait_q,
+    input logic [ DEPTH-1:0]             superseded_q,
     input logic [ DEPTH-1:0][IndexW-1:0] successor_q,
-    input logic              ack_valid_q,
-    input logic [IndexW-1:0] ack_entry_q,
-    input logic              decide_valid_q,
-    input logic [IndexW-1:0] decide_entry_q,
-    input logic              retry_valid_q,
-    input logic [IndexW-1:0] retry_entry_q,
-    input logic              idle_seen_q,
-    input logic              decide_newer_valid_q,
-    input logic [IndexW-1:0] decide_newer_q,
-    input logic [ DEPTH-1:0] newer_valid_i,
+    input logic                          ack_valid_q,
+    input logic [IndexW-1:0]             ack_entry_q,
+    input logic                          decide_valid_q,
+    input logic [IndexW-1:0]             decide_entry_q,
+    input logic                          retry_valid_q,
+    input logic [IndexW-1:0]             retry_entry_q,
+    input logic                          idle_seen_q,
+    input logic                          decide_newer_valid_q,
+    input logic [IndexW-1:0]             decide_newer_q,
+    input logic [ DEPTH-1:0]             newer_valid_i,
     input logic [ DEPTH-1:0][IndexW-1:0] newer_entry_i
 );
 
@@ -112,7 +112,11 @@ module fer_pdc_drain_props
     for (int later = 0; later < 4; later++) begin
       for (int earlier = 0; earlier < later; earlier++) begin
         if (held[later] && held[earlier] && !ever_sent_q[held_entry[later]] && !ever_sent_q[held_entry[earlier]]
-            && age(held_entry[later], head_i) <= age(held_entry[earlier], head_i)) begin
+            && age(
+                held_entry[later], head_i
+            ) <= age(
+                held_entry[earlier], head_i
+            )) begin
           pipe_order_wrong = 1'b1;
         end
       end
@@ -123,12 +127,20 @@ module fer_pdc_drain_props
       for (int held_index = 0; held_index < 4; held_index++) begin
         if (issued_q[entry] && !ever_sent_q[entry] && !pipe_once[entry] && held[held_index]
             && !ever_sent_q[held_entry[held_index]]
-            && age(IndexW'(entry), head_i) < age(held_entry[held_index], head_i)) begin
+            && age(
+                IndexW'(entry), head_i
+            ) < age(
+                held_entry[held_index], head_i
+            )) begin
           pipe_order_wrong = 1'b1;
         end
       end
       for (int older = 0; older < DEPTH; older++) begin
-        if (ever_sent_q[entry] && !ever_sent_q[older] && age(IndexW'(older), head_i) < age(IndexW'(entry), head_i)) begin
+        if (ever_sent_q[entry] && !ever_sent_q[older] && age(
+                IndexW'(older), head_i
+            ) < age(
+                IndexW'(entry), head_i
+            )) begin
           sent_not_prefix = 1'b1;
         end
       end
@@ -146,8 +158,11 @@ module fer_pdc_drain_props
       // an entry goes out first only after every older one
       if (sent && command_entry == entry && !ever_sent_q[entry]) begin
         for (int older = 0; older < DEPTH; older++) begin
-          if (age(IndexW'(older), head_i) < age(IndexW'(entry), head_i) && !ever_sent_q[older]
-              && !finished_o[older]) begin
+          if (age(
+                  IndexW'(older), head_i
+              ) < age(
+                  IndexW'(entry), head_i
+              ) && !ever_sent_q[older] && !finished_o[older]) begin
             order_wrong = 1'b1;
           end
         end
@@ -158,12 +173,19 @@ module fer_pdc_drain_props
   always_comb begin
     if (rst_ni) begin
       head_issue_commit_order :
-      assert (span(issue_q, head_i) <= span(commit_ptr_i, head_i)
-              && 32'(issue_q[IndexW-1:0]) < DEPTH);
+      assert (span(
+          issue_q, head_i
+      ) <= span(
+          commit_ptr_i, head_i
+      ) && 32'(issue_q[IndexW-1:0]) < DEPTH);
       no_unreleased_entry_issued :
       assert (!issue_grant || span(issue_q, head_i) < span(commit_ptr_i, head_i));
       no_issue_at_or_after_miss_mark :
-      assert (!(issue_grant && miss_mark_valid_i) || span(issue_q, head_i) < span(miss_mark_i, head_i));
+      assert (!(issue_grant && miss_mark_valid_i) || span(
+          issue_q, head_i
+      ) < span(
+          miss_mark_i, head_i
+      ));
       write_sent_only_if_released :
       assert (!sent || age(command_entry, head_i) < span(commit_ptr_i, head_i));
       first_sends_in_entry_order : assert (!order_wrong);
@@ -206,7 +228,8 @@ module fer_pdc_drain_props
         outcome_only_of_issued :
         assert (!(durable_q[entry] || lost_q[entry] || error_wait_q[entry] || superseded_q[entry])
                 || issued_q[entry]);
-        unsent_write_in_pipeline : assert (!issued_q[entry] || ever_sent_q[entry] || pipe_once[entry] || halted_q);
+        unsent_write_in_pipeline :
+        assert (!issued_q[entry] || ever_sent_q[entry] || pipe_once[entry] || halted_q);
         open_write_in_one_place : assert (!open || places == 3'd1 || (halted_q && places == 3'd0));
         finished_write_nowhere : assert (open || places == 3'd0);
         acknowledge_of_write_in_flight : assert (!acked || in_flight_q[entry]);
@@ -214,7 +237,11 @@ module fer_pdc_drain_props
         assert (!(superseded_q[entry] && !durable_q[entry] && !lost_q[entry])
                 || (32'(successor_q[entry]) < DEPTH && issued_q[successor_q[entry]]
                     && !superseded_q[successor_q[entry]]
-                    && age(successor_q[entry], head_i) > age(entry, head_i)));
+                    && age(
+            successor_q[entry], head_i
+        ) > age(
+            entry, head_i
+        )));
         issued_exactly_below_issue_pointer :
         assert (issued_q[entry] == (age(entry, head_i) < span(issue_q, head_i)));
         pipeline_only_issued : assert (!pipe_once[entry] || issued_q[entry]);

@@ -43,22 +43,22 @@ module fer_pdc_flush_fv
     return count_t'(DEPTH) - count_t'(base[IndexW-1:0]) + count_t'(entry);
   endfunction
 
-  logic                   flush_free;
-  logic                   flush_push;
-  logic                   flush_rsp_valid;
-  logic [      TAG_W-1:0] flush_rsp_tag;
-  status_e                flush_rsp_status;
-  logic [FlushCountW-1:0] flushes_failed;
+  logic                      flush_free;
+  logic                      flush_push;
+  logic                      flush_rsp_valid;
+  logic    [      TAG_W-1:0] flush_rsp_tag;
+  status_e                   flush_rsp_status;
+  logic    [FlushCountW-1:0] flushes_failed;
 
   // buffer pointers and the drain's losses
-  ptr_t              head_q;
-  ptr_t              commit_q;
-  ptr_t              tail_q;
-  logic              loss_active_q;
-  logic [IndexW-1:0] loss_entry_q;
-  logic              loss_valid;
-  logic              alloc;
-  logic              retire;
+  ptr_t                      head_q;
+  ptr_t                      commit_q;
+  ptr_t                      tail_q;
+  logic                      loss_active_q;
+  logic    [     IndexW-1:0] loss_entry_q;
+  logic                      loss_valid;
+  logic                      alloc;
+  logic                      retire;
 
   assign flush_push = flush_valid_i && flush_free;
   assign loss_valid = loss_active_q && loss_report_i;
@@ -122,21 +122,39 @@ module fer_pdc_flush_fv
 
   always_comb begin
     if (init_q) assume (!rst_ni);
-    assume (!loss_start_i || (32'(loss_pick_i) < DEPTH && age(loss_pick_i, head_q) < span(commit_q, head_q)));
+    assume (!loss_start_i || (32'(loss_pick_i) < DEPTH && age(
+        loss_pick_i, head_q
+    ) < span(
+        commit_q, head_q
+    )));
   end
 
   // the environment's own pointers, proof helpers
   always_comb begin
     if (rst_ni) begin
-      environment_order : assert (span(commit_q, head_q) <= span(tail_q, head_q)
-          && span(tail_q, head_q) <= count_t'(DEPTH)
-          && 32'(head_q[IndexW-1:0]) < DEPTH && 32'(commit_q[IndexW-1:0]) < DEPTH
-          && 32'(tail_q[IndexW-1:0]) < DEPTH);
-      environment_loss : assert (!loss_active_q || (32'(loss_entry_q) < DEPTH
-          && age(loss_entry_q, head_q) < span(commit_q, head_q)));
-      loss_base_behind_head : assert (loss_active_q ?
-          span(head_q, u_flush.loss_base_q) <= age(loss_entry_q, u_flush.loss_base_q) :
-          span(head_q, u_flush.loss_base_q) <= count_t'(DEPTH));
+      environment_order :
+      assert (span(
+          commit_q, head_q
+      ) <= span(
+          tail_q, head_q
+      ) && span(
+          tail_q, head_q
+      ) <= count_t'(DEPTH) && 32'(head_q[IndexW-1:0]) < DEPTH &&
+          32'(commit_q[IndexW-1:0]) < DEPTH && 32'(tail_q[IndexW-1:0]) < DEPTH);
+      environment_loss :
+      assert (!loss_active_q || (32'(loss_entry_q) < DEPTH && age(
+          loss_entry_q, head_q
+      ) < span(
+          commit_q, head_q
+      )));
+      loss_base_behind_head :
+      assert (loss_active_q ? span(
+          head_q, u_flush.loss_base_q
+      ) <= age(
+          loss_entry_q, u_flush.loss_base_q
+      ) : span(
+          head_q, u_flush.loss_base_q
+      ) <= count_t'(DEPTH));
       loss_base_in_range : assert (32'(u_flush.loss_base_q[IndexW-1:0]) < DEPTH);
     end
   end

@@ -18,33 +18,33 @@ module fer_pdc_flush_props
     // chosen by the solver
     input logic pick_i,
 
-    input logic                                 flush_push_i,
-    input logic             [      TAG_W-1:0]   flush_tag_i,
-    input logic             [       PtrW-1:0]   flush_barrier_i,
-    input logic             [       PtrW-1:0]   head_i,
-    input logic             [       PtrW-1:0]   commit_ptr_i,
-    input logic                                 protected_i,
-    input logic                                 drop_valid_i,
-    input logic                                 loss_valid_i,
-    input logic             [     IndexW-1:0]   loss_entry_i,
-    input logic                                 loss_pending_i,
-    input logic                                 flush_rsp_valid_o,
-    input logic                                 flush_rsp_ready_i,
-    input logic             [      TAG_W-1:0]   flush_rsp_tag_o,
-    input status_e                              flush_rsp_status_o,
-    input logic             [   SlotPtrW-1:0]   first_q,
-    input logic             [   SlotPtrW-1:0]   last_q,
-    input logic             [    FLUSHES-1:0]   valid_q,
-    input logic             [    FLUSHES-1:0]   done_q,
-    input logic             [    FLUSHES-1:0]   failed_q,
-    input logic             [    FLUSHES-1:0]   sent_q,
-    input logic             [    FLUSHES-1:0][TAG_W-1:0] tag_q,
-    input logic             [    FLUSHES-1:0][ PtrW-1:0] barrier_q,
-    input logic             [ SlotIndexW-1:0]   push_slot,
-    input logic                                 offer_take,
-    input logic             [ SlotIndexW-1:0]   offer_slot,
-    input logic                                 locked_q,
-    input logic             [ SlotIndexW-1:0]   locked_slot_q
+    input logic                                flush_push_i,
+    input logic    [     TAG_W-1:0]            flush_tag_i,
+    input logic    [      PtrW-1:0]            flush_barrier_i,
+    input logic    [      PtrW-1:0]            head_i,
+    input logic    [      PtrW-1:0]            commit_ptr_i,
+    input logic                                protected_i,
+    input logic                                drop_valid_i,
+    input logic                                loss_valid_i,
+    input logic    [    IndexW-1:0]            loss_entry_i,
+    input logic                                loss_pending_i,
+    input logic                                flush_rsp_valid_o,
+    input logic                                flush_rsp_ready_i,
+    input logic    [     TAG_W-1:0]            flush_rsp_tag_o,
+    input status_e                             flush_rsp_status_o,
+    input logic    [  SlotPtrW-1:0]            first_q,
+    input logic    [  SlotPtrW-1:0]            last_q,
+    input logic    [   FLUSHES-1:0]            valid_q,
+    input logic    [   FLUSHES-1:0]            done_q,
+    input logic    [   FLUSHES-1:0]            failed_q,
+    input logic    [   FLUSHES-1:0]            sent_q,
+    input logic    [   FLUSHES-1:0][TAG_W-1:0] tag_q,
+    input logic    [   FLUSHES-1:0][ PtrW-1:0] barrier_q,
+    input logic    [SlotIndexW-1:0]            push_slot,
+    input logic                                offer_take,
+    input logic    [SlotIndexW-1:0]            offer_slot,
+    input logic                                locked_q,
+    input logic    [SlotIndexW-1:0]            locked_slot_q
 );
 
   localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
@@ -119,10 +119,10 @@ module fer_pdc_flush_props
   logic                  doom;
   logic                  taken;
 
-  assign start = pick_i && flush_push_i && !tracking_q;
+  assign start   = pick_i && flush_push_i && !tracking_q;
   assign waiting = tracking_q && !done_q[slot_q];
-  assign passed = passed_q || head_i == tracked_barrier_q;
-  assign taken = tracking_q && offer_take && offer_slot == slot_q;
+  assign passed  = passed_q || head_i == tracked_barrier_q;
+  assign taken   = tracking_q && offer_take && offer_slot == slot_q;
 
   // a write before the barrier dropped or lost while the flush waits
   always_comb begin
@@ -130,8 +130,8 @@ module fer_pdc_flush_props
     if (start) begin
       doom = (drop_valid_i && flush_barrier_i != commit_ptr_i) || loss_valid_i;
     end else if (waiting && !passed) begin
-      doom = (drop_valid_i && span(commit_ptr_i, head_i) < span(tracked_barrier_q, head_i))
-          || (loss_valid_i && age(loss_entry_i, head_i) < span(tracked_barrier_q, head_i));
+      doom = (drop_valid_i && span(commit_ptr_i, head_i) < span(tracked_barrier_q, head_i)) ||
+          (loss_valid_i && age(loss_entry_i, head_i) < span(tracked_barrier_q, head_i));
     end
   end
 
@@ -147,12 +147,17 @@ module fer_pdc_flush_props
   always_comb begin
     ahead = '0;
     for (int slot = 0; slot < FLUSHES; slot++) begin
-      if (valid_q[slot] && !sent_q[slot] && position(SlotIndexW'(slot)) < position(slot_q)) ahead += 1'b1;
+      if (valid_q[slot] && !sent_q[slot] && position(SlotIndexW'(slot)) < position(slot_q))
+        ahead += 1'b1;
     end
     if (locked_q && position(locked_slot_q) > position(slot_q)) ahead += 1'b1;
   end
 
-  assign ok_rule = passed || (protected_i && span(commit_ptr_i, head_i) >= span(tracked_barrier_q, head_i));
+  assign ok_rule = passed || (protected_i && span(
+      commit_ptr_i, head_i
+  ) >= span(
+      tracked_barrier_q, head_i
+  ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,13 +196,16 @@ module fer_pdc_flush_props
 
   always_comb begin
     if (rst_ni && tracking_q) begin
-      followed_flush_kept : assert (32'(slot_q) < FLUSHES && valid_q[slot_q] && !sent_q[slot_q] && tag_q[slot_q] == tracked_tag_q);
+      followed_flush_kept :
+      assert (32'(slot_q) < FLUSHES && valid_q[slot_q] && !sent_q[slot_q] && tag_q[slot_q] == tracked_tag_q);
       followed_barrier_kept : assert (barrier_q[slot_q] == tracked_barrier_q);
       barrier_ahead_until_passed :
       assert (!waiting || passed_q || span(tracked_barrier_q, head_i) <= count_t'(DEPTH));
-      failed_at_once_when_write_dropped_or_lost : assert (!doomed_q || (done_q[slot_q] && failed_q[slot_q]));
+      failed_at_once_when_write_dropped_or_lost :
+      assert (!doomed_q || (done_q[slot_q] && failed_q[slot_q]));
       failed_only_when_write_dropped_or_lost : assert (!failed_q[slot_q] || doomed_q);
-      ok_only_by_rule : assert (!(waiting_q && done_q[slot_q] && !failed_q[slot_q]) || ok_allowed_q);
+      ok_only_by_rule :
+      assert (!(waiting_q && done_q[slot_q] && !failed_q[slot_q]) || ok_allowed_q);
       completes_when_due : assert (!due_q || done_q[slot_q]);
       response_within_queue_length : assert (waited_q <= QueueW'(FLUSHES));
       waited_and_ahead_within_queue :

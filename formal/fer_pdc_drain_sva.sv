@@ -1,0 +1,359 @@
+module fer_pdc_drain_sva
+  import fer_pdc_pkg::*;
+#(
+    parameter  int unsigned DEPTH    = 128,
+    parameter  int unsigned ADDR_W   = 34,
+    parameter  int unsigned READS    = 32,
+    localparam int unsigned IndexW   = $clog2(DEPTH),
+    localparam int unsigned PtrW     = IndexW + 1,
+    localparam int unsigned SlotW    = $clog2(READS),
+    localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW,
+    localparam int unsigned IdW      = IdIndexW + 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [  PtrW-1:0]             head_i,
+    input logic [  PtrW-1:0]             commit_ptr_i,
+    input logic [  PtrW-1:0]             issue_q,
+    input logic                          issue_grant,
+    input logic                          retry_grant,
+    input logic                          read_pending_q,
+    input logic [IndexW-1:0]             read_entry_q,
+    input logic [       1:0]             skid_count_q,
+    input logic [IndexW-1:0]             skid_entry_0,
+    input logic [IndexW-1:0]             skid_entry_1,
+    input logic                          mc_valid_o,
+    input logic                          mc_ready_i,
+    input logic [   IdW-1:0]             mc_id_o,
+    input logic                          miss_mark_valid_i,
+    input logic [  PtrW-1:0]             miss_mark_i,
+    input logic                          pf_halt_i,
+    input logic                          retire_valid_i,
+    input logic [IndexW-1:0]             retire_entry_i,
+    input logic [ DEPTH-1:0]             issued_q,
+    input logic [ DEPTH-1:0]             in_flight_q,
+    input logic [ DEPTH-1:0]             durable_q,
+    input logic [ DEPTH-1:0]             lost_q,
+    input logic [ DEPTH-1:0]             finished_o,
+    input logic [ DEPTH-1:0]             error_wait_q,
+    input logic [ DEPTH-1:0]             superseded_q,
+    input logic [ DEPTH-1:0][IndexW-1:0] successor_q,
+    input logic                          ack_valid_q,
+    input logic [IndexW-1:0]             ack_entry_q,
+    input logic                          decide_valid_q,
+    input logic [IndexW-1:0]             decide_entry_q,
+    input logic                          retry_valid_q,
+    input logic [IndexW-1:0]             retry_entry_q,
+    input logic                          idle_seen_q,
+    input logic                          decide_newer_valid_q,
+    input logic [IndexW-1:0]             decide_newer_q,
+    input logic [ DEPTH-1:0]             newer_valid_i,
+    input logic [ DEPTH-1:0][IndexW-1:0] newer_entry_i
+);
+
+  localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [CountW-1:0] count_t;
+
+  function automatic count_t span(ptr_t ptr, ptr_t base);
+    if (ptr[PtrW-1] == base[PtrW-1]) return count_t'(ptr[IndexW-1:0]) - count_t'(base[IndexW-1:0]);
+    return count_t'(DEPTH) - count_t'(base[IndexW-1:0]) + count_t'(ptr[IndexW-1:0]);
+  endfunction
+
+  function automatic count_t age(logic [IndexW-1:0] entry, ptr_t base);
+    if (entry >= base[IndexW-1:0]) return count_t'(entry) - count_t'(base[IndexW-1:0]);
+    return count_t'(DEPTH) - count_t'(base[IndexW-1:0]) + count_t'(entry);
+  endfunction
+
+  logic              command_write;
+  logic [IndexW-1:0] command_entry;
+  logic              sent;
+  logic [ DEPTH-1:0] ever_sent_q;
+  logic [ DEPTH-1:0] pipe_once;
+  logic [ DEPTH-1:0] pipe_twice;
+  logic              order_wrong;
+
+  assign command_write = mc_valid_o && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_WRITE;
+  assign command_entry = mc_id_o[IndexW-1:0];
+  assign sent = command_write && mc_ready_i;
+
+  int unsigned failures;
+  int unsigned first_sends;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && sent && !ever_sent_q[command_entry]) first_sends <= first_sends + 1;
+  end
+
+  // a halt drops the lines between the data ram and the port
+  logic halted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) halted_q <= 1'b0;
+    else if (pf_halt_i) halted_q <= 1'b1;
+  end
+
+  // entries sent at least once since their allocation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ever_sent_q <= '0;
+    end else begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (retire_valid_i && retire_entry_i == entry) ever_sent_q[entry] <= 1'b0;
+        else if (sent && command_entry == entry) ever_sent_q[entry] <= 1'b1;
+      end
+    end
+  end
+
+  // each entry in the read, the skid or the command register at most once
+  logic sent_not_prefix;
+  logic pipe_order_wrong;
+
+  always_comb begin
+    logic [3:0]             held;
+    logic [3:0][IndexW-1:0] held_entry;
+    held = {read_pending_q, skid_count_q >= 2'd2, skid_count_q >= 2'd1, command_write};
+    held_entry = {read_entry_q, skid_entry_1, skid_entry_0, command_entry};
+    pipe_order_wrong = 1'b0;
+    for (int later = 0; later < 4; later++) begin
+      for (int earlier = 0; earlier < later; earlier++) begin
+        if (held[later] && held[earlier] && !ever_sent_q[held_entry[later]] && !ever_sent_q[held_entry[earlier]]
+            && age(
+                held_entry[later], head_i
+            ) <= age(
+                held_entry[earlier], head_i
+            )) begin
+          pipe_order_wrong = 1'b1;
+        end
+      end
+    end
+    sent_not_prefix = 1'b0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      // lines dropped by a halt are younger than those still held
+      for (int held_index = 0; held_index < 4; held_index++) begin
+        if (issued_q[entry] && !ever_sent_q[entry] && !pipe_once[entry] && held[held_index]
+            && !ever_sent_q[held_entry[held_index]]
+            && age(
+                IndexW'(entry), head_i
+            ) < age(
+                held_entry[held_index], head_i
+            )) begin
+          pipe_order_wrong = 1'b1;
+        end
+      end
+      for (int older = 0; older < DEPTH; older++) begin
+        if (ever_sent_q[entry] && !ever_sent_q[older] && age(
+                IndexW'(older), head_i
+            ) < age(
+                IndexW'(entry), head_i
+            )) begin
+          sent_not_prefix = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    order_wrong = 1'b0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      logic [2:0] copies;
+      copies = 3'(read_pending_q && read_entry_q == entry) + 3'(command_write && command_entry == entry)
+          + 3'(skid_count_q >= 2'd1 && skid_entry_0 == entry) + 3'(skid_count_q >= 2'd2 && skid_entry_1 == entry);
+      pipe_once[entry] = copies == 3'd1;
+      pipe_twice[entry] = copies > 3'd1;
+      // an entry goes out first only after every older one
+      if (sent && command_entry == entry && !ever_sent_q[entry]) begin
+        for (int older = 0; older < DEPTH; older++) begin
+          if (age(
+                  IndexW'(older), head_i
+              ) < age(
+                  IndexW'(entry), head_i
+              ) && !ever_sent_q[older] && !finished_o[older]) begin
+            order_wrong = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); head_issue_commit_order :
+  assert property (span(
+      issue_q, head_i
+  ) <= span(
+      commit_ptr_i, head_i
+  ) && 32'(issue_q[IndexW-1:0]) < DEPTH)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  no_unreleased_entry_issued :
+  assert property (!issue_grant || span(issue_q, head_i) < span(commit_ptr_i, head_i))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  no_issue_at_or_after_miss_mark :
+  assert property (!(issue_grant && miss_mark_valid_i) || span(
+      issue_q, head_i
+  ) < span(
+      miss_mark_i, head_i
+  ))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  write_sent_only_if_released :
+  assert property (!sent || age(command_entry, head_i) < span(commit_ptr_i, head_i))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  first_sends_in_entry_order :
+  assert property (!order_wrong)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  sent_entries_from_head :
+  assert property (!sent_not_prefix && (ever_sent_q & ~issued_q) == '0)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  unsent_lines_in_entry_order :
+  assert property (!pipe_order_wrong)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  line_never_twice_in_pipeline :
+  assert property (pipe_twice == '0)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  write_not_sent_while_in_flight :
+  assert property (!sent || !in_flight_q[command_entry])
+  else begin
+    failures++;
+    $error("%m");
+  end
+  outcome_exclusive :
+  assert property ((durable_q & lost_q) == '0)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  decision_on_current_link :
+  assert property (!(decide_valid_q && decide_newer_valid_q) || !issued_q[decide_newer_q] || (newer_valid_i[decide_entry_q] && newer_entry_i[decide_entry_q] == decide_newer_q))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  entries_in_range :
+  assert property ((!command_write || 32'(command_entry) < DEPTH) && (!read_pending_q || 32'(read_entry_q) < DEPTH) && (skid_count_q < 2'd1 || 32'(skid_entry_0) < DEPTH) && (skid_count_q < 2'd2 || 32'(skid_entry_1) < DEPTH) && (!ack_valid_q || 32'(ack_entry_q) < DEPTH) && (!decide_valid_q || 32'(decide_entry_q) < DEPTH) && (!retry_valid_q || 32'(retry_entry_q) < DEPTH) && (!(decide_valid_q && decide_newer_valid_q) || 32'(decide_newer_q) < DEPTH))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  no_line_read_after_halt :
+  assert property (!halted_q || (!read_pending_q && skid_count_q == '0))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  nothing_before_media_idle :
+  assert property (idle_seen_q || (issued_q == '0 && !mc_valid_o && !read_pending_q && skid_count_q == '0))
+  else begin
+    failures++;
+    $error("%m");
+  end
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    logic acked;
+    logic deciding;
+    logic retrying;
+    logic open;
+    logic [2:0] places;
+
+    assign acked = ack_valid_q && ack_entry_q == entry;
+    assign deciding = decide_valid_q && decide_entry_q == entry;
+    assign retrying = retry_valid_q && retry_entry_q == entry;
+    assign open = issued_q[entry] && !durable_q[entry] && !lost_q[entry] && !superseded_q[entry];
+    assign places = 3'(pipe_once[entry]) + 3'(in_flight_q[entry]) + 3'(error_wait_q[entry])
+        + 3'(deciding) + 3'(retrying);
+
+    outcome_only_of_issued :
+    assert property (!(durable_q[entry] || lost_q[entry] || error_wait_q[entry] || superseded_q[entry]) || issued_q[entry])
+    else begin
+      failures++;
+      $error("%m");
+    end
+    unsent_write_in_pipeline :
+    assert property (!issued_q[entry] || ever_sent_q[entry] || pipe_once[entry] || halted_q)
+    else begin
+      failures++;
+      $error("%m");
+    end
+    open_write_in_one_place :
+    assert property (!open || places == 3'd1 || (halted_q && places == 3'd0))
+    else begin
+      failures++;
+      $error("%m");
+    end
+    finished_write_nowhere :
+    assert property (open || places == 3'd0)
+    else begin
+      failures++;
+      $error("%m");
+    end
+    acknowledge_of_write_in_flight :
+    assert property (!acked || in_flight_q[entry])
+    else begin
+      failures++;
+      $error("%m");
+    end
+    successor_open_and_younger :
+    assert property (!(superseded_q[entry] && !durable_q[entry] && !lost_q[entry]) || (32'(successor_q[entry]) < DEPTH && issued_q[successor_q[entry]] && !superseded_q[successor_q[entry]] && age(
+        successor_q[entry], head_i
+    ) > age(
+        entry, head_i
+    )))
+    else begin
+      failures++;
+      $error("%m");
+    end
+    issued_exactly_below_issue_pointer :
+    assert property (issued_q[entry] == (age(entry, head_i) < span(issue_q, head_i)))
+    else begin
+      failures++;
+      $error("%m");
+    end
+    pipeline_only_issued :
+    assert property (!pipe_once[entry] || issued_q[entry])
+    else begin
+      failures++;
+      $error("%m");
+    end
+    in_flight_only_issued :
+    assert property (!in_flight_q[entry] || issued_q[entry])
+    else begin
+      failures++;
+      $error("%m");
+    end
+  end
+
+endmodule
+
+bind fer_pdc_drain fer_pdc_drain_sva #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W),
+    .READS (READS)
+) u_drain_sva (
+    .skid_entry_0(skid_q[0].entry),
+    .skid_entry_1(skid_q[1].entry),
+    .*
+);

@@ -1,0 +1,298 @@
+module fer_pdc_flush_sva
+  import fer_pdc_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 128,
+    parameter  int unsigned TAG_W   = 10,
+    parameter  int unsigned FLUSHES = 16,
+    localparam int unsigned IndexW  = $clog2(DEPTH),
+    localparam int unsigned PtrW    = IndexW + 1,
+    localparam int unsigned SlotIndexW = FLUSHES > 1 ? $clog2(FLUSHES) : 1,
+    localparam int unsigned SlotPtrW = SlotIndexW + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                                flush_push_i,
+    input logic    [     TAG_W-1:0]            flush_tag_i,
+    input logic    [      PtrW-1:0]            flush_barrier_i,
+    input logic    [      PtrW-1:0]            head_i,
+    input logic    [      PtrW-1:0]            commit_ptr_i,
+    input logic                                protected_i,
+    input logic                                drop_valid_i,
+    input logic                                loss_valid_i,
+    input logic    [    IndexW-1:0]            loss_entry_i,
+    input logic                                loss_pending_i,
+    input logic                                flush_rsp_valid_o,
+    input logic                                flush_rsp_ready_i,
+    input logic    [     TAG_W-1:0]            flush_rsp_tag_o,
+    input status_e                             flush_rsp_status_o,
+    input logic    [  SlotPtrW-1:0]            first_q,
+    input logic    [  SlotPtrW-1:0]            last_q,
+    input logic    [   FLUSHES-1:0]            valid_q,
+    input logic    [   FLUSHES-1:0]            done_q,
+    input logic    [   FLUSHES-1:0]            failed_q,
+    input logic    [   FLUSHES-1:0]            sent_q,
+    input logic    [   FLUSHES-1:0][TAG_W-1:0] tag_q,
+    input logic    [   FLUSHES-1:0][ PtrW-1:0] barrier_q,
+    input logic    [SlotIndexW-1:0]            push_slot,
+    input logic                                offer_take,
+    input logic    [SlotIndexW-1:0]            offer_slot,
+    input logic                                locked_q,
+    input logic    [SlotIndexW-1:0]            locked_slot_q
+);
+
+  localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
+  localparam int unsigned QueueW = $clog2(FLUSHES + 1) + 1;
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [CountW-1:0] count_t;
+
+  function automatic count_t span(ptr_t ptr, ptr_t base);
+    if (ptr[PtrW-1] == base[PtrW-1]) return count_t'(ptr[IndexW-1:0]) - count_t'(base[IndexW-1:0]);
+    return count_t'(DEPTH) - count_t'(base[IndexW-1:0]) + count_t'(ptr[IndexW-1:0]);
+  endfunction
+
+  function automatic count_t age(logic [IndexW-1:0] entry, ptr_t base);
+    if (entry >= base[IndexW-1:0]) return count_t'(entry) - count_t'(base[IndexW-1:0]);
+    return count_t'(DEPTH) - count_t'(base[IndexW-1:0]) + count_t'(entry);
+  endfunction
+
+  // a random flush of every few is followed
+  logic        pick_i;
+  int unsigned failures;
+  int unsigned followed;
+
+  always_ff @(posedge clk_i) pick_i <= $urandom_range(3) == 0;
+
+  // slots in use and flushes owed a response
+  logic [QueueW-1:0] queued;
+  logic [QueueW-1:0] owed;
+  logic [QueueW-1:0] owed_q;
+  logic              queue_wrong;
+
+  always_comb begin
+    queued = first_q[SlotPtrW-1] == last_q[SlotPtrW-1] ?
+        QueueW'(last_q[SlotIndexW-1:0]) - QueueW'(first_q[SlotIndexW-1:0]) :
+        QueueW'(FLUSHES) - QueueW'(first_q[SlotIndexW-1:0]) + QueueW'(last_q[SlotIndexW-1:0]);
+    owed = '0;
+    queue_wrong = 32'(first_q[SlotIndexW-1:0]) >= FLUSHES || 32'(last_q[SlotIndexW-1:0]) >= FLUSHES;
+    for (int slot = 0; slot < FLUSHES; slot++) begin
+      logic in_use;
+      in_use = first_q[SlotPtrW-1] == last_q[SlotPtrW-1] ?
+          slot >= first_q[SlotIndexW-1:0] && slot < last_q[SlotIndexW-1:0] :
+          slot >= first_q[SlotIndexW-1:0] || slot < last_q[SlotIndexW-1:0];
+      queue_wrong |= valid_q[slot] != in_use;
+      owed += QueueW'(valid_q[slot] && !sent_q[slot]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) owed_q <= '0;
+    else owed_q <= owed_q + QueueW'(flush_push_i) - QueueW'(offer_take);
+  end
+
+  // the followed flush
+  logic                  tracking_q;
+  logic [SlotIndexW-1:0] slot_q;
+  logic [     TAG_W-1:0] tracked_tag_q;
+  ptr_t                  tracked_barrier_q;
+  logic                  passed_q;
+  logic                  doomed_q;
+  logic                  ok_allowed_q;
+  logic                  waiting_q;
+  logic                  due_q;
+  logic [    QueueW-1:0] waited_q;
+  logic                  start;
+  logic                  waiting;
+  logic                  passed;
+  logic                  ok_rule;
+  logic                  doom;
+  logic                  taken;
+
+  assign start   = pick_i && flush_push_i && !tracking_q;
+  assign waiting = tracking_q && !done_q[slot_q];
+  assign passed  = passed_q || head_i == tracked_barrier_q;
+  assign taken   = tracking_q && offer_take && offer_slot == slot_q;
+
+  // a write before the barrier dropped or lost while the flush waits
+  always_comb begin
+    doom = 1'b0;
+    if (start) begin
+      doom = (drop_valid_i && flush_barrier_i != commit_ptr_i) || loss_valid_i;
+    end else if (waiting && !passed) begin
+      doom = (drop_valid_i && span(commit_ptr_i, head_i) < span(tracked_barrier_q, head_i)) ||
+          (loss_valid_i && age(loss_entry_i, head_i) < span(tracked_barrier_q, head_i));
+    end
+  end
+
+  // queue position from the oldest slot
+  function automatic logic [QueueW-1:0] position(logic [SlotIndexW-1:0] slot);
+    if (slot >= first_q[SlotIndexW-1:0]) return QueueW'(slot) - QueueW'(first_q[SlotIndexW-1:0]);
+    return QueueW'(FLUSHES) - QueueW'(first_q[SlotIndexW-1:0]) + QueueW'(slot);
+  endfunction
+
+  // responses that can still go out before the followed one
+  logic [QueueW-1:0] ahead;
+
+  always_comb begin
+    ahead = '0;
+    for (int slot = 0; slot < FLUSHES; slot++) begin
+      if (valid_q[slot] && !sent_q[slot] && position(SlotIndexW'(slot)) < position(slot_q))
+        ahead += 1'b1;
+    end
+    if (locked_q && position(locked_slot_q) > position(slot_q)) ahead += 1'b1;
+  end
+
+  assign ok_rule = passed || (protected_i && span(
+      commit_ptr_i, head_i
+  ) >= span(
+      tracked_barrier_q, head_i
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracking_q        <= 1'b0;
+      slot_q            <= '0;
+      tracked_tag_q     <= '0;
+      tracked_barrier_q <= '0;
+      passed_q          <= 1'b0;
+      doomed_q          <= 1'b0;
+      ok_allowed_q      <= 1'b0;
+      waiting_q         <= 1'b0;
+      due_q             <= 1'b0;
+      waited_q          <= '0;
+    end else begin
+      waiting_q <= waiting && !taken;
+      due_q <= waiting && !doom && ok_rule && !loss_pending_i && !loss_valid_i && !drop_valid_i;
+      if (start) begin
+        tracking_q        <= 1'b1;
+        slot_q            <= push_slot;
+        tracked_tag_q     <= flush_tag_i;
+        tracked_barrier_q <= flush_barrier_i;
+        passed_q          <= flush_barrier_i == head_i;
+        doomed_q          <= doom;
+        ok_allowed_q      <= 1'b0;
+        waited_q          <= '0;
+      end else if (taken) begin
+        tracking_q <= 1'b0;
+      end else if (tracking_q) begin
+        passed_q <= passed;
+        doomed_q <= doomed_q || doom;
+        if (waiting) ok_allowed_q <= ok_rule && !doom;
+        if (done_q[slot_q] && flush_rsp_ready_i) waited_q <= waited_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && taken) followed <= followed + 1;
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); queue_between_first_and_last :
+  assert property (!queue_wrong && queued <= QueueW'(FLUSHES))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  every_push_owed_one_response :
+  assert property (owed == owed_q)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  response_of_done_unsent_flush :
+  assert property (flush_rsp_valid_o |-> 32'(offer_slot) < FLUSHES && valid_q[offer_slot] && done_q[offer_slot] && !sent_q[offer_slot])
+  else begin
+    failures++;
+    $error("%m");
+  end
+  sent_only_when_done :
+  assert property ((sent_q & ~done_q) == '0 && (failed_q & ~done_q) == '0)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  flags_only_in_use :
+  assert property (((done_q | sent_q | failed_q) & ~valid_q) == '0)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  followed_flush_kept :
+  assert property (tracking_q |-> 32'(slot_q) < FLUSHES && valid_q[slot_q] && !sent_q[slot_q] && tag_q[slot_q] == tracked_tag_q)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  followed_barrier_kept :
+  assert property (tracking_q |-> barrier_q[slot_q] == tracked_barrier_q)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  barrier_ahead_until_passed :
+  assert property (tracking_q && waiting && !passed_q |-> span(
+      tracked_barrier_q, head_i
+  ) <= count_t'(DEPTH))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  failed_at_once_when_write_dropped_or_lost :
+  assert property (tracking_q && doomed_q |-> done_q[slot_q] && failed_q[slot_q])
+  else begin
+    failures++;
+    $error("%m");
+  end
+  failed_only_when_write_dropped_or_lost :
+  assert property (tracking_q && failed_q[slot_q] |-> doomed_q)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  ok_only_by_rule :
+  assert property (tracking_q && waiting_q && done_q[slot_q] && !failed_q[slot_q] |-> ok_allowed_q)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  completes_when_due :
+  assert property (tracking_q && due_q |-> done_q[slot_q])
+  else begin
+    failures++;
+    $error("%m");
+  end
+  response_within_queue_length :
+  assert property (tracking_q |-> waited_q <= QueueW'(FLUSHES))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  waited_and_ahead_within_queue :
+  assert property (tracking_q |-> (done_q[slot_q] ? waited_q + ahead <= QueueW'(FLUSHES - 1) : waited_q == '0))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  response_carries_tag :
+  assert property (taken |-> flush_rsp_tag_o == tracked_tag_q)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  response_status :
+  assert property (taken |-> flush_rsp_status_o == (doomed_q ? STATUS_FAILED : STATUS_OK))
+  else begin
+    failures++;
+    $error("%m");
+  end
+
+endmodule
+
+bind fer_pdc_flush fer_pdc_flush_sva #(
+    .DEPTH  (DEPTH),
+    .TAG_W  (TAG_W),
+    .FLUSHES(FLUSHES)
+) u_flush_sva (.*);
