@@ -9,7 +9,7 @@ module fer_pdc
     parameter  int unsigned READS    = 32,
     parameter  int unsigned FLUSHES  = 16,
     localparam int unsigned IndexW   = $clog2(DEPTH),
-    localparam int unsigned SlotW    = $clog2(READS),
+    localparam int unsigned SlotW    = $clog2(READS + ResponseSlack),
     localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW,
     localparam int unsigned IdW      = IdIndexW + 2
 ) (

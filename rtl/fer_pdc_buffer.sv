@@ -9,7 +9,7 @@ module fer_pdc_buffer
     parameter  int unsigned READS  = 32,
     localparam int unsigned IndexW = $clog2(DEPTH),
     localparam int unsigned PtrW   = IndexW + 1,
-    localparam int unsigned SlotW  = $clog2(READS)
+    localparam int unsigned SlotW  = $clog2(READS + ResponseSlack)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -78,7 +78,7 @@ module fer_pdc_buffer
 );
 
   // every read in flight may hold one entry
-  localparam int unsigned HoldW = $clog2(READS + 1);
+  localparam int unsigned HoldW = $clog2(READS + ResponseSlack + 1);
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [IndexW-1:0] index_t;
@@ -537,7 +537,7 @@ module fer_pdc_buffer
   `FER_ASSERT_IMPLY(drain_read_of_released_a, drain_grant,
                     valid_q[drain_read_entry_i] && released_q[drain_read_entry_i])
   `FER_ASSERT(one_ram_grant_a, !(hit_grant && drain_grant))
-  `FER_ASSERT(hold_within_reads_a, hold_q[scan_q] <= hold_t'(READS))
+  `FER_ASSERT(hold_within_reads_a, hold_q[scan_q] <= hold_t'(READS + ResponseSlack))
   `FER_ASSERT_KNOWN(control_known_a, {commit_ready_o, entry_free_o, retire_valid_o, result_valid_o})
 `endif
 

@@ -8,7 +8,7 @@ module fer_pdc_drain
     parameter  int unsigned READS    = 32,
     localparam int unsigned IndexW   = $clog2(DEPTH),
     localparam int unsigned PtrW     = IndexW + 1,
-    localparam int unsigned SlotW    = $clog2(READS),
+    localparam int unsigned SlotW    = $clog2(READS + ResponseSlack),
     localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW,
     localparam int unsigned IdW      = IdIndexW + 2
 ) (
@@ -144,7 +144,9 @@ module fer_pdc_drain
   logic                  ack_failed;
 
   assign ma_kind = id_kind_e'(ma_id_i[IdW-1-:2]);
-  assign ack_write = ma_valid_i && idle_seen_q && ma_kind == ID_WRITE;
+  // an id whose index lies past the buffer names no write in flight
+  assign ack_write = ma_valid_i && idle_seen_q && ma_kind == ID_WRITE
+      && 32'(ma_id_i[IdIndexW-1:0]) < DEPTH;
   assign record_ack_o = ma_valid_i && idle_seen_q && ma_kind == ID_RECORD;
   assign record_ack_error_o = record_ack_o && ma_error_i;
 
@@ -632,9 +634,12 @@ module fer_pdc_drain
     end
   end
 
-  assign write_error_o.valid = report_q;
-  assign write_error_o.kind = ERROR_WRITE_LOST;
-  assign write_error_o.addr = MaxAddrW'(report_addr);
+  always_comb begin
+    write_error_o                   = '0;
+    write_error_o.valid             = report_q;
+    write_error_o.kind              = ERROR_WRITE_LOST;
+    write_error_o.addr[ADDR_W-1:0]  = report_addr;
+  end
 
   assign event_write_error_o = ack_failed;
   assign event_retry_o = decide_fire && decide == DECIDE_RETRY;

@@ -10,7 +10,7 @@ module fer_pdc_intake
     parameter  int unsigned FLUSHES = 16,
     localparam int unsigned IndexW  = $clog2(DEPTH),
     localparam int unsigned PtrW    = IndexW + 1,
-    localparam int unsigned SlotW   = $clog2(READS)
+    localparam int unsigned SlotW   = $clog2(READS + ResponseSlack)
 ) (
     input logic clk_i,
     input logic rst_ni,

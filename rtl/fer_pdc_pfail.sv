@@ -351,7 +351,7 @@ module fer_pdc_pfail
     record_error_o       = '0;
     record_error_o.valid = record_failed;
     record_error_o.kind  = ERROR_RECORD_FAILED;
-    record_error_o.addr  = MaxAddrW'(record_addr_o);
+    record_error_o.addr[ADDR_W-1:0] = record_addr_o;
   end
 
   `FER_ASSERT(step_legal_a, step_q inside {STEP_IDLE, STEP_STOP, STEP_DRAIN, STEP_RECORD, STEP_DONE})

@@ -9,6 +9,11 @@ package fer_pdc_pkg;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
 
+  // Response slots beyond the media reads in flight, which cover a read's own
+  // path around the media latency, so a slot is free again in time for one
+  // read per cycle.
+  localparam int unsigned ResponseSlack = 20;
+
   // entry and line counts up to the largest build
   localparam int unsigned CountW = 9;
   localparam int unsigned FlushCountW = 6;

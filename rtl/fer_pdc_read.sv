@@ -9,7 +9,7 @@ module fer_pdc_read
     parameter  int unsigned READS    = 32,
     localparam int unsigned IndexW   = $clog2(DEPTH),
     localparam int unsigned PtrW     = IndexW + 1,
-    localparam int unsigned SlotW    = $clog2(READS),
+    localparam int unsigned SlotW    = $clog2(READS + ResponseSlack),
     localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW,
     localparam int unsigned IdW      = IdIndexW + 2
 ) (
@@ -78,7 +78,9 @@ module fer_pdc_read
     output error_report_t read_error_o
 );
 
-  localparam int unsigned QueueCountW = $clog2(READS + 1);
+  localparam int unsigned Slots = READS + ResponseSlack;
+  localparam int unsigned QueueCountW = $clog2(Slots + 1);
+  localparam int unsigned InFlightW = $clog2(READS + 1);
   localparam int unsigned SkidDepth = 2;
   localparam int unsigned SkidCountW = 2;
 
@@ -108,17 +110,17 @@ module fer_pdc_read
   endfunction
 
   function automatic logic [SlotW-1:0] slot_next(input logic [SlotW-1:0] slot);
-    return slot == SlotW'(READS - 1) ? '0 : slot + SlotW'(1);
+    return slot == SlotW'(Slots - 1) ? '0 : slot + SlotW'(1);
   endfunction
 
   // free list of response slots
-  logic [READS-1:0] free_q;
+  logic [Slots-1:0] free_q;
   logic             release_valid;
   logic [SlotW-1:0] release_slot;
 
   always_comb begin
     slot_index_o = '0;
-    for (int slot = READS - 1; slot >= 0; slot--) begin
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
       if (free_q[slot]) begin
         slot_index_o = SlotW'(slot);
       end
@@ -141,9 +143,9 @@ module fer_pdc_read
   end
 
   // per-slot request fields
-  logic [READS-1:0][ TAG_W-1:0] tag_q;
-  logic [READS-1:0][ADDR_W-1:0] addr_q;
-  logic [READS-1:0]             error_q;
+  logic [Slots-1:0][ TAG_W-1:0] tag_q;
+  logic [Slots-1:0][ADDR_W-1:0] addr_q;
+  logic [Slots-1:0]             error_q;
 
   always_ff @(posedge clk_i) begin
     if (result_valid_i) begin
@@ -155,7 +157,7 @@ module fer_pdc_read
   assign event_read_hit_o = result_valid_i && result_hit_i;
 
   // hit queue, bypassed when empty
-  hit_t [      READS-1:0] hit_queue_q;
+  hit_t [      Slots-1:0] hit_queue_q;
   logic [      SlotW-1:0] hit_read_q;
   logic [      SlotW-1:0] hit_write_q;
   logic [QueueCountW-1:0] hit_count_q;
@@ -211,7 +213,7 @@ module fer_pdc_read
   end
 
   // miss queue
-  miss_t [      READS-1:0] miss_queue_q;
+  miss_t [      Slots-1:0] miss_queue_q;
   logic  [      SlotW-1:0] miss_read_q;
   logic  [      SlotW-1:0] miss_write_q;
   logic  [QueueCountW-1:0] miss_count_q;
@@ -247,7 +249,24 @@ module fer_pdc_read
   assign miss_in.mark = pulled_back(result_mark_i);
   assign miss_head = miss_queue_q[miss_read_q];
 
-  assign miss_valid_o = miss_count_q != '0;
+  // read data for a slot in flight
+  id_kind_e             md_kind;
+  logic                 md_take;
+  logic     [Slots-1:0] media_busy_q;
+  logic                 md_in_range;
+
+  assign md_kind = id_kind_e'(md_id_i[IdW-1-:2]);
+  assign md_in_range = 32'(md_id_i[IdIndexW-1:0]) < Slots;
+  assign md_take = md_valid_i && idle_seen_i && md_kind == ID_READ && md_in_range
+      && media_busy_q[md_id_i[SlotW-1:0]];
+
+  // At most READS media reads in flight. A read whose data arrives in this
+  // cycle leaves room for the next.
+  logic [InFlightW-1:0] in_flight_q;
+  logic [InFlightW-1:0] in_flight;
+
+  assign in_flight = in_flight_q - InFlightW'(md_take);
+  assign miss_valid_o = miss_count_q != '0 && 32'(in_flight) < READS;
   assign miss_slot_o = miss_head.slot;
   assign miss_addr_o = addr_q[miss_head.slot];
 
@@ -273,7 +292,7 @@ module fer_pdc_read
   end
 
   always_ff @(posedge clk_i) begin
-    for (int index = 0; index < READS; index++) begin
+    for (int index = 0; index < Slots; index++) begin
       if (miss_push && miss_write_q == SlotW'(index)) begin
         miss_queue_q[index] <= miss_in;
       end else if (tail_back) begin
@@ -283,16 +302,10 @@ module fer_pdc_read
   end
 
   // media read data, registered
-  id_kind_e             md_kind;
-  logic                 md_take;
   logic                 md_valid_q;
   logic     [SlotW-1:0] md_slot_q;
   line_t                md_line_q;
   logic                 md_error_q;
-  logic     [READS-1:0] media_busy_q;
-
-  assign md_kind = id_kind_e'(md_id_i[IdW-1-:2]);
-  assign md_take = md_valid_i && idle_seen_i && md_kind == ID_READ;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -318,6 +331,14 @@ module fer_pdc_read
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight + InFlightW'(miss_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       media_busy_q <= '0;
     end else begin
       if (miss_ready_i) begin
@@ -330,9 +351,12 @@ module fer_pdc_read
   end
 
   assign event_read_error_o = md_valid_q && md_error_q;
-  assign read_error_o.valid = md_valid_q && md_error_q;
-  assign read_error_o.kind  = ERROR_READ;
-  assign read_error_o.addr  = MaxAddrW'(addr_q[md_slot_q]);
+  always_comb begin
+    read_error_o                  = '0;
+    read_error_o.valid            = md_valid_q && md_error_q;
+    read_error_o.kind             = ERROR_READ;
+    read_error_o.addr[ADDR_W-1:0] = addr_q[md_slot_q];
+  end
 
   // Media data has no ready and takes the response ram first. Hit data
   // waits in the skid meanwhile.
@@ -394,7 +418,7 @@ module fer_pdc_read
   logic                    pick_read;
   logic  [      SlotW-1:0] done_head;
   line_t                   rsp_line;
-  logic  [      SlotW-1:0] done_queue_q [READS];
+  logic  [      SlotW-1:0] done_queue_q [Slots];
   logic  [      SlotW-1:0] done_read_q;
   logic  [      SlotW-1:0] done_write_q;
   logic  [QueueCountW-1:0] done_count_q;
@@ -402,7 +426,7 @@ module fer_pdc_read
   assign done_head = done_queue_q[done_read_q];
 
   fer_ram_1r1w #(
-      .DEPTH(READS),
+      .DEPTH(Slots),
       .WIDTH(LineBits)
   ) u_response (
       .clk_i    (clk_i),
@@ -526,13 +550,14 @@ module fer_pdc_read
   `FER_ASSERT_IMPLY(take_release_distinct_a, slot_take_i && release_valid,
                     slot_index_o != release_slot)
   `FER_ASSERT_IMPLY(result_slot_taken_a, result_valid_i, !free_q[result_slot_i])
-  `FER_ASSERT_IMPLY(hit_queue_no_overflow_a, hit_push, 32'(hit_count_q) < READS)
-  `FER_ASSERT_IMPLY(miss_queue_no_overflow_a, miss_push, 32'(miss_count_q) < READS)
+  `FER_ASSERT_IMPLY(hit_queue_no_overflow_a, hit_push, 32'(hit_count_q) < Slots)
+  `FER_ASSERT_IMPLY(miss_queue_no_overflow_a, miss_push, 32'(miss_count_q) < Slots)
   `FER_ASSERT_IMPLY(miss_queue_no_underflow_a, miss_ready_i, miss_count_q != '0)
-  `FER_ASSERT_IMPLY(done_queue_no_overflow_a, store_valid && !pick_read, 32'(done_count_q) < READS)
+  `FER_ASSERT_IMPLY(done_queue_no_overflow_a, store_valid && !pick_read, 32'(done_count_q) < Slots)
   `FER_ASSERT_IMPLY(skid_no_overflow_a, skid_push && !skid_pop, 32'(skid_count_q) < SkidDepth)
   `FER_ASSERT_IMPLY(media_slot_in_flight_a, md_take, media_busy_q[md_id_i[SlotW-1:0]])
-  `FER_ASSERT_IMPLY(media_slot_in_range_a, md_take, 32'(md_id_i[IdIndexW-1:0]) < READS)
+  `FER_ASSERT(in_flight_within_reads_a, 32'(in_flight_q) <= READS)
+  `FER_ASSERT_IMPLY(media_slot_in_range_a, md_take, 32'(md_id_i[IdIndexW-1:0]) < Slots)
   `FER_ASSERT_IMPLY(miss_slot_idle_a, miss_ready_i, !media_busy_q[miss_head.slot])
   `FER_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
 

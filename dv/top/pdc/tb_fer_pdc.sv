@@ -8,7 +8,7 @@ module tb_fer_pdc #(
   import fer_pdc_tb_pkg::*;
 
   localparam int IndexW = $clog2(DEPTH);
-  localparam int SlotW = $clog2(READS);
+  localparam int SlotW = $clog2(READS + fer_pdc_pkg::ResponseSlack);
   localparam int ID_W = 2 + (IndexW > SlotW ? IndexW : SlotW);
   localparam longint DefaultWatchdog = 200_000;
 

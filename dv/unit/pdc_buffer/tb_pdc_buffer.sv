@@ -9,7 +9,7 @@ module tb_pdc_buffer #(
   localparam int unsigned FLUSHES = 4;
   localparam int unsigned IndexW = $clog2(DEPTH);
   localparam int unsigned PtrW = IndexW + 1;
-  localparam int unsigned SlotW = $clog2(READS);
+  localparam int unsigned SlotW = $clog2(READS + fer_pdc_pkg::ResponseSlack);
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned RandomCycles = 30000;
   localparam int unsigned AddressPool = 16;

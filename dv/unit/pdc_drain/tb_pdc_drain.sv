@@ -7,7 +7,7 @@ module tb_pdc_drain;
 
   localparam int unsigned IndexW = $clog2(DEPTH);
   localparam int unsigned PtrW = IndexW + 1;
-  localparam int unsigned SlotW = $clog2(READS);
+  localparam int unsigned SlotW = $clog2(READS + fer_pdc_pkg::ResponseSlack);
   localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW;
   localparam int unsigned IdW = IdIndexW + 2;
   localparam int unsigned WatchdogCycles = 200000;

@@ -8,7 +8,8 @@ module tb_pdc_read;
 
   localparam int unsigned IndexW = $clog2(DEPTH);
   localparam int unsigned PtrW = IndexW + 1;
-  localparam int unsigned SlotW = $clog2(READS);
+  localparam int unsigned Slots = READS + fer_pdc_pkg::ResponseSlack;
+  localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW;
   localparam int unsigned IdW = IdIndexW + 2;
   localparam int unsigned Requests = 3000;
@@ -163,8 +164,8 @@ module tb_pdc_read;
 
   media_t                   media           [    $];
   logic        [ SlotW-1:0] miss_tag_slot   [int unsigned];
-  int unsigned              slot_key        [READS];
-  logic                     slot_error      [READS];
+  int unsigned              slot_key        [Slots];
+  logic                     slot_error      [Slots];
 
   int unsigned              request_percent;
   int unsigned              ready_percent;
@@ -318,7 +319,7 @@ module tb_pdc_read;
     take_seen = 1'b0;
     take_slot = '0;
     ram_data = '0;
-    for (int slot = 0; slot < READS; slot++) slot_key[slot] = 0;
+    for (int slot = 0; slot < Slots; slot++) slot_key[slot] = 0;
     request_percent = 80;
     ready_percent = 70;
     grant_percent = 60;
