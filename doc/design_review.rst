@@ -564,8 +564,8 @@ top-level tests of ``make test`` that are to cover each case.
        slots carry fewer than one read per cycle at that latency (32 slots held
        for about 40 cycles give about 0.8 reads per cycle).
      - low
-     - None. The target is kept as written, and the test reports its figure
-       against it. One read per cycle is expected with a media latency of at
-       most ``READS`` less the controller's own path.
-     - ``pdc_budget_read_rate`` (at the latency of the target and at the
+     - The read unit has ``READS + 20`` response slots and keeps at most
+       ``READS`` reads at the media, and a read whose data arrives frees its
+       place at the media in the same cycle.
+     - ``pdc_budget_read_rate`` (at the latency of the target and at a
        shorter one)

@@ -49,7 +49,8 @@ Parameters
    * - ``READS``
      - 8 to 64
      - 32
-     - response slots, which bound the reads in flight
+     - media reads in flight; the read unit has ``READS + 20`` response
+       slots
    * - ``FLUSHES``
      - 4 to 32
      - 16
@@ -57,8 +58,8 @@ Parameters
 
 ``DEPTH`` need not be a power of two. Buffer pointers wrap at ``DEPTH`` and
 carry a separate wrap bit. The media id is ``ID_W = 2 + IndexW`` bits wide,
-where ``IndexW`` is the larger of ``clog2(DEPTH)`` and ``clog2(READS)`` (9
-bits in the default build). The default build and the builds with ``DEPTH``
+where ``IndexW`` is the larger of ``clog2(DEPTH)`` and ``clog2(READS + 20)``
+(9 bits in the default build). The default build and the builds with ``DEPTH``
 64 and 256 are tested.
 
 Clock and reset
@@ -317,7 +318,7 @@ most significant bits. Unused high index bits are zero.
      - a drain write and each of its retries
    * - ``ID_READ``
      - 1
-     - response slot, 0 to ``READS`` - 1
+     - response slot, 0 to ``READS + 19``
      - a read miss
    * - ``ID_RECORD``
      - 2
@@ -992,14 +993,13 @@ transfer or event to the first cycle in which the output is high.
        every promised write is durable and the record is acknowledged
      - ``pdc_energy_ledger``
 
-The read rate target cannot be met at the longest read latency it names. A
-read keeps its response slot from its accept until its response is taken,
+A read keeps its response slot from its accept until its response is taken,
 which is the media latency plus the controller's own path (up to 4 cycles to
-the command and about 4 from the read data to the response). With a latency
-of ``READS`` cycles a slot is held for more than ``READS`` cycles, so the
-``READS`` slots carry fewer than one read per cycle. The target stays as
-written, and its test reports the rate against it. One read per cycle is
-expected with a media latency of at most ``READS`` minus that own path.
+the command and about 12 from the read data to the response being taken at
+most). The read unit therefore has ``READS + 20`` response slots, while at
+most ``READS`` reads are at the media at once. A read whose data arrives in a
+cycle frees its place at the media in that cycle, so ``READS`` reads in flight
+carry one read per cycle at a media latency of ``READS`` cycles.
 
 During a power failure the drain shares the buffer's read port with the
 read hits accepted before the request port closed, alternating with them,
