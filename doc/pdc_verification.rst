@@ -150,3 +150,107 @@ reached its end.
 
 Budget figures are printed as ``MEASURE`` lines with the specification's
 target and fail the run when the target is missed.
+
+Tests
+-----
+
+The tests are listed in ``dv/top/pdc/unit.mk`` and run with ``make test``
+like every other test, or all together with ``make pdc-test``. A name with
+``_d64`` or ``_d256`` runs the same test with ``DEPTH`` 64 or 256, and the
+others run the default build. Each test ends by waiting until every request
+has its response, every released write is durable or lost and the media is
+idle, unless it ends in a power failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+   * - ``pdc_smoke``
+     - Writes, a commit, reads from the buffer and from the media, and
+       flushes, with the counters read back.
+   * - ``pdc_registers``
+     - Reset value and read-back of every register.
+   * - ``pdc_p1_unreleased_burst``
+     - Unreleased bursts longer than the capacity, than ``DEPTH`` and than
+       ``FLUSHES``, each ending in a commit, with the source committing what
+       it passed on when the request port refuses.
+   * - ``pdc_p2_miss_order``
+     - A read miss and a later write to its line with the media port held, at
+       eight release phases of the port, with and without drain priority.
+   * - ``pdc_p3_supersede_ok``, ``pdc_p3_supersede_lost``
+     - W1(X), F, W2(X), C in write-through operation with W1 failing after W2
+       was issued, W2 succeeding or lost, and the same with the flush after
+       both writes.
+   * - ``pdc_p4_retry_reserve``
+     - Write errors in the power-fail drain within the reserve, past it and
+       repeated on one line, each with the hold-up ledger.
+   * - ``pdc_p5_reset_inflight``
+     - Reset with a read and writes in flight at the media, a write, two reads,
+       a commit and a register read in the first cycle after reset, and the
+       old acknowledges and read data presented after it.
+   * - ``pdc_p6_flush_fail_all``
+     - Several flushes across a lost write, across a discard in write-through
+       and in protected operation, and a flush after the loss.
+   * - ``pdc_p7_read_after_loss``
+     - A read of a line whose write was lost, the error log and the
+       interrupt, and a read after a later write.
+   * - ``pdc_p8_discard_lookup``, ``pdc_p10_commit_lookup``
+     - A discard or a commit in the cycle of a write's lookup, against an
+       older released write to the line.
+   * - ``pdc_p9_hit_reuse``
+     - A hit whose entry a discard frees, and a full ring retiring entries
+       while reads of them run.
+   * - ``pdc_p11_miss_discard``, ``pdc_cex_discard_clamps_marks``
+     - A waiting miss behind unreleased writes that a discard drops, then a
+       write to its line in a reused entry.
+   * - ``pdc_p12_read_lost_inflight``
+     - Reads of a line lost while an older line is still in the drain.
+   * - ``pdc_p13_retry_offered``
+     - W1(X) fails while W2(X) is offered on a stalled media port.
+   * - ``pdc_p14_pf_at_reset``
+     - ``pf_i`` high when reset ends, then a real power failure.
+   * - ``pdc_p15_budget_short``
+     - A budget below the fixed cost, then one that meets the rule.
+   * - ``pdc_same_line``
+     - Write, read, commit, discard, flush and acknowledge on one line in the
+       same and adjacent cycles.
+   * - ``pdc_pf_compute``, ``pdc_pf_discard``, ``pdc_pf_retry``,
+       ``pdc_pf_media_stall``, ``pdc_pf_rsp_stall``, ``pdc_pf_unreleased``
+     - A power failure during a capacity computation, a discard, a pending
+       retry, a media stall, a stalled response port, and with unreleased
+       writes in the buffer.
+   * - ``pdc_pf_deadline``, ``pdc_pf_holdup_low``, ``pdc_pf_abort_both``
+     - The deadline and hold-up low aborts with the drain held at the media,
+       alone and together.
+   * - ``pdc_pf_fall``, ``pdc_pf_software``
+     - Glitches shorter than the filter, ``pf_i`` falling and rising again in
+       the sequence, and a sequence started by ``COMMAND.PF_START``.
+   * - ``pdc_budget_change``
+     - The budget shrinks and grows under traffic with flushes.
+   * - ``pdc_mode_live``
+     - ``CTRL.PROTECT`` and ``CTRL.AUTO_COMMIT`` changed under traffic.
+   * - ``pdc_cex_*``
+     - One test for each counterexample of the protocol models in
+       *Persistence-domain controller models*.
+   * - ``pdc_budget_*``, ``pdc_energy_ledger``
+     - The budgets below.
+   * - ``pdc_random``
+     - Random mixed events on fixed seeds (below).
+
+Random mixed events
+-------------------
+
+``pdc_random`` runs six episodes. Each draws the registers (retry limit,
+drain watermark, commit wait, a budget by the rule or a plain capacity,
+``PROTECT`` and ``AUTO_COMMIT``), the media (latency, order, ready pattern,
+write and read error rates) and the response port pattern, and offers 100 to
+600 requests over 8 to ``2 x DEPTH`` lines, with commits after bursts of 1 to
+24 writes, some coalesced, and an occasional discard. An episode that follows
+another can start with a discard after a cold start. It ends in one of three
+ways: the sources stop and everything settles, a reset in mid-traffic with
+the media keeping its commands, or a power failure with writes unreleased or
+released and errors on, then a reset. ``make pdc-regress`` runs the same test
+over a range of seeds and lists every failing one, for example
+``make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100
+PDC_REGRESS_DEPTH=64``.

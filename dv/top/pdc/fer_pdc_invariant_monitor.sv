@@ -59,6 +59,7 @@ module fer_pdc_invariant_monitor
     bit                released;
     bit                discarded;
     bit                durable;
+    longint            failed_at;
   } write_t;
 
   typedef struct {
@@ -71,6 +72,7 @@ module fer_pdc_invariant_monitor
   typedef struct {
     int     barrier;
     bit     protected_seen;
+    longint accept_cycle;
   } flush_t;
 
   int errors;
@@ -150,7 +152,7 @@ module fer_pdc_invariant_monitor
     if (pf_cycles > 0) fail("request accepted with pf_active_o high");
     case (req_op)
       OpWrite: begin
-        writes.push_back('{req_addr, auto_release, 1'b0, 1'b0});
+        writes.push_back('{req_addr, auto_release, 1'b0, 1'b0, -1});
         writes_by_line[line_key(req_addr, req_data, req_meta, req_poison)].push_back(
             writes.size() - 1);
       end
@@ -162,7 +164,7 @@ module fer_pdc_invariant_monitor
         reads[tag] = '{req_addr, !earlier, 1'b0, writes.size()};
         reads_of[req_addr].push_back(tag);
       end
-      default: flushes[tag] = '{writes.size(), 1'b0};
+      default: flushes[tag] = '{writes.size(), 1'b0, cycle};
     endcase
   endfunction
 
@@ -230,7 +232,10 @@ module fer_pdc_invariant_monitor
         for (int i = epoch_start; i < flushes[tag].barrier; i++) begin
           if (!writes[i].discarded && !writes[i].released)
             fail($sformatf("flush %0h completed OK with the write %0d before it unreleased", tag, i));
-          if (!writes[i].discarded && !durable_line(i)) all_durable = 1'b0;
+          // a write that failed before the flush was accepted may have been lost already
+          if (!writes[i].discarded && !durable_line(i)
+              && !(writes[i].failed_at >= 0 && writes[i].failed_at < flushes[tag].accept_cycle))
+            all_durable = 1'b0;
         end
         if (!all_durable && !flushes[tag].protected_seen)
           fail($sformatf("flush %0h completed OK unprotected before every write before it was durable",
@@ -308,6 +313,7 @@ module fer_pdc_invariant_monitor
       end
       if (ma_valid && write_of_id.exists(ma_id)) begin
         if (!ma_error) writes[write_of_id[ma_id]].durable = 1'b1;
+        else writes[write_of_id[ma_id]].failed_at = cycle;
         write_of_id.delete(ma_id);
       end
       if (rsp_valid && rsp_ready) take_response();

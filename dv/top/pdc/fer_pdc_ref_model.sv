@@ -90,6 +90,10 @@ module fer_pdc_ref_model
     int                successor;
     int                retries;
     bit                either_mode;
+    longint            loss_cycle;
+    bit                out_of_usage;
+    longint            first_offer;
+    longint            fail_cycle;
   } write_t;
 
   typedef struct {
@@ -119,6 +123,7 @@ module fer_pdc_ref_model
   int usage;
   int usage_history[16];
   int retry_q[$];
+  int loss_q[$];
   int superseded_q[$];
   int write_of_id[logic [ID_W-1:0]];
   bit record_id_valid;
@@ -292,21 +297,24 @@ module fer_pdc_ref_model
 
   // outcomes
 
-  function automatic void flushes_hit(int serial);
+  function automatic void flushes_hit(int serial, longint at = -1);
+    if (at < 0) at = cycle;
     foreach (flushes[tag])
-    if (flushes[tag].barrier > serial && flushes[tag].bad_cycle < 0)
-      flushes[tag].bad_cycle = cycle;
+    if (flushes[tag].barrier > serial && flushes[tag].bad_cycle < 0
+        && flushes[tag].accept_cycle <= at)
+      flushes[tag].bad_cycle = at;
   endfunction
 
-  function automatic void finish(int serial, write_state_e state);
+  function automatic void finish(int serial, write_state_e state, longint at = -1);
+    if (at < 0) at = cycle;
     if (is_final(writes[serial].state)) return;
-    if (writes[serial].state == WriteReleased) usage--;
+    if (writes[serial].state == WriteReleased && !writes[serial].out_of_usage) usage--;
     writes[serial].state = state;
-    writes[serial].final_cycle = cycle;
+    writes[serial].final_cycle = at;
     writes[serial].retry_wait = 1'b0;
     if (state == WriteLost) begin
       lost_seen++;
-      flushes_hit(serial);
+      flushes_hit(serial, at);
     end else begin
       durable_seen++;
     end
@@ -373,9 +381,36 @@ module fer_pdc_ref_model
     younger = youngest_issued(serial);
     if (younger >= 0) supersede(serial, younger);
     else if (may_retry(serial)) begin
+      writes[serial].fail_cycle = cycle;
       writes[serial].retry_wait = 1'b1;
       retry_q.push_back(serial);
-    end else finish(serial, WriteLost);
+    end else begin
+      // a younger write the drain has already selected is offered up to two
+      // cycles later, and then the write is superseded instead
+      // the usage follows the likelier loss, which the block decides at once
+      writes[serial].loss_cycle = cycle;
+      writes[serial].out_of_usage = 1'b1;
+      usage--;
+      loss_q.push_back(serial);
+    end
+  endfunction
+
+  function automatic void settle_losses();
+    for (int i = loss_q.size() - 1; i >= 0; i--) begin
+      int serial;
+      int younger;
+      serial = loss_q[i];
+      younger = youngest_issued(serial);
+      if (younger >= 0) begin
+        loss_q.delete(i);
+        writes[serial].out_of_usage = 1'b0;
+        usage++;
+        supersede(serial, younger);
+      end else if (cycle > writes[serial].loss_cycle + 2) begin
+        loss_q.delete(i);
+        finish(serial, WriteLost, writes[serial].loss_cycle);
+      end
+    end
   endfunction
 
   // requests and commits
@@ -418,6 +453,10 @@ module fer_pdc_ref_model
         write.superseded = 1'b0;
         write.successor = -1;
         write.retries = 0;
+        write.loss_cycle = -1;
+        write.out_of_usage = 1'b0;
+        write.first_offer = -1;
+        write.fail_cycle = -1;
         write.either_mode = cycle <= mode_change_cycle + ModeWindow;
         writes.push_back(write);
         writes_of[req_addr].push_back(writes.size() - 1);
@@ -499,10 +538,20 @@ module fer_pdc_ref_model
           else fail($sformatf("unreleased write %0d to %0h reached the media", serial, mc_addr));
         end
         writes[serial].issued = 1'b1;
+        if (writes[serial].first_offer < 0) writes[serial].first_offer = cycle;
+
+        // a younger write the drain had selected by the failure supersedes it,
+        // one selected later must follow its retry
         for (int i = 0; i < writes_of[mc_addr].size(); i++) begin
           int older;
           older = writes_of[mc_addr][i];
-          if (older < serial && writes[older].retry_wait) supersede(older, serial);
+          if (older < serial && writes[older].retry_wait) begin
+            if (writes[serial].first_offer > writes[older].fail_cycle + 2)
+              fail($sformatf(
+                   "write %0d to %0h first offered at cycle %0d, ahead of the retry of write %0d, which failed at cycle %0d",
+                   serial, mc_addr, writes[serial].first_offer, older, writes[older].fail_cycle));
+            supersede(older, serial);
+          end
         end
       end else begin
         for (int i = writes.size() - 1; i >= epoch_start; i--)
@@ -530,7 +579,10 @@ module fer_pdc_ref_model
     while (next < writes.size() && writes[next].state != WriteUnreleased
            && writes[next].state != WriteReleased)
       next++;
-    if (next < writes.size() && same_line(next)) writes[next].offered = 1'b1;
+    if (next < writes.size() && same_line(next)) begin
+      writes[next].offered = 1'b1;
+      if (writes[next].first_offer < 0) writes[next].first_offer = cycle;
+    end
   endfunction
 
   function automatic void take_ack();
@@ -625,7 +677,7 @@ module fer_pdc_ref_model
     end
     deadline_at = pf_start_cycle + pf_deadline - record_reserve;
     if (record_reserve >= pf_deadline) deadline_at = pf_start_cycle;
-    running = usage > 0 || retry_pending() || cycle <= stop_end_cycle;
+    running = usage > 0 || retry_pending() || loss_q.size() > 0 || cycle <= stop_end_cycle;
     if (running && holdup_cycle >= 0 && cycle >= holdup_cycle) dirty_status = RecordHoldupLow;
     else if (running && cycle >= deadline_at) dirty_status = RecordDeadline;
     if (dirty_status >= 0) begin
@@ -739,7 +791,9 @@ module fer_pdc_ref_model
         fail($sformatf(
              "flush %0h accepted at cycle %0d completed OK while a write before it could still be lost%s",
              tag, flush.accept_cycle, flush.bad_cycle >= 0 ? $sformatf(
-             " (a write before it was lost or discarded at cycle %0d)", flush.bad_cycle) : ""));
+             " (a write before it was lost or discarded at cycle %0d)", flush.bad_cycle) : $sformatf(
+             " (barrier %0d, first unreleased %0d, first pending %0d, usage %0d, capacity %0d, protect %b)",
+             flush.barrier, unreleased_from, pending_from, usage, effective_capacity(), protect)));
     end else if (rsp_status == StatusFailed) begin
       flushes_failed++;
       if (flush.bad_cycle < 0)
@@ -776,6 +830,7 @@ module fer_pdc_ref_model
     issue_next = epoch_start;
     usage = 0;
     retry_q.delete();
+    loss_q.delete();
     superseded_q.delete();
     write_of_id.delete();
     reads.delete();
@@ -815,7 +870,7 @@ module fer_pdc_ref_model
 
   function automatic bit quiet();
     return reads.num() == 0 && flushes.num() == 0 && usage == 0 && retry_q.size() == 0
-        && write_of_id.num() == 0;
+        && loss_q.size() == 0 && write_of_id.num() == 0;
   endfunction
 
   always @(posedge clk) begin
@@ -861,6 +916,9 @@ module fer_pdc_ref_model
         else if (!record_acked && cycle < record_cycle + record_wait)
           fail("pf_done_o rose before the record was acknowledged or its wait ran out");
       end
+
+      settle_losses();
+      resolve_superseded();
 
       // pointers over finished writes, then the flushes now allowed to complete
       while (unreleased_from < writes.size() && writes[unreleased_from].state != WriteUnreleased)

@@ -320,7 +320,7 @@ task automatic test_energy_ledger();
             u_model.lowest_recent_usage(), u_model.capacity, usage));
     end
   end
-  wait_requests("traffic");
+  wait_settled("traffic");
   u_media.set_ready_pace(PaceNever);
   for (int i = 0; i < DEPTH / 2; i++) write(line_at(400 + i));
   commit();

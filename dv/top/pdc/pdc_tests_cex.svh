@@ -44,26 +44,30 @@ task automatic test_cex_supersede_younger_issued();
   wait_settled("read");
 endtask
 
-// W1(X) fails while W2(X) is released but held behind the media port: W1 is
-// retried ahead of W2, not superseded by a write that was never issued
+// W1(X) fails while W2(X) is released but held behind a waiting miss, so not
+// yet selected: W1 is retried ahead of W2, not superseded by a write that was
+// never issued
 task automatic test_cex_supersede_only_issued();
   logic [ADDR_W-1:0] x;
   needs = NeedWrites | NeedErrors | NeedFlushes | NeedReads;
   set_capacity(2);
   apb_write(RegRetryLimit, 1);
   x = line_at(0);
-  u_media.set_latency(6, 6);
+  u_media.set_latency(12, 12);
   u_media.fail_writes(x, 1);
   write(x);
   commit();
   wait_requests("first write");
-  while (u_media.write_errors == 0) tick();
+  while (u_media.writes == 0) tick();
+  tick();
   u_media.set_ready_pace(PaceNever);
+  read(line_at(9));
   write(x);
   flush();
   commit();
-  wait_requests("second write");
-  cycles(20);
+  wait_requests("miss and second write");
+  while (u_model.acks_checked == 0) tick();
+  cycles(4);
   u_media.set_ready_pace(PaceAlways);
   wait_settled("retry ahead of the younger write");
   check(u_model.retries_seen == 1 && u_model.superseded_seen == 0,
