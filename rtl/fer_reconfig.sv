@@ -334,6 +334,10 @@ module fer_reconfig
   // A lane of the receive map lost past the delay leaves nothing to decode,
   // so the request goes out in the markers, which the partner reads lane by
   // lane. A delay of zero turns recovery off.
+  // The delay is counted from the first loss and runs on while the lane
+  // relocks, because a lane that drops its lock again before every boundary
+  // would restart it for good. Only a flit received with no lane lost, which
+  // shows that the map is read again, clears it.
   logic      [DelayW-1:0] lost_cycles_q;
   logic                   past_delay;
   logic                   overdue;
@@ -379,9 +383,9 @@ module fer_reconfig
       recovery_req_q <= 1'b0;
       recovery_map_q <= '0;
     end else begin
-      if (!rx_active_lost_i) begin
+      if (verdict_valid_i && !rx_active_lost_i) begin
         lost_cycles_q <= '0;
-      end else if (lost_cycles_q != '1) begin
+      end else if ((rx_active_lost_i || (lost_cycles_q != '0)) && (lost_cycles_q != '1)) begin
         lost_cycles_q <= lost_cycles_q + DelayW'(1);
       end
       if (own_recovered) begin
@@ -562,6 +566,13 @@ module fer_reconfig
   lane_map_t                 locked_lanes;
   logic                      locking_few;
   logic                      answer_due;
+  logic                      loss_open_q;
+  logic                      loss_relocked_q;
+  logic      [     DelayW:0] loss_run_q;
+  logic      [NUM_LANES-1:0] delay_expected_q;
+  logic                      loss_open;
+  logic                      delay_reached;
+  logic                      delay_due;
 
   assign bound_restart = (rx_map_i != '0) || (rx_lane_locked_i == '0);
   assign bound_open = bound_open_q || (rx_missing_i != '0);
@@ -607,6 +618,33 @@ module fer_reconfig
     end
   end
 
+  // recovery delay, from the first loss to a flit received with no lane lost
+  assign loss_open = loss_open_q || rx_active_lost_i;
+  assign delay_reached = rx_active_lost_i && (rx_map_i != '0)
+      && (loss_run_q >= {1'b0, recovery_delay_i});
+  assign delay_due = delay_reached && (recovery_delay_i != '0) && (health_map != '0)
+      && (NUM_LANES == 8);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_open_q <= 1'b0;
+      loss_relocked_q <= 1'b0;
+      loss_run_q <= '0;
+      delay_expected_q <= '0;
+    end else begin
+      if (verdict_valid_i && !rx_active_lost_i) begin
+        loss_open_q <= 1'b0;
+        loss_relocked_q <= 1'b0;
+        loss_run_q <= '0;
+      end else if (loss_open) begin
+        loss_open_q <= 1'b1;
+        if (!rx_active_lost_i) loss_relocked_q <= 1'b1;
+        if (!loss_run_q[DelayW]) loss_run_q <= loss_run_q + (DelayW + 1)'(1);
+      end
+      delay_expected_q <= delay_reached ? rx_missing_i : '0;
+    end
+  end
+
   // the partner's recovery request, in any link state
   assign answer_due = rx_recovery_req_i && map_usable(
       rx_recovery_map_i, enabled_lanes, NUM_LANES
@@ -626,6 +664,11 @@ module fer_reconfig
   `FER_ASSERT_IMPLY(recovery_answer_lands_a, answer_q && tx_marker_i && !answer_start,
                     ##1 !answer_q)
   `FER_COVER(lock_bound_after_relock_c, bound_reached && relocked_q)
+  `FER_ASSERT_IMPLY(recovery_delay_lost_a, $past(rx_map_i) != '0, lane_lost_o == delay_expected_q)
+  `FER_ASSERT_IMPLY(recovery_delay_requests_a, delay_due, ##1 tx_recovery_req_o)
+  `FER_ASSERT_IMPLY(recovery_delay_not_early_a, !tx_recovery_req_o && (rx_map_i != '0),
+                    ##1 (!tx_recovery_req_o || $past(delay_reached)))
+  `FER_COVER(recovery_delay_after_relock_c, delay_due && loss_relocked_q)
   `FER_COVER(answer_unadopted_c, answer_start && (rx_map_i == '0))
   `FER_COVER(answer_in_sync_c, answer_start && (link_state_i == LINK_SYNC))
   `FER_COVER(answer_in_contain_c, answer_start && (link_state_i == LINK_CONTAIN))

@@ -1104,6 +1104,7 @@ module tb_reconfig;
     repeat (200) @(negedge clk);
     rx_active_lost = 1'b0;
     rx_lane_locked[LostLane] = 1'b1;
+    wait_flits(1);
     repeat (4) @(negedge clk);
     check(!tx_recovery_req, "recovery: request before the delay");
 
