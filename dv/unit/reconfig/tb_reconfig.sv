@@ -1627,6 +1627,177 @@ module tb_reconfig;
           ));
   endtask
 
+  // After the adoption a lane of the receive map that relocks and drops its
+  // lock again before every boundary must not restart the recovery delay. The
+  // model counts from the first loss and clears only at a flit received with
+  // no lane lost, and gives the lost lanes of every cycle.
+  localparam int ActiveDelay = 512;
+
+  logic flit_seen;
+
+  always @(posedge clk) flit_seen = verdict_valid;
+
+  longint active_cycle;
+  longint active_open;
+  int active_compared;
+  int active_mismatches;
+  int active_relocks;
+  int active_reads;
+  longint active_lost_cycle;
+  longint active_request_cycle;
+
+  task automatic active_reset_model();
+    active_cycle = 0;
+    active_open = -1;
+    active_compared = 0;
+    active_mismatches = 0;
+    active_relocks = 0;
+    active_reads = 0;
+    active_lost_cycle = -1;
+    active_request_cycle = -1;
+  endtask
+
+  // one cycle of framer status, then the lost lanes it must give
+  task automatic active_step(input logic [NUM_LANES-1:0] lost, input bit read);
+    logic [NUM_LANES-1:0] expected;
+    bit lost_any;
+    lost_any = lost != '0;
+    rx_lane_locked = ~lost;
+    rx_active_lost = lost_any;
+    rx_missing = lost;
+    stream_on = read;
+    @(negedge clk);
+    if (active_open < 0 && lost_any) active_open = active_cycle;
+    expected = (lost_any && active_cycle - active_open >= longint'(recovery_delay)) ? lost : '0;
+    if (flit_seen && !lost_any) active_open = -1;
+    if (lane_lost !== expected) begin
+      active_mismatches++;
+      if (active_mismatches <= 4) begin
+        $display("flap, active: cycle %0d, lost %b, expected %b", active_cycle, lane_lost,
+                 expected);
+      end
+    end
+    active_compared++;
+    if (expected != '0 && active_lost_cycle < 0) active_lost_cycle = active_cycle;
+    if (tx_recovery_req && active_request_cycle < 0) active_request_cycle = active_cycle;
+    active_cycle++;
+  endtask
+
+  // The lane is out of lock for 270 to 500 cycles, each shorter than the
+  // delay, then locked for 1 to 10 with no flit received. With reads, every
+  // third relock, the first included, reaches the boundary and flits are
+  // received for 20 to 60 cycles.
+  task automatic active_flap_for(input int cycles, input logic [NUM_LANES-1:0] flap,
+                                 input bit reads);
+    int done_cycles = 0;
+    while (done_cycles < cycles) begin
+      int missing_cycles = $urandom_range(270, 500);
+      int locked_cycles = $urandom_range(1, 10);
+      bit read = reads && (active_relocks % 3 == 0);
+      if (read) locked_cycles = $urandom_range(20, 60);
+      for (int step = 0; step < missing_cycles && done_cycles < cycles; step++, done_cycles++) begin
+        active_step(flap, 1'b0);
+      end
+      for (int step = 0; step < locked_cycles && done_cycles < cycles; step++, done_cycles++) begin
+        active_step('0, read);
+      end
+      active_relocks++;
+      if (read) active_reads++;
+    end
+  endtask
+
+  task automatic test_active_flap();
+    logic [NUM_LANES-1:0] flap;
+    $display("recovery delay: an active lane that relocks and drops again before every boundary");
+    flap = '0;
+    flap[FlapLane] = 1'b1;
+
+    // in sync, flapping from a clean map to well past the delay
+    reset_dut();
+    link_state = LINK_SYNC;
+    recovery_delay = 16'(ActiveDelay);
+    active_reset_model();
+    for (int step = 0; step < 40; step++) active_step('0, 1'b1);
+    active_flap_for(4 * ActiveDelay, flap, 1'b0);
+    check(active_mismatches == 0, $sformatf(
+          "flap, active: %0d of %0d cycles gave other lost lanes than the delay",
+          active_mismatches,
+          active_compared
+          ));
+    check(active_relocks >= 3, $sformatf("flap, active: only %0d relocks", active_relocks));
+    $display(
+        "flap, active: %0d relocks, first loss at cycle 40, lost by the rule from %0d, request at %0d",
+        active_relocks, active_lost_cycle, active_request_cycle);
+    check(active_lost_cycle >= 40 + ActiveDelay && active_lost_cycle < 40 + 2 * ActiveDelay,
+          $sformatf("flap, active: the lane counted as lost at %0d", active_lost_cycle));
+    if (NUM_LANES == 8) begin
+      lane_map_t expected;
+      check(
+          active_request_cycle == active_lost_cycle, $sformatf(
+          "flap, active: request at %0d, lost lane at %0d", active_request_cycle, active_lost_cycle
+          ));
+
+      // the request stays up through the relocks, with a map without the lane
+      for (int step = 0; step < SettleCycles; step++) active_step(flap, 1'b0);
+      expected = model_choice();
+      check(expected != '0 && (expected & lane_map_t'(flap)) == '0, $sformatf(
+            "flap, active: model chose %h", expected));
+      check(tx_recovery_req && tx_recovery_map == expected, $sformatf(
+            "flap, active: request %0b for %h, expected %h",
+            tx_recovery_req,
+            tx_recovery_map,
+            expected
+            ));
+      rx_map = tx_recovery_map;
+      active_step('0, 1'b1);
+      repeat (4) @(negedge clk);
+      check(!tx_recovery_req && remap_pulses == 1 && lane_lost == '0,
+            "flap, active: request not closed by the adoption");
+    end else begin
+      check(active_request_cycle < 0, "flap, active: the 4-lane build asked for a remap");
+    end
+
+    // in containment, with some relocks read through a boundary, which
+    // start the count again
+    reset_dut();
+    link_state = LINK_CONTAIN;
+    recovery_delay = 16'(ActiveDelay);
+    active_reset_model();
+    for (int step = 0; step < 40; step++) active_step('0, 1'b1);
+    active_flap_for(12 * ActiveDelay, flap, 1'b1);
+    check(active_mismatches == 0 && active_reads >= 2, $sformatf(
+          "flap, contain: %0d of %0d cycles gave other lost lanes, %0d reads",
+          active_mismatches,
+          active_compared,
+          active_reads
+          ));
+    check(active_lost_cycle >= 40 + ActiveDelay, $sformatf(
+          "flap, contain: the lane never counted as lost (%0d)", active_lost_cycle));
+    $display("flap, contain: %0d relocks, %0d read, lost by the rule from %0d, request at %0d",
+             active_relocks, active_reads, active_lost_cycle, active_request_cycle);
+    if (NUM_LANES == 8) begin
+      check(
+          active_request_cycle == active_lost_cycle, $sformatf(
+          "flap, contain: request at %0d, lost lane at %0d", active_request_cycle, active_lost_cycle
+          ));
+    end
+
+    // with recovery off the lane counts as lost while out of lock, and
+    // nothing is asked
+    reset_dut();
+    link_state = LINK_SYNC;
+    recovery_delay = '0;
+    active_reset_model();
+    for (int step = 0; step < 40; step++) active_step('0, 1'b1);
+    active_flap_for(2 * ActiveDelay, flap, 1'b1);
+    check(active_mismatches == 0 && active_lost_cycle == 40 && active_request_cycle < 0, $sformatf(
+          "flap, recovery off: %0d mismatches, lost at %0d, request at %0d",
+          active_mismatches,
+          active_lost_cycle,
+          active_request_cycle
+          ));
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -1635,6 +1806,8 @@ module tb_reconfig;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
     if (scenario == "flap") begin
       test_lock_flap();
+    end else if (scenario == "flap_active") begin
+      test_active_flap();
     end else begin
       test_windows();
       test_threshold();
@@ -1650,12 +1823,13 @@ module tb_reconfig;
       test_recovery();
       test_lock_bound();
       test_lock_flap();
+      test_active_flap();
       $display("x8 to x4 from grant to done: at most %0d cycles", worst_degrade);
       if (window_checks == 0) check(1'b0, "the windows were never compared with the model");
     end
     $display("%0d checks, %0d errors, windows compared before %0d verdicts", checks, errors,
              window_checks);
-    if (errors == 0 && checks > (scenario == "flap" ? 4 : 100)) $display("TEST PASSED");
+    if (errors == 0 && checks > (scenario == "all" ? 100 : 4)) $display("TEST PASSED");
     else $error("reconfiguration unit test failed");
     $finish;
   end

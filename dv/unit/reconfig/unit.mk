@@ -17,3 +17,14 @@ reconfig_flap_x4.top := tb_reconfig
 reconfig_flap_x4.seeds := 1 2
 reconfig_flap_x4.params := NUM_LANES=4
 reconfig_flap_x4.args := +scenario=flap
+
+TESTS += reconfig_flap_active reconfig_flap_active_x4
+reconfig_flap_active.files := dv/unit/reconfig/tb.f
+reconfig_flap_active.top := tb_reconfig
+reconfig_flap_active.seeds := 1 2 3
+reconfig_flap_active.args := +scenario=flap_active
+reconfig_flap_active_x4.files := dv/unit/reconfig/tb.f
+reconfig_flap_active_x4.top := tb_reconfig
+reconfig_flap_active_x4.seeds := 1 2
+reconfig_flap_active_x4.params := NUM_LANES=4
+reconfig_flap_active_x4.args := +scenario=flap_active
