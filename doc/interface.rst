@@ -377,8 +377,11 @@ the lane is out of lock from cycle t+5 at the latest (``MAP_STATUS.LOCKED``),
 and it relocks on two markers once valid words return. Block lock low and
 electrical idle high drop the lock at once. On a lane of the active receive
 map, or of a map that the markers of the active lanes announce, the loss of
-lock triggers containment and, past the recovery delay, the recovery remap. On
-any other standby lane it causes no containment episode, leaves the receive
+lock triggers containment and, past the recovery delay, the recovery remap.
+The delay runs from the first loss of lock until a flit is received again, so
+a lane that relocks and loses its lock before every marker boundary is
+remapped too (*Link protocol*, section *Lane switch*). On any other standby
+lane the loss of lock causes no containment episode, leaves the receive
 latency unchanged, and removes the lane from the maps that the block requests
 until it relocks. An active lane whose valid stops can also be dropped by the
 deskew logic at about the same time, when the FIFO of another active lane
@@ -643,7 +646,8 @@ maps, at an agreed flit sequence aligned to a marker, under traffic and
 without loss. A degrade is requested by lane health (corrected-symbol counts
 per lane over a sliding window against a threshold) or by software, and is
 agreed through the link-control field. A lane lost for longer than the
-recovery delay is remapped through the markers. The rules are in *Link
+recovery delay, counted from its first loss of lock until a flit is received
+again, is remapped through the markers. The rules are in *Link
 protocol*.
 
 Where requests meet

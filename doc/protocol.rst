@@ -330,6 +330,8 @@ A switch is in progress at a side from the grant or the request until both direc
 
 When an active lane stays lost past the recovery delay, or before the first adoption a lane stays missing past the lock bound (see *Bring-up*), the recovery request and its map travel in the alignment markers. The partner switches its transmitter to that map at its next marker, whatever its link state, and the side adopts it from the markers and relocks. Containment runs as for any other trigger, and resync follows the relock.
 
+The recovery delay is counted in cycles from the first one in which a lane of the active receive map, or of the map that the active lanes announce, is not locked. A lane that relocks does not stop or clear the count, because a lane that locks and loses its lock again before every marker boundary would otherwise restart it without end and hold the link in sync or contain. The count is cleared only when a flit is received while every such lane is locked, which shows that the map is read again. Once the count has reached the delay, every such lane that is not locked counts as lost, and the side raises its recovery request. A relocked lane is read at the next marker boundary, so a lane that keeps losing its lock before the boundary counts as lost at most the recovery delay plus one marker period after its first loss of lock. With the module's default delay of 512 cycles that is about 786 cycles at x8 and 1,060 at x4.
+
 A side answers a recovery request once. It answers again only after it has received a marker without the request or with another map. The request is still shown in the markers until the first marker after it was met, and a switch agreed in that time must not be undone by a second answer, which would end that switch at one side only.
 
 A side that receives a control flit with the cold-start flag ends any switch in progress, with no switch completed, because the partner has been reset and has dropped the switch. A switch of its own transmitter that is already planned still lands at its marker.

@@ -267,19 +267,24 @@ from the grant.
 Recovery remap
 --------------
 
-When a lane of the active receive map is lost (``rx_active_lost_i``) for more
-than ``recovery_delay_i`` consecutive cycles, the module cannot decode the
-partner any more. In the cycle after the loss has lasted
-``recovery_delay_i + 1`` cycles it raises ``tx_recovery_req_o`` with
+When a lane of the active receive map is lost (``rx_active_lost_i``), the
+module cannot decode the partner any more. The unit counts the cycles from the
+first one in which ``rx_active_lost_i`` is high. The count goes on through
+cycles with no lane lost, so a lane that relocks does not restart it, and only
+a verdict (``verdict_valid_i``) in a cycle with ``rx_active_lost_i`` low
+clears it, because a flit received shows that the map is read again. In the
+cycle after a cycle in which ``rx_active_lost_i`` is high and the count has
+reached ``recovery_delay_i``, the unit raises ``tx_recovery_req_o`` with
 ``tx_recovery_map_o`` set to the chosen map of lane health, four healthy
 locked lanes with the lowest window counts, and the framer carries both in
-every marker. The request stays up until ``rx_map_i`` equals its map with no
-active lane lost, and ``recovery_remap_o`` then pulses. While it is up, a
-lane of its map that loses lock or is disabled makes the unit take the chosen
-map of lane health again, so that the partner is not asked to send on a lane
-that cannot be received. A delay of zero turns recovery off. The 4-lane build
-never asks for recovery, because it has no other map. If no four healthy
-lanes exist, no request is made until they do.
+every marker. A loss with no break raises it in the cycle after the loss has
+lasted ``recovery_delay_i + 1`` cycles. The request stays up until
+``rx_map_i`` equals its map with no active lane lost, and ``recovery_remap_o``
+then pulses. While it is up, a lane of its map that loses lock or is disabled
+makes the unit take the chosen map of lane health again, so that the partner
+is not asked to send on a lane that cannot be received. A delay of zero turns
+recovery off. The 4-lane build never asks for recovery, because it has no
+other map. If no four healthy lanes exist, no request is made until they do.
 
 A recovery request from the partner (``rx_recovery_req_i`` with
 ``rx_recovery_map_i``, from the markers of any locked lane) is answered when
@@ -329,6 +334,13 @@ request in that cycle, and never earlier), and ``short_stays_locking_a`` (a
 link in locking with fewer than four locked receive lanes is still in locking
 in the next cycle). The cover point ``lock_bound_after_relock_c`` records a
 bound reached by a count that ran through a cycle with no missing lane.
+After the first adoption the recovery delay is checked in the same way against
+a count of its own: ``recovery_delay_lost_a`` (the lost lanes in the cycle
+after the count has reached the delay, and none before it),
+``recovery_delay_requests_a`` and ``recovery_delay_not_early_a`` (the request
+in that cycle, and never earlier). The cover point
+``recovery_delay_after_relock_c`` records a request due after a count that
+ran through a cycle with no lane lost.
 
 The partner's recovery request is answered in every link state, as given in
 *Recovery remap*, so a host that lost a lane toward it from reset is answered
@@ -351,9 +363,9 @@ Lane status
      - lane ``l`` is in ``rx_missing_i`` and counts as lost. Before the first
        adoption that is once the count above has reached the lock bound.
        After it, a lane of ``rx_missing_i`` counts as lost in the cycles in
-       which the loss of an active lane has lasted more than
-       ``recovery_delay_i`` cycles, or any number of cycles when the delay is
-       zero.
+       which ``rx_active_lost_i`` is high and the count of *Recovery remap*
+       has reached ``recovery_delay_i``, which with a delay of zero is every
+       such cycle.
    * - ``lanes_short_o``
      - fewer than four lanes have been usable (locked and enabled) in every
        cycle for at least the lock bound, so no map can be adopted or kept
@@ -449,7 +461,8 @@ Verification
 ------------
 
 The unit testbench (``make test TESTS_ONLY="reconfig reconfig_x4"``, and
-``reconfig_flap`` and ``reconfig_flap_x4`` for the last item below alone)
+``reconfig_flap`` and ``reconfig_flap_x4`` for the second last item below
+alone, ``reconfig_flap_active`` and ``reconfig_flap_active_x4`` for the last)
 drives verdicts every four or five cycles and emulates the packer's sequence,
 the encoder's one-flit hold and the framer's markers, widths and PHY gaps. It
 checks:
@@ -510,7 +523,15 @@ checks:
   request together with the first lost lane, a map without the lane, the
   request kept through the relocks until its map is adopted, the count
   started again by three cycles with no lane locked, and no request with a
-  recovery delay of zero.
+  recovery delay of zero;
+* after an adoption, in sync and in containment, an active lane that is out
+  of lock for 270 to 500 cycles, each shorter than the delay of 512, and then
+  locks for 1 to 10 cycles with no flit received, again and again, compared in
+  every cycle with the lost lanes that the rule of *Link protocol* gives, the
+  request together with the first lost lane, a map without the lane, the
+  request closed by the adoption of its map, the count started again by
+  relocks in which flits are received for 20 to 60 cycles, and no request
+  with a recovery delay of zero.
 
 The 4-lane build runs the same tests and checks that nothing is requested or
 granted, and that a lane dead from reset shows in ``lane_lost_o`` and

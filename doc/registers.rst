@@ -106,7 +106,7 @@ Register map
    * - 0x024
      - ``RECOVERY_DELAY``
      - RW
-     - cycles an active lane stays lost before a recovery remap, 0 for none
+     - cycles from the loss of an active lane to a recovery remap, 0 for none
    * - 0x028
      - ``FENCE_TIMEOUT``
      - RW
@@ -317,8 +317,10 @@ Control
      - 15:0
      - RW
      - 512
-     - cycles, 0 turns off every recovery request of the block, also the one
-       for a lane that never locks (see *Interface specification*, section
+     - cycles, counted from the first loss of lock of an active lane until a
+       flit is received again (see *Link protocol*, section *Lane switch*).
+       0 turns off every recovery request of the block, also the one for a
+       lane that never locks (see *Interface specification*, section
        *Bring-up after reset*)
    * - ``FENCE_TIMEOUT``
      - 15:0
