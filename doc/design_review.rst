@@ -29,7 +29,10 @@ ends when enough lanes relock. The RTL, the testbench and the protocol models
 were not part of this review. It was worked with a lock bound of 2,048
 cycles, and the fixes in the table came after it and were not reviewed again.
 The case B6 was found by reasoning in the same review and fixed after the
-release, with the lock bound at 1,536 cycles.
+release, with the lock bound at 1,536 cycles. The case B7 was found by
+reasoning after that fix and fixed in the same way. Its unit tests ran on the
+fix, and the top-level test ``top_flap_active`` had not yet run when its row
+was written.
 
 .. list-table::
    :header-rows: 1
@@ -379,6 +382,24 @@ release, with the lock bound at 1,536 cycles.
      - ``reconfig_flap``, ``reconfig_flap_x4``, ``reconfig``,
        ``top_bring_flap_rx0``, ``top_bring_flap_rx5``, ``top_bring_flap_x4``,
        ``top_bring_flap_dead``, ``top_bring_flap_settle``
+   * - B7
+     - After the first adoption a lane of the active receive map loses its
+       lock while the link is in sync or contain, relocks on its second marker
+       (about 275 to 548 cycles later at x8) and loses its lock again before
+       the boundary at which the map would be read, and does so at every
+       marker. Each relock cleared the count of the recovery delay (512 cycles
+       by default), so the count never reached it. No lane counts as lost and
+       no recovery request is made, so the link stays in sync or contain for
+       as long as the fault lasts, and only the resync time-out reports it.
+     - medium
+     - The count runs from the first loss of lock of an active lane and is
+       cleared only by a flit received with no active lane lost, which shows
+       that the map is read again. A lane that relocks no longer restarts it,
+       and once the delay has passed the lane counts as lost at its next loss
+       of lock, at most the delay plus one marker period after the first. No
+       register is added.
+     - ``reconfig_flap_active``, ``reconfig_flap_active_x4``, ``reconfig``,
+       ``top_flap_active``
 
 Persistence-domain controller
 -----------------------------
