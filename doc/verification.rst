@@ -988,8 +988,11 @@ below). With the lock bound at 1,536 cycles, ``make test`` passed in the
 simulator, and ``bring_slip_rx4``, ``bring_slip_dead``, ``slip_active``,
 ``bring_no_recovery``, ``bring_dead_rx3`` and ``bring_block_reset`` at phases
 2, 64 and 256 also passed in Verilator with the same figures. The other tests
-of this section were not run in Verilator on that bound. The table gives both
-figures. Each ``reset_to_active_cycles`` counts from the first rising edge out
+of this section were not run in Verilator on that bound. With the recovery
+delay counted on through a relock, ``slip_active`` gives 1,281 cycles in both
+simulators, because its slipped lane relocks and is found late again at the
+next boundary, and ``bring_dead_rx3`` and ``bring_block_reset_2`` passed in the
+simulator with their figures unchanged. The table gives both figures. Each ``reset_to_active_cycles`` counts from the first rising edge out
 of the block's reset.
 
 .. list-table::
@@ -1032,7 +1035,7 @@ of the block's reset.
      - at most 3,600
    * - active lane slipped under traffic to the host sending without it
      - ``slip_active``
-     - 1,555 cycles
+     - 1,281 cycles, 1,555 before the recovery delay ran on through a relock
      - 1,555 cycles (simulator only)
      - no figure
    * - nonzero ``RECOVERY_DELAY`` written to the link active, lane dead from
