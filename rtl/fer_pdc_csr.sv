@@ -258,23 +258,34 @@ module fer_pdc_csr
   assign energy_shadow_o = shadow_q;
 
   // saturating counters
-  // A write clears the bits it sets and drops the increment of that cycle.
+  // The events are registered first, so a counter counts an event one cycle
+  // after it. A write clears the bits it sets and drops the increment of
+  // that cycle.
   logic [Counters-1:0][CounterW-1:0] counter_q;
   logic [Counters-1:0][CountW-1:0] increment;
+  events_t events_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q <= events_i;
+    end
+  end
 
   always_comb begin
     increment     = '0;
-    increment[0]  = CountW'(events_i.write);
-    increment[1]  = CountW'(events_i.read);
-    increment[2]  = CountW'(events_i.read_hit);
-    increment[3]  = CountW'(events_i.flush);
-    increment[4]  = CountW'(events_i.flushes_failed);
-    increment[5]  = CountW'(events_i.media_errors);
-    increment[6]  = CountW'(events_i.retry);
-    increment[7]  = CountW'(events_i.superseded);
-    increment[8]  = events_i.writes_lost;
-    increment[9]  = events_i.pf_drained;
-    increment[10] = events_i.pf_dropped;
+    increment[0]  = CountW'(events_q.write);
+    increment[1]  = CountW'(events_q.read);
+    increment[2]  = CountW'(events_q.read_hit);
+    increment[3]  = CountW'(events_q.flush);
+    increment[4]  = CountW'(events_q.flushes_failed);
+    increment[5]  = CountW'(events_q.media_errors);
+    increment[6]  = CountW'(events_q.retry);
+    increment[7]  = CountW'(events_q.superseded);
+    increment[8]  = events_q.writes_lost;
+    increment[9]  = events_q.pf_drained;
+    increment[10] = events_q.pf_dropped;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

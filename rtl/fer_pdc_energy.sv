@@ -34,16 +34,19 @@ module fer_pdc_energy
   localparam int unsigned StepW = $clog2(QuotientW + 1);
   localparam int unsigned RemainderW = 32;
 
-  typedef enum logic [1:0] {
-    IDLE   = 2'd0,
-    DIVIDE = 2'd1,
-    FINISH = 2'd2
+  typedef enum logic [2:0] {
+    IDLE    = 3'd0,
+    PREPARE = 3'd1,
+    CHECK   = 3'd2,
+    DIVIDE  = 3'd3,
+    FINISH  = 3'd4
   } state_e;
 
   energy_config_t             active_q;
   state_e                     state_q;
   logic           [StepW-1:0] step_q;
   logic [RemainderW-1:0]      remainder_q;
+  logic [RemainderW-1:0]      divisor_q;
   logic [ QuotientW-1:0]      quotient_q;
   logic [    CountW-1:0]      capacity_q;
   logic                       feasible_q;
@@ -84,16 +87,12 @@ module fer_pdc_energy
   assign durable_count_o = durable_count;
   assign lost_count_o = lost_count;
 
-  // divider step
-  logic [RemainderW-1:0] divisor_shifted;
+  // divider step, the divisor shifted right by one each step
   logic                  divisor_fits;
-  logic [ QuotientW-1:0] quotient_next;
   logic [ QuotientW-1:0] lines;
   logic [    CountW-1:0] capacity_next;
 
-  assign divisor_shifted = RemainderW'(active_q.cost_line) << (step_q - 1'b1);
-  assign divisor_fits = remainder_q >= divisor_shifted;
-  assign quotient_next = quotient_q | (divisor_fits ? QuotientW'(1) << (step_q - 1'b1) : '0);
+  assign divisor_fits = remainder_q >= divisor_q;
 
   // Lines after the retry reserve, at most DEPTH. Where even no line fits
   // beside the reserve the block is never protected.
@@ -117,34 +116,35 @@ module fer_pdc_energy
       state_q     <= IDLE;
       step_q      <= '0;
       remainder_q <= '0;
+      divisor_q   <= '0;
       quotient_q  <= '0;
       capacity_q  <= '0;
       feasible_q  <= 1'b0;
     end else if (shadow_commit_i) begin
       active_q <= shadow_i;
-      state_q  <= DIVIDE;
-      step_q   <= StepW'(QuotientW);
-
-      // energy left for lines once the fixed cost is paid
-      if (shadow_i.cost_fixed > shadow_i.budget) begin
-        remainder_q <= '0;
-        quotient_q  <= '0;
-        step_q      <= '0;
-      end else begin
-        remainder_q <= shadow_i.budget - shadow_i.cost_fixed;
-        quotient_q  <= '0;
-
-        // free lines, or a quotient past the ten bits, saturate at once
-        if (shadow_i.cost_line == '0
-            || ((shadow_i.budget - shadow_i.cost_fixed) >> QuotientW) >= RemainderW'(shadow_i.cost_line))
-        begin
-          quotient_q <= '1;
-          step_q     <= '0;
-        end
-      end
+      state_q  <= PREPARE;
     end else begin
       case (state_q)
         IDLE: begin
+        end
+
+        // energy left for lines once the fixed cost is paid
+        PREPARE: begin
+          quotient_q  <= '0;
+          remainder_q <= active_q.budget - active_q.cost_fixed;
+          divisor_q   <= RemainderW'(active_q.cost_line) << (QuotientW - 1);
+          step_q      <= StepW'(QuotientW);
+          state_q     <= (active_q.cost_fixed > active_q.budget) ? FINISH : CHECK;
+        end
+
+        // free lines, or a quotient past the ten bits, saturate at once
+        CHECK: begin
+          if (active_q.cost_line == '0 || (remainder_q >> QuotientW) >= RemainderW'(active_q.cost_line)) begin
+            quotient_q <= '1;
+            state_q    <= FINISH;
+          end else begin
+            state_q <= DIVIDE;
+          end
         end
 
         DIVIDE: begin
@@ -152,9 +152,10 @@ module fer_pdc_energy
             state_q <= FINISH;
           end else begin
             if (divisor_fits) begin
-              remainder_q <= remainder_q - divisor_shifted;
+              remainder_q <= remainder_q - divisor_q;
             end
-            quotient_q <= quotient_next;
+            quotient_q <= {quotient_q[QuotientW-2:0], divisor_fits};
+            divisor_q  <= divisor_q >> 1;
             step_q     <= step_q - 1'b1;
           end
         end
@@ -178,7 +179,7 @@ module fer_pdc_energy
   assign pf_retries_o = active_q.pf_retries;
 
   `FER_ASSERT(capacity_bounded_a, capacity_q <= CountW'(DEPTH))
-  `FER_ASSERT(state_legal_a, state_q inside {IDLE, DIVIDE, FINISH})
+  `FER_ASSERT(state_legal_a, state_q inside {IDLE, PREPARE, CHECK, DIVIDE, FINISH})
   `FER_ASSERT(step_bounded_a, step_q <= StepW'(QuotientW))
   `FER_ASSERT(waiting_within_released_a, waiting_q <= released_i)
   `FER_ASSERT(usage_within_depth_a, usage <= CountW'(DEPTH))

@@ -297,7 +297,44 @@ module fer_pdc_pfail
     return ~crc;
   endfunction
 
-  logic [RecordBodyBytes*8-1:0] record_body;
+  // The CRC is affine in the record body, so the record's CRC is the CRC of
+  // its constant fields with one column added for each set bit of the
+  // counted fields. The columns are constants, which keeps the check to a
+  // tree of exclusive-ors.
+  localparam int unsigned BodyBits = RecordBodyBytes * 8;
+  localparam int unsigned FieldLow = 48;
+  localparam int unsigned FieldBits = 144;
+
+  typedef logic [FieldBits-1:0][31:0] crc_columns_t;
+
+  function automatic crc_columns_t crc_columns();
+    crc_columns_t        columns;
+    logic [BodyBits-1:0] body;
+    logic [        31:0] base;
+    base = crc32_bytes('0);
+    for (int column = 0; column < FieldBits; column++) begin
+      body                   = '0;
+      body[FieldLow+column] = 1'b1;
+      columns[column]        = crc32_bytes(body) ^ base;
+    end
+    return columns;
+  endfunction
+
+  localparam crc_columns_t CrcColumns = crc_columns();
+  localparam logic [31:0] CrcConstant = crc32_bytes(BodyBits'({RecordVersion, RecordSignature}));
+
+  function automatic logic [31:0] record_crc(input logic [BodyBits-1:0] body);
+    logic [31:0] crc;
+    crc = CrcConstant;
+    for (int column = 0; column < FieldBits; column++) begin
+      if (body[FieldLow+column]) begin
+        crc = crc ^ CrcColumns[column];
+      end
+    end
+    return crc;
+  endfunction
+
+  logic [BodyBits-1:0]          record_body;
   record_status_e               record_status;
   line_t                        record_now;
 
@@ -322,7 +359,7 @@ module fer_pdc_pfail
     record_body[191:160] = LineCountW'(usage_i);
 
     record_now      = '0;
-    record_now.data = {crc32_bytes(record_body), record_body};
+    record_now.data = {record_crc(record_body), record_body};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
