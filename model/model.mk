@@ -1,9 +1,9 @@
-# model checking of the link protocol, run outside CI
+# model checking of the link protocol and the persistence-domain controller, run outside CI
 
 MODEL_MAKEFILE := $(lastword $(MAKEFILE_LIST))
 MODEL_DIR := $(dir $(MODEL_MAKEFILE))
 MODEL_BUILD := build/model
-MODEL_NAMES := contain contain_live switch pipeline
+MODEL_NAMES := contain contain_live switch pipeline pdc_message pdc_message_normal pdc_pipeline
 MODEL_TIMEOUT := 300
 MODEL_LONG_TIMEOUT := 1200
 MODEL_THREADS ?= 2
@@ -18,7 +18,12 @@ RUMUR_FLAGS := --deadlock-detection stuck --threads $(MODEL_THREADS) --pack-stat
 MODEL_VARIANTS := contain:FENCE_BY_DELIVERY contain:SYNC_RESTART contain:EPISODES \
   contain:FREEZE_GRANT switch:MARKER_ALIGNED switch:GRANT_UNTIL_ANNOUNCED \
   switch:REQUEST_NUMBERED switch:MARKER_ANNOUNCES pipeline:FENCE_WAITS_FOR_WRITES \
-  pipeline:FREE_AT_BOUNDARY_KEPT
+  pipeline:FREE_AT_BOUNDARY_KEPT pdc_message:RELEASED_ONLY \
+  pdc_message:SUPERSEDE_WHEN_YOUNGER_ISSUED pdc_message:SUPERSEDE_ONLY_IF_ISSUED \
+  pdc_message:FAIL_ALL_WAITING pdc_message:DISCARD_FAILS_FLUSHES pdc_message:DISCARD_CLAMPS_MARKS \
+  pdc_message:PROTECT_WITHIN_CAPACITY pdc_message:PF_RETRY_CAP pdc_message:UNPROTECTED_IN_POWER_FAIL \
+  pdc_message:PF_OVER_CAPACITY_WAITS pdc_pipeline:MISS_MARK pdc_pipeline:DISCARD_QUIET \
+  pdc_pipeline:COMMIT_COPIES_UPDATED pdc_pipeline:HIT_HOLD pdc_pipeline:CLAMP_INTAKE_MARKS
 
 .PHONY: model model-variants model-rumur model-liveness-full
 
@@ -52,6 +57,13 @@ $(MODEL_BUILD)/contain_full_live.c: $(MODEL_DIR)contain.m $(MODEL_MAKEFILE) | mo
 	@mkdir -p $(MODEL_BUILD)
 	$(call set_constants,$(FULL_LIVE_SETTINGS),$<,$(MODEL_BUILD)/contain_full_live.m)
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $(MODEL_BUILD)/contain_full_live.m
+
+# A power failure can end every run, so it would hide a hang of normal operation
+# from the deadlock check. The controller's message model therefore also runs without one.
+$(MODEL_BUILD)/pdc_message_normal.c: $(MODEL_DIR)pdc_message.m $(MODEL_MAKEFILE) | model-rumur
+	@mkdir -p $(MODEL_BUILD)
+	$(call set_constants,POWER_FAIL:false,$<,$(MODEL_BUILD)/pdc_message_normal.m)
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $(MODEL_BUILD)/pdc_message_normal.m
 
 $(MODEL_BUILD)/%.bin: $(MODEL_BUILD)/%.c
 	gcc $(MODEL_CFLAGS) -o $@ $< -lpthread
