@@ -81,6 +81,7 @@ module fer_pdc_invariant_monitor
   write_t writes[$];
   int epoch_start;
   int released_to;
+  int unreleased_from;
   int writes_by_line[logic [191:0]][$];
   int last_issued[logic [ADDR_W-1:0]];
   int write_of_id[logic [ID_W-1:0]];
@@ -116,6 +117,7 @@ module fer_pdc_invariant_monitor
     cycle = 0;
     epoch_start = 0;
     released_to = 0;
+    unreleased_from = 0;
     idle_seen = 1'b0;
     pf_cycles = 0;
     pf_commits = 0;
@@ -259,6 +261,7 @@ module fer_pdc_invariant_monitor
       if (mc_valid === 1'b1) fail("mc_valid_o high in reset");
       epoch_start = writes.size();
       released_to = epoch_start;
+      unreleased_from = epoch_start;
       last_issued.delete();
       write_of_id.delete();
       reads.delete();
@@ -318,8 +321,12 @@ module fer_pdc_invariant_monitor
       end
       if (rsp_valid && rsp_ready) take_response();
 
+      while (unreleased_from < writes.size()
+             && (writes[unreleased_from].released || writes[unreleased_from].discarded))
+        unreleased_from++;
       foreach (flushes[tag])
-      if (block_protected && released_to >= flushes[tag].barrier) flushes[tag].protected_seen = 1'b1;
+      if (block_protected && unreleased_from >= flushes[tag].barrier)
+        flushes[tag].protected_seen = 1'b1;
       if (pf_done && record_status == RecordClean) begin
         clean_done();
         record_status = -1;

@@ -281,9 +281,11 @@ module fer_pdc_ref_model
     return state != WriteUnreleased && state != WriteReleased;
   endfunction
 
+  // The computation may end in any cycle up to ComputeCycles after the shadow
+  // commit, and only the media rule applies until it does, so the new
+  // capacity bounds what the block may do from the cycle after the access.
   function automatic int effective_capacity();
-    if (cycle <= capacity_cycle + ComputeCycles)
-      return capacity < capacity_before ? capacity : capacity_before;
+    if (cycle == capacity_cycle) return capacity < capacity_before ? capacity : capacity_before;
     return capacity;
   endfunction
 
@@ -395,7 +397,15 @@ module fer_pdc_ref_model
     end
   endfunction
 
-  function automatic void settle_losses();
+  // cycle of a loss still being settled that fails a flush, or -1
+  function automatic longint pending_loss(int barrier, longint accept_cycle);
+    foreach (loss_q[i])
+    if (loss_q[i] < barrier && accept_cycle <= writes[loss_q[i]].loss_cycle)
+      return writes[loss_q[i]].loss_cycle;
+    return -1;
+  endfunction
+
+  function automatic void settle_losses(bit now = 1'b0);
     for (int i = loss_q.size() - 1; i >= 0; i--) begin
       int serial;
       int younger;
@@ -406,7 +416,7 @@ module fer_pdc_ref_model
         writes[serial].out_of_usage = 1'b0;
         usage++;
         supersede(serial, younger);
-      end else if (cycle > writes[serial].loss_cycle + 2) begin
+      end else if (now || cycle > writes[serial].loss_cycle + 2) begin
         loss_q.delete(i);
         finish(serial, WriteLost, writes[serial].loss_cycle);
       end
@@ -632,6 +642,9 @@ module fer_pdc_ref_model
 
   function automatic void take_record();
     logic [DataBits-1:0] expected;
+    // no younger write can be offered once the drain has ended
+    settle_losses(1'b1);
+    resolve_superseded();
     record_seen = 1'b1;
     record_cycle = cycle;
     record_expected = predict_record();
@@ -753,7 +766,9 @@ module fer_pdc_ref_model
       write_t write;
       write = writes[read.write];
       expected = write.line;
-      may_error = write.state == WriteLost && write.final_cycle <= read.accept_cycle;
+      may_error = write.state == WriteLost && write.final_cycle <= read.accept_cycle
+          || write.loss_cycle >= 0 && write.loss_cycle <= read.accept_cycle
+             && write.state == WriteReleased;
       must_error = write.state == WriteLost && write.final_cycle < read.accept_cycle;
     end else begin
       cell_t state;
@@ -796,7 +811,7 @@ module fer_pdc_ref_model
              flush.barrier, unreleased_from, pending_from, usage, effective_capacity(), protect)));
     end else if (rsp_status == StatusFailed) begin
       flushes_failed++;
-      if (flush.bad_cycle < 0)
+      if (flush.bad_cycle < 0 && pending_loss(flush.barrier, flush.accept_cycle) < 0)
         fail($sformatf("flush %0h accepted at cycle %0d failed, but no write before it was lost",
                        tag, flush.accept_cycle));
     end else fail($sformatf("flush %0h returned status %0d", tag, rsp_status));
