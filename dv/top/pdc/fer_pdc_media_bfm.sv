@@ -3,6 +3,8 @@ module fer_pdc_media_bfm
 #(
     parameter int ADDR_W = 34,
     parameter int ID_W = 9,
+    // most reads the controller may have at the media at once
+    parameter int MAX_READS = 32,
     parameter int MaxErrors = 20
 ) (
     input logic clk,
@@ -66,6 +68,8 @@ module fer_pdc_media_bfm
   int acks;
   int datas;
   int max_in_flight;
+  int reads_in_flight;
+  int max_reads_in_flight;
   logic [ADDR_W-1:0] read_error_q[$];
   longint write_cycle_q[$];
   longint last_ack_cycle;
@@ -121,6 +125,8 @@ module fer_pdc_media_bfm
     acks = 0;
     datas = 0;
     max_in_flight = 0;
+    reads_in_flight = 0;
+    max_reads_in_flight = 0;
     last_ack_cycle = -1;
   end
 
@@ -171,6 +177,11 @@ module fer_pdc_media_bfm
       end else begin
         cell_t now;
         reads++;
+        reads_in_flight++;
+        if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
+        if (reads_in_flight > MAX_READS)
+          fail($sformatf("%0d reads in flight at cycle %0d, at most %0d allowed", reads_in_flight,
+                         cycle, MAX_READS));
         now = state_of(mc_addr);
         done.line = now.line;
         done.error = now.error;
@@ -206,6 +217,7 @@ module fer_pdc_media_bfm
       last_ack_cycle = cycle;
     end
     if (data_pick >= 0) begin
+      reads_in_flight--;
       md_valid <= 1'b1;
       md_id <= pending_q[data_pick].id;
       md_data <= pending_q[data_pick].line.data;

@@ -98,7 +98,6 @@ task automatic read_stream(string name, int count, int lines, int base);
 endtask
 
 task automatic test_budget_read_rate();
-  longint first;
   needs = NeedReads | NeedWrites | NeedMeasure;
   set_capacity(DEPTH);
 
@@ -112,38 +111,16 @@ task automatic test_budget_read_rate();
   u_media.hold = 1'b0;
   wait_settled("hits");
 
-  // misses at a media latency that leaves the controller's own path inside READS
-  u_media.set_latency(READS - 8, READS - 8);
-  read_stream("misses", 512, 512, 1000);
-  wait_settled("misses");
-
-  // a shorter latency, reported only
-  u_media.set_latency(READS - 12, READS - 12);
-  begin
-    longint start_accepted;
-    start_accepted = u_req.accepted;
-    for (int i = 0; i < 512; i++) read(line_at(4000 + i));
-    while (u_req.accepted == start_accepted) tick();
-    first = u_req.last_accept_cycle;
-    wait_requests("misses at READS - 12");
-    $display("MEASURE pdc_budget_read_rate misses at a latency of READS - 12, reads per cycle %0.3f (reported only)",
-             real'(u_req.accepted - start_accepted - 1) / real'(u_req.last_accept_cycle - first));
-  end
-  wait_settled("misses at READS - 12");
-
-  // at the full READS the slots cannot carry one read a cycle, which the figure reports
+  // misses at the target's media latency of READS and at a shorter one
   u_media.set_latency(READS, READS);
-  begin
-    longint start_accepted;
-    start_accepted = u_req.accepted;
-    for (int i = 0; i < 512; i++) read(line_at(2000 + i));
-    while (u_req.accepted == start_accepted) tick();
-    first = u_req.last_accept_cycle;
-    wait_requests("misses at READS");
-    $display("MEASURE pdc_budget_read_rate misses at a latency of READS, reads per cycle %0.3f (reported only)",
-             real'(u_req.accepted - start_accepted - 1) / real'(u_req.last_accept_cycle - first));
-  end
+  read_stream("misses at a latency of READS", 512, 512, 1000);
   wait_settled("misses at READS");
+  u_media.set_latency(READS - 8, READS - 8);
+  read_stream("misses at a latency of READS - 8", 512, 512, 2000);
+  wait_settled("misses at READS - 8");
+  check(u_media.max_reads_in_flight == READS, $sformatf(
+        "at most %0d reads were at the media at once, READS is %0d", u_media.max_reads_in_flight,
+        READS));
 endtask
 
 task automatic test_budget_hit_latency();

@@ -156,8 +156,9 @@ module tb_fer_pdc #(
   );
 
   fer_pdc_media_bfm #(
-      .ADDR_W(ADDR_W),
-      .ID_W  (ID_W)
+      .ADDR_W   (ADDR_W),
+      .ID_W     (ID_W),
+      .MAX_READS(READS)
   ) u_media (
       .clk      (clk),
       .mc_valid (mc_valid),
