@@ -224,7 +224,7 @@ module fer_pdc_buffer
 
     // commit
     if (commit_release) begin
-      released_d          = released_q | valid_q;
+      released_d          = valid_q;
       youngest_released_d = youngest_d;
     end
 

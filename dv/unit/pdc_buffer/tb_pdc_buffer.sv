@@ -274,6 +274,8 @@ module tb_pdc_buffer #(
   int unsigned lost_seen;
   int unsigned out_of_order_finishes;
   int unsigned commits_with_write_lookup;
+  int unsigned alternations;
+  bit last_grant_hit;
 
   // stimulus settings, changed by the phases
   int unsigned hit_delay_max;
@@ -298,6 +300,32 @@ module tb_pdc_buffer #(
     end
     return 1'b0;
   endfunction
+
+  // the link of a live write names the next write to its line not dropped,
+  // once that write has passed its lookup
+  task automatic check_newer_link(input index_t entry);
+    int owner;
+    int newer;
+    owner = -1;
+    for (int i = oldest_live; i < writes.size(); i++) begin
+      if (writes[i].entry == entry && writes[i].state inside {W_UNRELEASED, W_RELEASED}) owner = i;
+    end
+    if (owner < 0) return;
+    newer = -1;
+    for (int i = owner + 1; i < writes.size(); i++) begin
+      if (writes[i].addr == writes[owner].addr && writes[i].state != W_DROPPED &&
+          writes[i].accepted + 2 <= cycle) begin
+        newer = i;
+        break;
+      end
+    end
+    if (newer < 0) begin
+      check(!newer_valid[entry], $sformatf("entry %0h links to a newer write with none", entry));
+    end else begin
+      check(newer_valid[entry] && newer_entry[entry] == writes[newer].entry, $sformatf(
+            "entry %0h does not link to entry %0h", entry, writes[newer].entry));
+    end
+  endtask
 
   // model step, from the port values of the cycle ending at this edge
   // the ports open one cycle after reset ends
@@ -333,6 +361,7 @@ module tb_pdc_buffer #(
     check(empty == (model_head == model_tail), "empty");
 
     live = span(model_tail, model_head);
+    check_newer_link(index_t'(cycle % DEPTH));
 
     // retirement, in order, of finished entries only
     if (retire_valid) begin
@@ -489,6 +518,11 @@ module tb_pdc_buffer #(
     if (hit_read_valid && drain_read_valid && !drain_priority) begin
       check(hit_read_ready, "hit did not go first");
     end
+    if (hit_read_valid && drain_read_valid && drain_priority) begin
+      check(drain_read_ready == last_grant_hit, "hits and the drain did not alternate");
+      alternations++;
+    end
+    if (hit_read_ready || drain_read_ready) last_grant_hit = hit_read_ready;
     if (hit_read_ready) begin
       hit_t hit;
       hit = hits.pop_front();
@@ -805,6 +839,7 @@ module tb_pdc_buffer #(
     model_tail = '0;
     reads_open = 0;
     ram_check_pending = 1'b0;
+    last_grant_hit = 1'b1;
     hit_delay_max = 4;
     finish_delay_max = 12;
     drain_gap_percent = 10;
@@ -836,14 +871,17 @@ module tb_pdc_buffer #(
 
     $display("checks %0d, hits %0d, misses %0d, stale hits %0d, hold stalls %0d, drops %0d",
              checks, hits_seen, misses_seen, stale_hits, hold_stalls, drops_seen);
-    $display("drops beside a read lookup %0d, commits beside a write lookup %0d, lost %0d, finishes out of order %0d",
-             drops_with_read_lookup, commits_with_write_lookup, lost_seen, out_of_order_finishes);
+    $display("drops beside a read lookup %0d, commits beside a write lookup %0d, lost %0d",
+             drops_with_read_lookup, commits_with_write_lookup, lost_seen);
+    $display("finishes out of order %0d, ram port alternations %0d", out_of_order_finishes,
+             alternations);
     if (phase == "all" || phase == "directed") begin
       if (hold_stalls == 0) fail("no write waited for a hit hold");
       if (stale_hits == 0) fail("no hit on a dropped or retired write");
       if (drops_with_read_lookup == 0) fail("no drop beside a read lookup");
     end
-    if (hits_seen == 0 || misses_seen == 0 || lost_seen == 0 || out_of_order_finishes == 0)
+    if (hits_seen == 0 || misses_seen == 0 || lost_seen == 0 || out_of_order_finishes == 0 ||
+        (phase != "directed" && alternations == 0))
       fail("a basic case was never reached");
     for (int i = 0; i < writes.size(); i++) begin
       if (writes[i].state != W_RETIRED && writes[i].state != W_DROPPED) begin
