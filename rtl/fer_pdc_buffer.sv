@@ -164,7 +164,9 @@ module fer_pdc_buffer
   logic                                 drain_grant;
   logic                                 drain_turn_q;
   index_t                               ram_read_entry;
-  logic   [    ADDR_W-1:0]              ram_addr_q;
+  index_t                               ram_read_entry_q;
+  logic                                 hold_release_q;
+  index_t                               hold_release_entry_q;
 
   assign head_index = head_q[IndexW-1:0];
 
@@ -239,6 +241,10 @@ module fer_pdc_buffer
         end
       end
     end
+
+    // A lost write answers no more reads. Its released copy stays, because a
+    // drop still has to clear its link when it points into the dropped range.
+    youngest_d = youngest_d & ~(lost_i & valid_q);
 
     // retirement
     if (retire) begin
@@ -376,14 +382,25 @@ module fer_pdc_buffer
   assign result_slot_o  = result_slot_q;
   assign result_mark_o  = result_mark_q;
 
-  // hit hold, from the lookup until the hit's ram read is granted
+  // Hit hold, from the lookup until the cycle after the hit's ram read is
+  // granted. The release waits a cycle to keep the grant off the counters.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_release_q       <= 1'b0;
+      hold_release_entry_q <= '0;
+    end else begin
+      hold_release_q       <= hit_grant;
+      hold_release_entry_q <= hit_read_entry_i;
+    end
+  end
+
   always_comb begin
     hold_d = hold_q;
     for (int entry = 0; entry < DEPTH; entry++) begin
       if (lookup_read && match[entry]) begin
         hold_d[entry] = hold_d[entry] + hold_t'(1);
       end
-      if (hit_grant && hit_read_entry_i == index_t'(entry)) begin
+      if (hold_release_q && hold_release_entry_q == index_t'(entry)) begin
         hold_d[entry] = hold_d[entry] - hold_t'(1);
       end
     end
@@ -425,13 +442,14 @@ module fer_pdc_buffer
   assign drain_read_ready_o = drain_grant;
   assign ram_read_entry = hit_grant ? hit_read_entry_i : drain_read_entry_i;
 
+  // the address is picked after the grant, from the entry registered with it
   always_ff @(posedge clk_i) begin
     if (hit_grant || drain_grant) begin
-      ram_addr_q <= addr_q[ram_read_entry];
+      ram_read_entry_q <= ram_read_entry;
     end
   end
 
-  assign ram_addr_o = ram_addr_q;
+  assign ram_addr_o = addr_q[ram_read_entry_q];
 
   // The line is written one cycle after its accept to keep the port's data
   // off the ram setup path. No read reaches the entry earlier than that.
@@ -474,8 +492,9 @@ module fer_pdc_buffer
   logic   [DEPTH-1:0] link_wrong;
   logic   [DEPTH-1:0] lookup_entry_mask;
 
-  // a write between accept and lookup has neither flag nor link yet
-  assign link_wrong = valid_q & ~(newer_valid_q ^ youngest_q);
+  // a write between accept and lookup has neither flag nor link yet, and a
+  // lost write keeps its link without its flag
+  assign link_wrong = valid_q & ~lost_i & ~(newer_valid_q ^ youngest_q);
   assign lookup_entry_mask = lookup_write ? DEPTH'(1) << lookup_entry_i : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -89,6 +89,8 @@ module fer_pdc_flush
   logic      [   FLUSHES-1:0]     failed_d;
   logic      [   FLUSHES-1:0]     sent_q;
   logic      [   FLUSHES-1:0]     sent_d;
+  logic      [   FLUSHES-1:0]     exempt_q;
+  logic      [   FLUSHES-1:0]     exempt_d;
   logic      [   FLUSHES-1:0][TAG_W-1:0] tag_q;
   ptr_t      [   FLUSHES-1:0]     barrier_q;
   logic                           push;
@@ -97,6 +99,7 @@ module fer_pdc_flush
 
   // completion rules
   ptr_t                           loss_base_q;
+  logic                           loss_pending_q;
   dist_t                          commit_distance;
   dist_t                          loss_distance;
   logic      [   FLUSHES-1:0]     complete_ok;
@@ -147,6 +150,16 @@ module fer_pdc_flush
     end
   end
 
+  // A flush taken after the acknowledge of a pending loss is exempt from that
+  // loss, which is reported only some cycles later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_pending_q <= 1'b0;
+    end else begin
+      loss_pending_q <= loss_pending_i;
+    end
+  end
+
   assign commit_distance = distance(commit_ptr_i, head_i);
 
   always_comb begin
@@ -172,7 +185,8 @@ module fer_pdc_flush
       waiting = valid_q[slot] && !done_q[slot];
       complete_failed[slot] = waiting &&
           ((drop_valid_i && barrier_distance > commit_distance) ||
-           (loss_valid_i && distance(barrier_q[slot], loss_base_q) > loss_distance));
+           (loss_valid_i && !exempt_q[slot] &&
+            distance(barrier_q[slot], loss_base_q) > loss_distance));
       complete_ok[slot] = waiting && settle &&
           ((protected_i && barrier_distance <= commit_distance) || barrier_distance <= 0);
     end
@@ -180,7 +194,7 @@ module fer_pdc_flush
 
   // the barrier of a flush taken now lies past every entry in the buffer
   assign push_failed = push &&
-      ((drop_valid_i && flush_barrier_i != commit_ptr_i) || loss_valid_i);
+      ((drop_valid_i && flush_barrier_i != commit_ptr_i) || (loss_valid_i && !loss_pending_q));
 
   // response offer, oldest completion first, held until taken
   always_comb begin
@@ -222,6 +236,7 @@ module fer_pdc_flush
     done_d   = done_q | complete_ok | complete_failed;
     failed_d = failed_q | complete_failed;
     sent_d   = sent_q;
+    exempt_d = loss_valid_i ? '0 : exempt_q;
     if (offer_take) begin
       sent_d[offer_slot] = 1'b1;
     end
@@ -233,6 +248,7 @@ module fer_pdc_flush
       done_d[push_slot]   = push_failed;
       failed_d[push_slot] = push_failed;
       sent_d[push_slot]   = 1'b0;
+      exempt_d[push_slot] = loss_pending_q && !loss_valid_i;
     end
   end
 
@@ -249,6 +265,7 @@ module fer_pdc_flush
       done_q   <= '0;
       failed_q <= '0;
       sent_q   <= '0;
+      exempt_q <= '0;
     end else begin
       first_q  <= first_d;
       last_q   <= last_d;
@@ -256,6 +273,7 @@ module fer_pdc_flush
       done_q   <= done_d;
       failed_q <= failed_d;
       sent_q   <= sent_d;
+      exempt_q <= exempt_d;
     end
   end
 
@@ -277,7 +295,7 @@ module fer_pdc_flush
   `FER_ASSERT_IMPLY(push_into_free_a, flush_push_i, flush_free_o)
   `FER_ASSERT(count_within_queue_a, count <= SlotCountW'(FLUSHES))
   `FER_ASSERT_IMPLY(push_into_empty_slot_a, flush_push_i, !valid_q[push_slot])
-  `FER_ASSERT(flags_on_valid_a, ((done_q | failed_q | sent_q) & ~valid_q) == '0)
+  `FER_ASSERT(flags_on_valid_a, ((done_q | failed_q | sent_q | exempt_q) & ~valid_q) == '0)
   `FER_ASSERT(sent_only_done_a, (sent_q & ~done_q) == '0)
   `FER_ASSERT(failed_is_done_a, (failed_q & ~done_q) == '0)
   `FER_ASSERT(one_outcome_a, (complete_ok & complete_failed) == '0)

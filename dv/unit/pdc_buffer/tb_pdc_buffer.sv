@@ -233,6 +233,7 @@ module tb_pdc_buffer #(
     bit                finished;
     bit                lost;
     int unsigned       finish_at;
+    int unsigned       lost_at;
   } write_t;
 
   typedef struct {
@@ -294,7 +295,12 @@ module tb_pdc_buffer #(
     return DEPTH - int'(base[IndexW-1:0]) + int'(ptr[IndexW-1:0]);
   endfunction
 
+  // a hit holds its entry until the cycle after its ram read is granted
+  bit hold_release_seen;
+  index_t hold_release_entry_seen;
+
   function automatic bit entry_held(index_t entry);
+    if (hold_release_seen && hold_release_entry_seen == entry) return 1'b1;
     foreach (hits[i]) begin
       if (writes[hits[i].write].entry == entry) return 1'b1;
     end
@@ -318,6 +324,10 @@ module tb_pdc_buffer #(
         newer = i;
         break;
       end
+    end
+    // a lost write is no longer the newest of its line for later lookups
+    if (newer >= 0 && writes[owner].lost && writes[newer].accepted + 1 > writes[owner].lost_at) begin
+      newer = -1;
     end
     if (newer < 0) begin
       check(!newer_valid[entry], $sformatf("entry %0h links to a newer write with none", entry));
@@ -441,8 +451,10 @@ module tb_pdc_buffer #(
         check(cycle == read.accepted + 2, "lookup result not two cycles after accept");
         check(result_addr == read.addr && result_tag == read.tag && result_slot == read.slot &&
               result_mark == read.mark, "lookup result fields");
-        expect_hit = read.write >= 0 && !(writes[read.write].state == W_RETIRED &&
-                                          writes[read.write].retired < read.accepted + 1);
+        // a write retired or lost before the lookup no longer answers
+        expect_hit = read.write >= 0 &&
+            !(writes[read.write].state == W_RETIRED && writes[read.write].retired < read.accepted + 1) &&
+            !(writes[read.write].lost && writes[read.write].lost_at < read.accepted + 1);
         check(result_hit == expect_hit, $sformatf("read of %0h: hit %0d, expected %0d",
                                                    read.addr, result_hit, expect_hit));
         if (result_hit && expect_hit) begin
@@ -493,6 +505,7 @@ module tb_pdc_buffer #(
         write.finished = 1'b0;
         write.lost = 1'b0;
         write.finish_at = 0;
+        write.lost_at = 0;
         writes.push_back(write);
         latest[req_addr] = writes.size() - 1;
         model_tail = ptr_next(model_tail);
@@ -523,6 +536,8 @@ module tb_pdc_buffer #(
       alternations++;
     end
     if (hit_read_ready || drain_read_ready) last_grant_hit = hit_read_ready;
+    hold_release_seen = hit_read_ready;
+    hold_release_entry_seen = hit_read_entry;
     if (hit_read_ready) begin
       hit_t hit;
       hit = hits.pop_front();
@@ -606,6 +621,7 @@ module tb_pdc_buffer #(
       if (writes[i].issued && !writes[i].finished && writes[i].finish_at <= cycle) begin
         writes[i].finished = 1'b1;
         writes[i].lost = $urandom_range(0, 99) < lost_percent;
+        writes[i].lost_at = cycle;
         if (writes[i].lost) lost_seen++;
         finished[writes[i].entry] = 1'b1;
         lost[writes[i].entry] = writes[i].lost;
@@ -839,6 +855,7 @@ module tb_pdc_buffer #(
     model_tail = '0;
     reads_open = 0;
     ram_check_pending = 1'b0;
+    hold_release_seen = 1'b0;
     last_grant_hit = 1'b1;
     hit_delay_max = 4;
     finish_delay_max = 12;
