@@ -103,7 +103,6 @@ module fer_pdc_buffer
     return CountW'(DEPTH) - base_index + ptr_index;
   endfunction
 
-  logic                                 active_q;
 
   // pointers
   ptr_t                                 head_q;
@@ -170,16 +169,9 @@ module fer_pdc_buffer
 
   assign head_index = head_q[IndexW-1:0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
 
   // commit port
-  assign commit_ready_o = active_q && !pf_commit_close_i &&
+  assign commit_ready_o = rst_ni && !pf_commit_close_i &&
       !(commit_discard_i && lookup_valid_i && lookup_write_i);
   assign commit_fire_o = commit_valid_i && commit_ready_o;
   assign commit_take = commit_fire_o && !commit_discard_i;
@@ -198,7 +190,7 @@ module fer_pdc_buffer
   end
 
   assign full = span(tail_q, head_q) == CountW'(DEPTH);
-  assign retire = active_q && head_q != commit_q && finished_i[head_index];
+  assign retire = head_q != commit_q && finished_i[head_index];
 
   // A commit releases every entry allocated before this cycle, so it marks
   // all valid entries and copies the youngest flags as they leave the
@@ -337,7 +329,7 @@ module fer_pdc_buffer
     end
   end
 
-  assign entry_free_o = active_q && !full && !busy[tail_q[IndexW-1:0]];
+  assign entry_free_o = rst_ni && !full && !busy[tail_q[IndexW-1:0]];
 
   // retirement
   assign retire_valid_o = retire;

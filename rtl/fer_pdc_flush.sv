@@ -73,7 +73,6 @@ module fer_pdc_flush
     return raw;
   endfunction
 
-  logic active_q;
 
   // queue
   slot_ptr_t                      first_q;
@@ -117,13 +116,6 @@ module fer_pdc_flush
   slot_index_t                    offer_slot;
   logic                           offer_take;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
 
   // queue space
   always_comb begin
@@ -135,7 +127,7 @@ module fer_pdc_flush
     end
   end
 
-  assign flush_free_o = active_q && count < SlotCountW'(FLUSHES);
+  assign flush_free_o = rst_ni && count < SlotCountW'(FLUSHES);
   assign push = flush_push_i;
   assign push_slot = last_q[SlotIndexW-1:0];
   assign pop = valid_q[first_q[SlotIndexW-1:0]] && sent_q[first_q[SlotIndexW-1:0]];

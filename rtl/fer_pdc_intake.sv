@@ -60,20 +60,12 @@ module fer_pdc_intake
     output logic event_flush_o
 );
 
-  logic   active_q;
   logic   space;
   logic   accept;
   logic   is_write;
   logic   is_read;
   logic   is_flush;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
 
   // decode
   assign is_write = req_op_i == OP_WRITE;
@@ -92,7 +84,7 @@ module fer_pdc_intake
 
   // A presented discard closes the port so that the discard finds no write
   // between accept and lookup.
-  assign req_ready_o = active_q && !pf_stop_i && !(commit_valid_i && commit_discard_i) && space;
+  assign req_ready_o = rst_ni && !pf_stop_i && !(commit_valid_i && commit_discard_i) && space;
   assign accept = req_valid_i && req_ready_o;
 
   // accept stage

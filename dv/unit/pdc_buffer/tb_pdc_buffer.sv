@@ -338,14 +338,10 @@ module tb_pdc_buffer #(
   endtask
 
   // model step, from the port values of the cycle ending at this edge
-  // the ports open one cycle after reset ends
-  bit out_of_reset;
-
   always @(posedge clk) begin
     if (rst_ni) begin
       model_cycle();
     end
-    out_of_reset <= rst_ni;
   end
 
   task automatic model_cycle();
@@ -402,8 +398,8 @@ module tb_pdc_buffer #(
     discard_fire = commit_valid && commit_ready && commit_discard;
     release_all = auto_commit || (commit_valid && commit_ready && !commit_discard);
     check(commit_fire == (commit_valid && commit_ready), "commit fire");
-    check(commit_ready == (out_of_reset && !pf_commit_close &&
-                           !(commit_discard && lookup_valid && lookup_write)), "commit ready");
+    check(commit_ready == !(pf_commit_close || (commit_discard && lookup_valid && lookup_write)),
+          "commit ready");
     if (release_all) begin
       if (lookup_valid && lookup_write) commits_with_write_lookup++;
       for (int i = oldest_live; i < writes.size(); i++) begin
@@ -573,6 +569,19 @@ module tb_pdc_buffer #(
   logic [ADDR_W-1:0] pool[AddressPool];
   int unsigned pool_size;
 
+  // handshakes seen at the rising edge, for the falling-edge drivers
+  bit req_ready_seen;
+  bit commit_ready_seen;
+  bit retire_seen;
+  index_t retire_entry_seen;
+
+  always @(posedge clk) begin
+    req_ready_seen <= req_ready;
+    commit_ready_seen <= commit_ready;
+    retire_seen <= retire_valid;
+    retire_entry_seen <= retire_entry;
+  end
+
   // port drivers, on the falling edge
   always @(negedge clk) begin
     if (!rst_ni) begin
@@ -649,19 +658,6 @@ module tb_pdc_buffer #(
     hit_read_valid = hits.size() > 0 && hits[0].ready_at <= cycle;
     hit_read_entry = hit_read_valid ? writes[hits[0].write].entry : index_t'($urandom);
   endtask
-
-  // handshakes seen at the rising edge, for the falling-edge drivers
-  bit req_ready_seen;
-  bit commit_ready_seen;
-  bit retire_seen;
-  index_t retire_entry_seen;
-
-  always @(posedge clk) begin
-    req_ready_seen <= req_ready;
-    commit_ready_seen <= commit_ready;
-    retire_seen <= retire_valid;
-    retire_entry_seen <= retire_entry;
-  end
 
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge clk);
@@ -797,6 +793,60 @@ module tb_pdc_buffer #(
     settle();
   endtask
 
+  // random traffic cut by a reset, then a write, a read and a commit offered
+  // in the first cycle after it
+  task automatic reset_in_traffic();
+    logic [ADDR_W-1:0] line;
+    for (int round = 0; round < 20; round++) begin
+      int unsigned stop;
+      stop = cycle + $urandom_range(20, 4 * DEPTH);
+      while (cycle < stop) begin
+        @(negedge clk);
+        if (request_queue.size() < 2) begin
+          push_request($urandom_range(0, 1) ? OP_WRITE : OP_READ, pool[$urandom_range(0, 3)], 0);
+        end
+        if (commit_queue.size() == 0 && $urandom_range(0, 9) == 0) push_commit(1'b0, 0);
+      end
+      @(negedge clk);
+      rst_ni = 1'b0;
+      clear_model();
+      wait_cycles(2);
+      line = pool[$urandom_range(0, 3)];
+      push_request(OP_WRITE, line, 0);
+      push_request(OP_READ, line, 0);
+      push_request(OP_READ, line, 0);
+      if (round % 2 == 0) push_commit(1'b0, 0);
+      #0.1 rst_ni = 1'b1;
+      @(posedge clk);
+      check(req_ready && req_valid && commit_ready, "ports closed in the first cycle after reset");
+      settle();
+    end
+  endtask
+
+  task automatic clear_model();
+    request_queue.delete();
+    commit_queue.delete();
+    writes.delete();
+    reads.delete();
+    hits.delete();
+    latest.delete();
+    oldest_live = 0;
+    next_issue = 0;
+    model_head = '0;
+    model_commit = '0;
+    model_tail = '0;
+    reads_open = 0;
+    ram_check_pending = 1'b0;
+    hold_release_seen = 1'b0;
+    last_grant_hit = 1'b1;
+    req_valid = 1'b0;
+    commit_valid = 1'b0;
+    hit_read_valid = 1'b0;
+    drain_read_valid = 1'b0;
+    finished = '0;
+    lost = '0;
+  endtask
+
   task automatic random_traffic();
     int unsigned stop;
     stop = cycle + RandomCycles;
@@ -883,6 +933,8 @@ module tb_pdc_buffer #(
       $display("cycle %0d: hit hold done", cycle);
       directed_drops();
       $display("cycle %0d: drops done", cycle);
+      reset_in_traffic();
+      $display("cycle %0d: resets done", cycle);
     end
     if (phase == "all" || phase == "random") random_traffic();
 
