@@ -233,7 +233,11 @@ module fer_pdc_flush
       sent_d[offer_slot] = 1'b1;
     end
     if (pop) begin
-      valid_d[first_q[SlotIndexW-1:0]] = 1'b0;
+      valid_d[first_q[SlotIndexW-1:0]]  = 1'b0;
+      done_d[first_q[SlotIndexW-1:0]]   = 1'b0;
+      failed_d[first_q[SlotIndexW-1:0]] = 1'b0;
+      sent_d[first_q[SlotIndexW-1:0]]   = 1'b0;
+      exempt_d[first_q[SlotIndexW-1:0]] = 1'b0;
     end
     if (push) begin
       valid_d[push_slot]  = 1'b1;
