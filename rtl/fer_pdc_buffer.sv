@@ -23,9 +23,9 @@ module fer_pdc_buffer
     input  logic pf_drop_i,
 
     // allocation at accept
-    input logic              alloc_i,
-    input line_t             alloc_line_i,
-    input logic [ADDR_W-1:0] alloc_addr_i,
+    input logic               alloc_i,
+    input line_t              alloc_line_i,
+    input logic  [ADDR_W-1:0] alloc_addr_i,
 
     // lookup stage
     input logic              lookup_valid_i,
@@ -57,24 +57,24 @@ module fer_pdc_buffer
     output logic [  PtrW-1:0] result_mark_o,
 
     // data ram read port
-    input  logic              hit_read_valid_i,
-    input  logic [IndexW-1:0] hit_read_entry_i,
-    output logic              hit_read_ready_o,
-    input  logic              drain_read_valid_i,
-    input  logic [IndexW-1:0] drain_read_entry_i,
-    output logic              drain_read_ready_o,
-    input  logic              drain_priority_i,
-    output line_t             ram_data_o,
-    output logic [ADDR_W-1:0] ram_addr_o,
+    input  logic               hit_read_valid_i,
+    input  logic  [IndexW-1:0] hit_read_entry_i,
+    output logic               hit_read_ready_o,
+    input  logic               drain_read_valid_i,
+    input  logic  [IndexW-1:0] drain_read_entry_i,
+    output logic               drain_read_ready_o,
+    input  logic               drain_priority_i,
+    output line_t              ram_data_o,
+    output logic  [ADDR_W-1:0] ram_addr_o,
 
     // links and retirement
-    output logic [DEPTH-1:0]             newer_valid_o,
-    output logic [DEPTH-1:0][IndexW-1:0] newer_entry_o,
-    input  logic [DEPTH-1:0]             finished_i,
-    input  logic [DEPTH-1:0]             lost_i,
-    output logic                         retire_valid_o,
-    output logic [IndexW-1:0]            retire_entry_o,
-    output logic                         retire_lost_o
+    output logic [ DEPTH-1:0]             newer_valid_o,
+    output logic [ DEPTH-1:0][IndexW-1:0] newer_entry_o,
+    input  logic [ DEPTH-1:0]             finished_i,
+    input  logic [ DEPTH-1:0]             lost_i,
+    output logic                          retire_valid_o,
+    output logic [IndexW-1:0]             retire_entry_o,
+    output logic                          retire_lost_o
 );
 
   // every read in flight may hold one entry
@@ -103,72 +103,70 @@ module fer_pdc_buffer
     return CountW'(DEPTH) - base_index + ptr_index;
   endfunction
 
-
   // pointers
-  ptr_t                                 head_q;
-  ptr_t                                 head_d;
-  ptr_t                                 commit_q;
-  ptr_t                                 commit_d;
-  ptr_t                                 tail_q;
-  ptr_t                                 tail_d;
-  logic                                 full;
+  ptr_t                            head_q;
+  ptr_t                            head_d;
+  ptr_t                            commit_q;
+  ptr_t                            commit_d;
+  ptr_t                            tail_q;
+  ptr_t                            tail_d;
+  logic                            full;
 
   // entry state
-  logic   [     DEPTH-1:0]              valid_q;
-  logic   [     DEPTH-1:0]              valid_d;
-  logic   [     DEPTH-1:0]              released_q;
-  logic   [     DEPTH-1:0]              released_d;
-  logic   [     DEPTH-1:0]              youngest_q;
-  logic   [     DEPTH-1:0]              youngest_d;
-  logic   [     DEPTH-1:0]              youngest_released_q;
-  logic   [     DEPTH-1:0]              youngest_released_d;
-  logic   [     DEPTH-1:0]              newer_valid_q;
-  logic   [     DEPTH-1:0]              newer_valid_d;
-  index_t [     DEPTH-1:0]              newer_entry_q;
-  index_t [     DEPTH-1:0]              newer_entry_d;
-  hold_t  [     DEPTH-1:0]              hold_q;
-  hold_t  [     DEPTH-1:0]              hold_d;
-  logic   [     DEPTH-1:0][ADDR_W-1:0]  addr_q;
-  logic   [     DEPTH-1:0]              busy;
+  logic   [ DEPTH-1:0]             valid_q;
+  logic   [ DEPTH-1:0]             valid_d;
+  logic   [ DEPTH-1:0]             released_q;
+  logic   [ DEPTH-1:0]             released_d;
+  logic   [ DEPTH-1:0]             youngest_q;
+  logic   [ DEPTH-1:0]             youngest_d;
+  logic   [ DEPTH-1:0]             youngest_released_q;
+  logic   [ DEPTH-1:0]             youngest_released_d;
+  logic   [ DEPTH-1:0]             newer_valid_q;
+  logic   [ DEPTH-1:0]             newer_valid_d;
+  index_t [ DEPTH-1:0]             newer_entry_q;
+  index_t [ DEPTH-1:0]             newer_entry_d;
+  hold_t  [ DEPTH-1:0]             hold_q;
+  hold_t  [ DEPTH-1:0]             hold_d;
+  logic   [ DEPTH-1:0][ADDR_W-1:0] addr_q;
+  logic   [ DEPTH-1:0]             busy;
 
   // commit port
-  logic                                 commit_take;
-  logic                                 commit_release;
-  logic                                 discard_take;
-  logic                                 drop;
+  logic                            commit_take;
+  logic                            commit_release;
+  logic                            discard_take;
+  logic                            drop;
 
   // lookup stage
-  logic   [     DEPTH-1:0]              match;
-  logic                                 lookup_write;
-  logic                                 lookup_read;
+  logic   [ DEPTH-1:0]             match;
+  logic                            lookup_write;
+  logic                            lookup_read;
 
   // index stage
-  logic                                 result_valid_q;
-  logic   [     DEPTH-1:0]              result_onehot_q;
-  logic   [    ADDR_W-1:0]              result_addr_q;
-  logic   [     TAG_W-1:0]              result_tag_q;
-  logic   [     SlotW-1:0]              result_slot_q;
-  ptr_t                                 result_mark_q;
-  index_t                               result_entry;
+  logic                            result_valid_q;
+  logic   [ DEPTH-1:0]             result_onehot_q;
+  logic   [ADDR_W-1:0]             result_addr_q;
+  logic   [ TAG_W-1:0]             result_tag_q;
+  logic   [ SlotW-1:0]             result_slot_q;
+  ptr_t                            result_mark_q;
+  index_t                          result_entry;
 
   // retirement
-  index_t                               head_index;
-  logic                                 retire;
+  index_t                          head_index;
+  logic                            retire;
 
   // data ram
-  logic                                 ram_write_q;
-  index_t                               ram_write_entry_q;
-  line_t                                ram_write_line_q;
-  logic                                 hit_grant;
-  logic                                 drain_grant;
-  logic                                 drain_turn_q;
-  index_t                               ram_read_entry;
-  index_t                               ram_read_entry_q;
-  logic                                 hold_release_q;
-  index_t                               hold_release_entry_q;
+  logic                            ram_write_q;
+  index_t                          ram_write_entry_q;
+  line_t                           ram_write_line_q;
+  logic                            hit_grant;
+  logic                            drain_grant;
+  logic                            drain_turn_q;
+  index_t                          ram_read_entry;
+  index_t                          ram_read_entry_q;
+  logic                            hold_release_q;
+  index_t                          hold_release_entry_q;
 
   assign head_index = head_q[IndexW-1:0];
-
 
   // commit port
   assign commit_ready_o = rst_ni && !pf_commit_close_i &&
@@ -189,7 +187,7 @@ module fer_pdc_buffer
     end
   end
 
-  assign full = span(tail_q, head_q) == CountW'(DEPTH);
+  assign full   = span(tail_q, head_q) == CountW'(DEPTH);
   assign retire = head_q != commit_q && finished_i[head_index];
 
   // A commit releases every entry allocated before this cycle, so it marks
@@ -329,7 +327,7 @@ module fer_pdc_buffer
     end
   end
 
-  assign entry_free_o = rst_ni && !full && !busy[tail_q[IndexW-1:0]];
+  assign entry_free_o   = rst_ni && !full && !busy[tail_q[IndexW-1:0]];
 
   // retirement
   assign retire_valid_o = retire;
@@ -477,12 +475,12 @@ module fer_pdc_buffer
   // Pairwise checks over every entry are too slow for every cycle, so one
   // entry is checked against all others per cycle, in turn.
   index_t scan_q;
-  logic   scan_youngest_twice;
-  logic   scan_released_twice;
-  logic   scan_valid_wrong;
-  logic   scan_released_wrong;
-  logic   [DEPTH-1:0] link_wrong;
-  logic   [DEPTH-1:0] lookup_entry_mask;
+  logic scan_youngest_twice;
+  logic scan_released_twice;
+  logic scan_valid_wrong;
+  logic scan_released_wrong;
+  logic [DEPTH-1:0] link_wrong;
+  logic [DEPTH-1:0] lookup_entry_mask;
 
   // a write between accept and lookup has neither flag nor link yet, and a
   // lost write keeps its link without its flag
@@ -508,9 +506,12 @@ module fer_pdc_buffer
         scan_released_twice |= youngest_released_q[entry] && youngest_released_q[scan_q];
       end
     end
-    scan_age = CountW'(scan_q) >= CountW'(head_index) ?
-        CountW'(scan_q) - CountW'(head_index) : CountW'(DEPTH) - CountW'(head_index) + CountW'(scan_q);
-    scan_valid_wrong    = valid_q[scan_q] != (scan_age < span(tail_q, head_q));
+    if (CountW'(scan_q) >= CountW'(head_index)) begin
+      scan_age = CountW'(scan_q) - CountW'(head_index);
+    end else begin
+      scan_age = CountW'(DEPTH) - CountW'(head_index) + CountW'(scan_q);
+    end
+    scan_valid_wrong = valid_q[scan_q] != (scan_age < span(tail_q, head_q));
     scan_released_wrong = released_q[scan_q] != (scan_age < span(commit_q, head_q));
   end
 
@@ -535,8 +536,9 @@ module fer_pdc_buffer
   `FER_ASSERT_IMPLY(alloc_not_held_a, alloc_i, hold_q[tail_q[IndexW-1:0]] == '0)
   `FER_ASSERT_IMPLY(alloc_not_with_drop_a, drop, !alloc_i)
   `FER_ASSERT_IMPLY(discard_not_with_write_lookup_a, drop, !lookup_write)
-  `FER_ASSERT_IMPLY(lookup_write_of_new_entry_a, lookup_write,
-                    valid_q[lookup_entry_i] && !released_q[lookup_entry_i] && !youngest_q[lookup_entry_i])
+  `FER_ASSERT_IMPLY(
+      lookup_write_of_new_entry_a, lookup_write,
+      valid_q[lookup_entry_i] && !released_q[lookup_entry_i] && !youngest_q[lookup_entry_i])
 
   // retirement
   `FER_ASSERT_IMPLY(retire_finished_a, retire, finished_i[head_index] && released_q[head_index])

@@ -28,10 +28,10 @@ module fer_pdc_flush
     input logic              loss_pending_i,
 
     // completions
-    output logic             flush_rsp_valid_o,
-    input  logic             flush_rsp_ready_i,
-    output logic [TAG_W-1:0] flush_rsp_tag_o,
-    output status_e          flush_rsp_status_o,
+    output logic                flush_rsp_valid_o,
+    input  logic                flush_rsp_ready_i,
+    output logic    [TAG_W-1:0] flush_rsp_tag_o,
+    output status_e             flush_rsp_status_o,
 
     output logic [FlushCountW-1:0] event_flushes_failed_o
 );
@@ -61,7 +61,7 @@ module fer_pdc_flush
     dist_t ptr_pos;
     dist_t base_pos;
     dist_t raw;
-    ptr_pos  = dist_t'(ptr[IndexW-1:0]) + (ptr[PtrW-1] ? dist_t'(DEPTH) : dist_t'(0));
+    ptr_pos = dist_t'(ptr[IndexW-1:0]) + (ptr[PtrW-1] ? dist_t'(DEPTH) : dist_t'(0));
     base_pos = dist_t'(base[IndexW-1:0]) + (base[PtrW-1] ? dist_t'(DEPTH) : dist_t'(0));
     raw = ptr_pos - base_pos;
     if (raw < 0) begin
@@ -73,49 +73,47 @@ module fer_pdc_flush
     return raw;
   endfunction
 
-
   // queue
-  slot_ptr_t                      first_q;
-  slot_ptr_t                      first_d;
-  slot_ptr_t                      last_q;
-  slot_ptr_t                      last_d;
-  logic      [SlotCountW-1:0]     count;
-  logic      [   FLUSHES-1:0]     valid_q;
-  logic      [   FLUSHES-1:0]     valid_d;
-  logic      [   FLUSHES-1:0]     done_q;
-  logic      [   FLUSHES-1:0]     done_d;
-  logic      [   FLUSHES-1:0]     failed_q;
-  logic      [   FLUSHES-1:0]     failed_d;
-  logic      [   FLUSHES-1:0]     sent_q;
-  logic      [   FLUSHES-1:0]     sent_d;
-  logic      [   FLUSHES-1:0]     exempt_q;
-  logic      [   FLUSHES-1:0]     exempt_d;
-  logic      [   FLUSHES-1:0][TAG_W-1:0] tag_q;
-  ptr_t      [   FLUSHES-1:0]     barrier_q;
-  logic                           push;
-  slot_index_t                    push_slot;
-  logic                           pop;
+  slot_ptr_t                               first_q;
+  slot_ptr_t                               first_d;
+  slot_ptr_t                               last_q;
+  slot_ptr_t                               last_d;
+  logic        [SlotCountW-1:0]            count;
+  logic        [   FLUSHES-1:0]            valid_q;
+  logic        [   FLUSHES-1:0]            valid_d;
+  logic        [   FLUSHES-1:0]            done_q;
+  logic        [   FLUSHES-1:0]            done_d;
+  logic        [   FLUSHES-1:0]            failed_q;
+  logic        [   FLUSHES-1:0]            failed_d;
+  logic        [   FLUSHES-1:0]            sent_q;
+  logic        [   FLUSHES-1:0]            sent_d;
+  logic        [   FLUSHES-1:0]            exempt_q;
+  logic        [   FLUSHES-1:0]            exempt_d;
+  logic        [   FLUSHES-1:0][TAG_W-1:0] tag_q;
+  ptr_t        [   FLUSHES-1:0]            barrier_q;
+  logic                                    push;
+  slot_index_t                             push_slot;
+  logic                                    pop;
 
   // completion rules
-  ptr_t                           loss_base_q;
-  logic                           loss_pending_q;
-  dist_t                          commit_distance;
-  dist_t                          loss_distance;
-  logic      [   FLUSHES-1:0]     complete_ok;
-  logic      [   FLUSHES-1:0]     complete_failed;
-  logic                           push_failed;
-  logic                           settle;
+  ptr_t                                    loss_base_q;
+  logic                                    loss_pending_q;
+  dist_t                                   commit_distance;
+  dist_t                                   loss_distance;
+  logic        [   FLUSHES-1:0]            complete_ok;
+  logic        [   FLUSHES-1:0]            complete_failed;
+  logic                                    push_failed;
+  logic                                    settle;
 
   // response offer
-  logic      [   FLUSHES-1:0]     ready_mask;
-  logic                           pick_valid;
-  slot_index_t                    pick_slot;
-  logic                           locked_q;
-  slot_index_t                    locked_slot_q;
-  logic                           offer_valid;
-  slot_index_t                    offer_slot;
-  logic                           offer_take;
-
+  logic        [   FLUSHES-1:0]            ready_mask;
+  logic                                    pick_valid;
+  slot_index_t                             pick_slot;
+  logic                                    locked_q;
+  slot_index_t                             locked_slot_q;
+  logic                                    offer_valid;
+  slot_index_t                             offer_slot;
+  logic                                    offer_take;
 
   // queue space
   always_comb begin
@@ -205,8 +203,8 @@ module fer_pdc_flush
   end
 
   assign offer_valid = locked_q || pick_valid;
-  assign offer_slot = locked_q ? locked_slot_q : pick_slot;
-  assign offer_take = offer_valid && flush_rsp_ready_i;
+  assign offer_slot  = locked_q ? locked_slot_q : pick_slot;
+  assign offer_take  = offer_valid && flush_rsp_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,8 +294,8 @@ module fer_pdc_flush
   `FER_ASSERT(failed_is_done_a, (failed_q & ~done_q) == '0)
   `FER_ASSERT(one_outcome_a, (complete_ok & complete_failed) == '0)
   `FER_ASSERT_IMPLY(offer_is_ready_a, offer_valid, ready_mask[offer_slot])
-  `FER_ASSERT_HOLD(response_hold_a, flush_rsp_valid_o, flush_rsp_ready_i,
-                   {flush_rsp_tag_o, flush_rsp_status_o})
+  `FER_ASSERT_HOLD(response_hold_a, flush_rsp_valid_o, flush_rsp_ready_i, {flush_rsp_tag_o,
+                                                                           flush_rsp_status_o})
   `FER_ASSERT_IMPLY(no_ok_during_loss_a, loss_pending_i || loss_valid_i || drop_valid_i,
                     complete_ok == '0)
   `FER_ASSERT_KNOWN(control_known_a, {flush_free_o, flush_rsp_valid_o})

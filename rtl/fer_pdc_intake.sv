@@ -31,20 +31,20 @@ module fer_pdc_intake
     input logic pf_stop_i,
 
     // space
-    input logic              entry_free_i,
-    input logic [  PtrW-1:0] tail_i,
-    input logic              slot_free_i,
-    input logic [ SlotW-1:0] slot_index_i,
-    input logic              flush_free_i,
+    input logic             entry_free_i,
+    input logic [ PtrW-1:0] tail_i,
+    input logic             slot_free_i,
+    input logic [SlotW-1:0] slot_index_i,
+    input logic             flush_free_i,
 
     // accept stage
-    output logic              alloc_o,
-    output line_t             alloc_line_o,
-    output logic [ADDR_W-1:0] alloc_addr_o,
-    output logic              slot_take_o,
-    output logic              flush_push_o,
-    output logic [ TAG_W-1:0] flush_tag_o,
-    output logic [  PtrW-1:0] flush_barrier_o,
+    output logic               alloc_o,
+    output line_t              alloc_line_o,
+    output logic  [ADDR_W-1:0] alloc_addr_o,
+    output logic               slot_take_o,
+    output logic               flush_push_o,
+    output logic  [ TAG_W-1:0] flush_tag_o,
+    output logic  [  PtrW-1:0] flush_barrier_o,
 
     // lookup stage
     output logic              lookup_valid_o,
@@ -60,12 +60,11 @@ module fer_pdc_intake
     output logic event_flush_o
 );
 
-  logic   space;
-  logic   accept;
-  logic   is_write;
-  logic   is_read;
-  logic   is_flush;
-
+  logic space;
+  logic accept;
+  logic is_write;
+  logic is_read;
+  logic is_flush;
 
   // decode
   assign is_write = req_op_i == OP_WRITE;
@@ -84,8 +83,8 @@ module fer_pdc_intake
 
   // A presented discard closes the port so that the discard finds no write
   // between accept and lookup.
-  assign req_ready_o = rst_ni && !pf_stop_i && !(commit_valid_i && commit_discard_i) && space;
-  assign accept = req_valid_i && req_ready_o;
+  assign req_ready_o     = rst_ni && !pf_stop_i && !(commit_valid_i && commit_discard_i) && space;
+  assign accept          = req_valid_i && req_ready_o;
 
   // accept stage
   assign alloc_o         = accept && is_write;

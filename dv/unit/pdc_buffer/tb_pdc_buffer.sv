@@ -237,12 +237,12 @@ module tb_pdc_buffer #(
   } write_t;
 
   typedef struct {
-    int          write;
-    int unsigned accepted;
-    logic [TAG_W-1:0] tag;
-    logic [SlotW-1:0] slot;
+    int                write;
+    int unsigned       accepted;
+    logic [TAG_W-1:0]  tag;
+    logic [SlotW-1:0]  slot;
     logic [ADDR_W-1:0] addr;
-    ptr_t        mark;
+    ptr_t              mark;
   } read_t;
 
   typedef struct {
@@ -326,7 +326,8 @@ module tb_pdc_buffer #(
       end
     end
     // a lost write is no longer the newest of its line for later lookups
-    if (newer >= 0 && writes[owner].lost && writes[newer].accepted + 1 > writes[owner].lost_at) begin
+    if (newer >= 0 && writes[owner].lost &&
+        writes[newer].accepted + 1 > writes[owner].lost_at) begin
       newer = -1;
     end
     if (newer < 0) begin
@@ -352,16 +353,18 @@ module tb_pdc_buffer #(
     // ram data of the grant in the previous cycle
     if (ram_check_pending) begin
       check(ram_data == writes[ram_check_write].line, $sformatf(
-            "ram data of entry %0d differs from write %0d", writes[ram_check_write].entry,
-            ram_check_write));
+            "ram data of entry %0d differs from write %0d",
+            writes[ram_check_write].entry,
+            ram_check_write
+            ));
       check(ram_addr == writes[ram_check_write].addr, "ram address differs");
       ram_check_pending = 1'b0;
     end
 
     // pointers and occupancy as the model has them
     check(head == model_head, $sformatf("head %0h, expected %0h", head, model_head));
-    check(commit_ptr == model_commit, $sformatf("commit %0h, expected %0h", commit_ptr,
-                                                 model_commit));
+    check(commit_ptr == model_commit, $sformatf("commit %0h, expected %0h", commit_ptr, model_commit
+          ));
     check(tail == model_tail, $sformatf("tail %0h, expected %0h", tail, model_tail));
     check(usage == CountW'(span(model_commit, model_head)), "usage");
     check(empty == (model_head == model_tail), "empty");
@@ -396,7 +399,7 @@ module tb_pdc_buffer #(
 
     // commit, discard and drop cover writes accepted before this cycle
     discard_fire = commit_valid && commit_ready && commit_discard;
-    release_all = auto_commit || (commit_valid && commit_ready && !commit_discard);
+    release_all  = auto_commit || (commit_valid && commit_ready && !commit_discard);
     check(commit_fire == (commit_valid && commit_ready), "commit fire");
     check(commit_ready == !(pf_commit_close || (commit_discard && lookup_valid && lookup_write)),
           "commit ready");
@@ -419,8 +422,8 @@ module tb_pdc_buffer #(
         end
       end
       check(drop_valid, "drop not signalled");
-      check(drop_count == CountW'(dropped), $sformatf("drop count %0d, expected %0d", drop_count,
-                                                      dropped));
+      check(drop_count == CountW'(dropped), $sformatf(
+            "drop count %0d, expected %0d", drop_count, dropped));
       model_tail = model_commit;
       // the latest write of each address is now the latest not dropped
       foreach (latest[address]) begin
@@ -445,19 +448,23 @@ module tb_pdc_buffer #(
         bit expect_hit;
         read = reads.pop_front();
         check(cycle == read.accepted + 2, "lookup result not two cycles after accept");
-        check(result_addr == read.addr && result_tag == read.tag && result_slot == read.slot &&
-              result_mark == read.mark, "lookup result fields");
+        check(
+            result_addr == read.addr && result_tag == read.tag && result_slot == read.slot &&
+              result_mark == read.mark,
+            "lookup result fields");
         // a write retired or lost before the lookup no longer answers
         expect_hit = read.write >= 0 &&
-            !(writes[read.write].state == W_RETIRED && writes[read.write].retired < read.accepted + 1) &&
+            !(writes[read.write].state == W_RETIRED &&
+               writes[read.write].retired < read.accepted + 1) &&
             !(writes[read.write].lost && writes[read.write].lost_at < read.accepted + 1);
-        check(result_hit == expect_hit, $sformatf("read of %0h: hit %0d, expected %0d",
-                                                   read.addr, result_hit, expect_hit));
+        check(result_hit == expect_hit, $sformatf(
+              "read of %0h: hit %0d, expected %0d", read.addr, result_hit, expect_hit));
         if (result_hit && expect_hit) begin
           check(result_entry == writes[read.write].entry, "hit on the wrong entry");
           if (writes[read.write].state != W_UNRELEASED && writes[read.write].state != W_RELEASED)
             stale_hits++;
-          hits.push_back('{write: read.write, ready_at: cycle + $urandom_range(0, hit_delay_max)});
+          hits.push_back('{write: read.write, ready_at: cycle + $urandom_range(0, hit_delay_max)
+                         });
           hits_seen++;
         end else begin
           misses_seen++;
@@ -479,9 +486,13 @@ module tb_pdc_buffer #(
             maybe_held = 1'b1;
         end
         if (!maybe_held) begin
-          fail($sformatf("write refused with a free entry at tail %0h (valid %0d hold %0d free %0d)",
-                         model_tail, u_dut.valid_q[model_tail[IndexW-1:0]],
-                         u_dut.hold_q[model_tail[IndexW-1:0]], entry_free));
+          fail($sformatf(
+               "write refused with a free entry at tail %0h (valid %0d hold %0d free %0d)",
+               model_tail,
+               u_dut.valid_q[model_tail[IndexW-1:0]],
+               u_dut.hold_q[model_tail[IndexW-1:0]],
+               entry_free
+               ));
         end
       end
     end
@@ -538,7 +549,7 @@ module tb_pdc_buffer #(
       hit_t hit;
       hit = hits.pop_front();
       check(writes[hit.write].entry == hit_read_entry, "hit read of another entry");
-      ram_check_write = hit.write;
+      ram_check_write   = hit.write;
       ram_check_pending = 1'b1;
       reads_open--;
     end
@@ -598,13 +609,13 @@ module tb_pdc_buffer #(
     if (request_queue.size() > 0 && request_queue[0].not_before <= cycle) begin
       if (!req_valid || req_ready_seen || req_op != request_queue[0].op ||
           req_addr != request_queue[0].addr) begin
-        req_op = request_queue[0].op;
+        req_op   = request_queue[0].op;
         req_addr = request_queue[0].addr;
-        req_tag = TAG_W'($urandom);
+        req_tag  = TAG_W'($urandom);
         for (int word = 0; word < LineDataBits / 32; word++) begin
           req_line.data[word*32+:32] = $urandom;
         end
-        req_line.meta = {$urandom, $urandom};
+        req_line.meta   = {$urandom, $urandom};
         req_line.poison = 1'($urandom);
       end
       req_valid = 1'b1;
@@ -615,14 +626,14 @@ module tb_pdc_buffer #(
     // commit port
     if (commit_valid && commit_ready_seen) commit_queue.pop_front();
     if (commit_queue.size() > 0 && commit_queue[0].not_before <= cycle) begin
-      commit_valid = 1'b1;
+      commit_valid   = 1'b1;
       commit_discard = commit_queue[0].discard;
     end else begin
-      commit_valid = 1'b0;
+      commit_valid   = 1'b0;
       commit_discard = 1'($urandom);
     end
 
-    slot_free = reads_open < READS;
+    slot_free  = reads_open < READS;
     slot_index = SlotW'(cycle);
 
     // finishes out of order, cleared after retirement
@@ -713,7 +724,7 @@ module tb_pdc_buffer #(
         while (request_queue.size() > 0 || req_valid) @(posedge clk);
         @(negedge clk);
         start = cycle + 1;
-        code = pattern;
+        code  = pattern;
         for (int step = 0; step < 3; step++) begin
           int request_choice;
           int commit_choice;
@@ -748,7 +759,7 @@ module tb_pdc_buffer #(
       for (int i = 0; i < 2 * DEPTH; i++) begin
         @(negedge clk);
         while (request_queue.size() > 1) @(negedge clk);
-        push_request(OP_WRITE, pool[3 + i % 4], 0);
+        push_request(OP_WRITE, pool[3+i%4], 0);
         if (span(model_tail, model_commit) > 12 && commit_queue.size() == 0) push_commit(1'b0, 0);
       end
       push_commit(1'b0, 0);
@@ -761,7 +772,7 @@ module tb_pdc_buffer #(
   task automatic directed_drops();
     for (int round = 0; round < 200; round++) begin
       int unsigned start;
-      for (int i = 0; i < 1 + round % 5; i++) push_request(OP_WRITE, pool[i % 3], 0);
+      for (int i = 0; i < 1 + round % 5; i++) push_request(OP_WRITE, pool[i%3], 0);
       push_request(OP_READ, pool[0], 0);
       push_request(OP_READ, pool[1], 0);
       while (request_queue.size() > 1 || req_valid) @(posedge clk);
@@ -772,7 +783,7 @@ module tb_pdc_buffer #(
       @(negedge clk);
       pf_drop = 1'b0;
       pf_stop = 1'b0;
-      start = cycle;
+      start   = cycle;
       push_request(OP_READ, pool[0], start);
       push_request(OP_READ, pool[2], start);
       settle();
@@ -861,8 +872,8 @@ module tb_pdc_buffer #(
       end
       drain_priority = 1'($urandom);
       if (request_queue.size() < 2 && $urandom_range(0, 99) < 80) begin
-        push_request($urandom_range(0, 99) < 55 ? OP_WRITE : OP_READ,
-                     pool[$urandom_range(0, pool_size - 1)], 0);
+        push_request($urandom_range(0, 99) < 55 ? OP_WRITE : OP_READ, pool[$urandom_range(
+                     0, pool_size-1)], 0);
       end
       if (commit_queue.size() == 0) begin
         int unsigned draw;
