@@ -9,7 +9,7 @@ module fer_pdc
     parameter  int unsigned READS    = 32,
     parameter  int unsigned FLUSHES  = 16,
     localparam int unsigned IndexW   = $clog2(DEPTH),
-    localparam int unsigned SlotW    = $clog2(READS),
+    localparam int unsigned SlotW    = $clog2(READS + ResponseSlack),
     localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW,
     localparam int unsigned IdW      = IdIndexW + 2
 ) (
@@ -338,7 +338,6 @@ module fer_pdc
       .idle_seen_o        (idle_seen),
       .head_i             (head),
       .commit_ptr_i       (commit_ptr),
-      .tail_i             (tail),
       .newer_valid_i      (newer_valid),
       .newer_entry_i      (newer_entry),
       .retire_valid_i     (retire_valid),
@@ -397,6 +396,8 @@ module fer_pdc
       .result_tag_i      (result_tag),
       .result_slot_i     (result_slot),
       .result_mark_i     (result_mark),
+      .head_i            (head),
+      .tail_i            (tail),
       .hit_read_valid_o  (hit_read_valid),
       .hit_read_entry_o  (hit_read_entry),
       .hit_read_ready_i  (hit_read_ready),
