@@ -233,15 +233,16 @@ module tb_pdc_buffer #(
     bit                finished;
     bit                lost;
     int unsigned       finish_at;
+    int unsigned       lost_at;
   } write_t;
 
   typedef struct {
-    int          write;
-    int unsigned accepted;
-    logic [TAG_W-1:0] tag;
-    logic [SlotW-1:0] slot;
+    int                write;
+    int unsigned       accepted;
+    logic [TAG_W-1:0]  tag;
+    logic [SlotW-1:0]  slot;
     logic [ADDR_W-1:0] addr;
-    ptr_t        mark;
+    ptr_t              mark;
   } read_t;
 
   typedef struct {
@@ -274,6 +275,8 @@ module tb_pdc_buffer #(
   int unsigned lost_seen;
   int unsigned out_of_order_finishes;
   int unsigned commits_with_write_lookup;
+  int unsigned alternations;
+  bit last_grant_hit;
 
   // stimulus settings, changed by the phases
   int unsigned hit_delay_max;
@@ -292,22 +295,54 @@ module tb_pdc_buffer #(
     return DEPTH - int'(base[IndexW-1:0]) + int'(ptr[IndexW-1:0]);
   endfunction
 
+  // a hit holds its entry until the cycle after its ram read is granted
+  bit hold_release_seen;
+  index_t hold_release_entry_seen;
+
   function automatic bit entry_held(index_t entry);
+    if (hold_release_seen && hold_release_entry_seen == entry) return 1'b1;
     foreach (hits[i]) begin
       if (writes[hits[i].write].entry == entry) return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  // model step, from the port values of the cycle ending at this edge
-  // the ports open one cycle after reset ends
-  bit out_of_reset;
+  // the link of a live write names the next write to its line not dropped,
+  // once that write has passed its lookup
+  task automatic check_newer_link(input index_t entry);
+    int owner;
+    int newer;
+    owner = -1;
+    for (int i = oldest_live; i < writes.size(); i++) begin
+      if (writes[i].entry == entry && writes[i].state inside {W_UNRELEASED, W_RELEASED}) owner = i;
+    end
+    if (owner < 0) return;
+    newer = -1;
+    for (int i = owner + 1; i < writes.size(); i++) begin
+      if (writes[i].addr == writes[owner].addr && writes[i].state != W_DROPPED &&
+          writes[i].accepted + 2 <= cycle) begin
+        newer = i;
+        break;
+      end
+    end
+    // a lost write is no longer the newest of its line for later lookups
+    if (newer >= 0 && writes[owner].lost &&
+        writes[newer].accepted + 1 > writes[owner].lost_at) begin
+      newer = -1;
+    end
+    if (newer < 0) begin
+      check(!newer_valid[entry], $sformatf("entry %0h links to a newer write with none", entry));
+    end else begin
+      check(newer_valid[entry] && newer_entry[entry] == writes[newer].entry, $sformatf(
+            "entry %0h does not link to entry %0h", entry, writes[newer].entry));
+    end
+  endtask
 
+  // model step, from the port values of the cycle ending at this edge
   always @(posedge clk) begin
     if (rst_ni) begin
       model_cycle();
     end
-    out_of_reset <= rst_ni;
   end
 
   task automatic model_cycle();
@@ -318,21 +353,24 @@ module tb_pdc_buffer #(
     // ram data of the grant in the previous cycle
     if (ram_check_pending) begin
       check(ram_data == writes[ram_check_write].line, $sformatf(
-            "ram data of entry %0d differs from write %0d", writes[ram_check_write].entry,
-            ram_check_write));
+            "ram data of entry %0d differs from write %0d",
+            writes[ram_check_write].entry,
+            ram_check_write
+            ));
       check(ram_addr == writes[ram_check_write].addr, "ram address differs");
       ram_check_pending = 1'b0;
     end
 
     // pointers and occupancy as the model has them
     check(head == model_head, $sformatf("head %0h, expected %0h", head, model_head));
-    check(commit_ptr == model_commit, $sformatf("commit %0h, expected %0h", commit_ptr,
-                                                 model_commit));
+    check(commit_ptr == model_commit, $sformatf("commit %0h, expected %0h", commit_ptr, model_commit
+          ));
     check(tail == model_tail, $sformatf("tail %0h, expected %0h", tail, model_tail));
     check(usage == CountW'(span(model_commit, model_head)), "usage");
     check(empty == (model_head == model_tail), "empty");
 
     live = span(model_tail, model_head);
+    check_newer_link(index_t'(cycle % DEPTH));
 
     // retirement, in order, of finished entries only
     if (retire_valid) begin
@@ -361,10 +399,10 @@ module tb_pdc_buffer #(
 
     // commit, discard and drop cover writes accepted before this cycle
     discard_fire = commit_valid && commit_ready && commit_discard;
-    release_all = auto_commit || (commit_valid && commit_ready && !commit_discard);
+    release_all  = auto_commit || (commit_valid && commit_ready && !commit_discard);
     check(commit_fire == (commit_valid && commit_ready), "commit fire");
-    check(commit_ready == (out_of_reset && !pf_commit_close &&
-                           !(commit_discard && lookup_valid && lookup_write)), "commit ready");
+    check(commit_ready == !(pf_commit_close || (commit_discard && lookup_valid && lookup_write)),
+          "commit ready");
     if (release_all) begin
       if (lookup_valid && lookup_write) commits_with_write_lookup++;
       for (int i = oldest_live; i < writes.size(); i++) begin
@@ -384,8 +422,8 @@ module tb_pdc_buffer #(
         end
       end
       check(drop_valid, "drop not signalled");
-      check(drop_count == CountW'(dropped), $sformatf("drop count %0d, expected %0d", drop_count,
-                                                      dropped));
+      check(drop_count == CountW'(dropped), $sformatf(
+            "drop count %0d, expected %0d", drop_count, dropped));
       model_tail = model_commit;
       // the latest write of each address is now the latest not dropped
       foreach (latest[address]) begin
@@ -410,17 +448,23 @@ module tb_pdc_buffer #(
         bit expect_hit;
         read = reads.pop_front();
         check(cycle == read.accepted + 2, "lookup result not two cycles after accept");
-        check(result_addr == read.addr && result_tag == read.tag && result_slot == read.slot &&
-              result_mark == read.mark, "lookup result fields");
-        expect_hit = read.write >= 0 && !(writes[read.write].state == W_RETIRED &&
-                                          writes[read.write].retired < read.accepted + 1);
-        check(result_hit == expect_hit, $sformatf("read of %0h: hit %0d, expected %0d",
-                                                   read.addr, result_hit, expect_hit));
+        check(
+            result_addr == read.addr && result_tag == read.tag && result_slot == read.slot &&
+              result_mark == read.mark,
+            "lookup result fields");
+        // a write retired or lost before the lookup no longer answers
+        expect_hit = read.write >= 0 &&
+            !(writes[read.write].state == W_RETIRED &&
+               writes[read.write].retired < read.accepted + 1) &&
+            !(writes[read.write].lost && writes[read.write].lost_at < read.accepted + 1);
+        check(result_hit == expect_hit, $sformatf(
+              "read of %0h: hit %0d, expected %0d", read.addr, result_hit, expect_hit));
         if (result_hit && expect_hit) begin
           check(result_entry == writes[read.write].entry, "hit on the wrong entry");
           if (writes[read.write].state != W_UNRELEASED && writes[read.write].state != W_RELEASED)
             stale_hits++;
-          hits.push_back('{write: read.write, ready_at: cycle + $urandom_range(0, hit_delay_max)});
+          hits.push_back('{write: read.write, ready_at: cycle + $urandom_range(0, hit_delay_max)
+                         });
           hits_seen++;
         end else begin
           misses_seen++;
@@ -442,9 +486,13 @@ module tb_pdc_buffer #(
             maybe_held = 1'b1;
         end
         if (!maybe_held) begin
-          fail($sformatf("write refused with a free entry at tail %0h (valid %0d hold %0d free %0d)",
-                         model_tail, u_dut.valid_q[model_tail[IndexW-1:0]],
-                         u_dut.hold_q[model_tail[IndexW-1:0]], entry_free));
+          fail($sformatf(
+               "write refused with a free entry at tail %0h (valid %0d hold %0d free %0d)",
+               model_tail,
+               u_dut.valid_q[model_tail[IndexW-1:0]],
+               u_dut.hold_q[model_tail[IndexW-1:0]],
+               entry_free
+               ));
         end
       end
     end
@@ -464,6 +512,7 @@ module tb_pdc_buffer #(
         write.finished = 1'b0;
         write.lost = 1'b0;
         write.finish_at = 0;
+        write.lost_at = 0;
         writes.push_back(write);
         latest[req_addr] = writes.size() - 1;
         model_tail = ptr_next(model_tail);
@@ -489,11 +538,18 @@ module tb_pdc_buffer #(
     if (hit_read_valid && drain_read_valid && !drain_priority) begin
       check(hit_read_ready, "hit did not go first");
     end
+    if (hit_read_valid && drain_read_valid && drain_priority) begin
+      check(drain_read_ready == last_grant_hit, "hits and the drain did not alternate");
+      alternations++;
+    end
+    if (hit_read_ready || drain_read_ready) last_grant_hit = hit_read_ready;
+    hold_release_seen = hit_read_ready;
+    hold_release_entry_seen = hit_read_entry;
     if (hit_read_ready) begin
       hit_t hit;
       hit = hits.pop_front();
       check(writes[hit.write].entry == hit_read_entry, "hit read of another entry");
-      ram_check_write = hit.write;
+      ram_check_write   = hit.write;
       ram_check_pending = 1'b1;
       reads_open--;
     end
@@ -524,6 +580,19 @@ module tb_pdc_buffer #(
   logic [ADDR_W-1:0] pool[AddressPool];
   int unsigned pool_size;
 
+  // handshakes seen at the rising edge, for the falling-edge drivers
+  bit req_ready_seen;
+  bit commit_ready_seen;
+  bit retire_seen;
+  index_t retire_entry_seen;
+
+  always @(posedge clk) begin
+    req_ready_seen <= req_ready;
+    commit_ready_seen <= commit_ready;
+    retire_seen <= retire_valid;
+    retire_entry_seen <= retire_entry;
+  end
+
   // port drivers, on the falling edge
   always @(negedge clk) begin
     if (!rst_ni) begin
@@ -540,13 +609,13 @@ module tb_pdc_buffer #(
     if (request_queue.size() > 0 && request_queue[0].not_before <= cycle) begin
       if (!req_valid || req_ready_seen || req_op != request_queue[0].op ||
           req_addr != request_queue[0].addr) begin
-        req_op = request_queue[0].op;
+        req_op   = request_queue[0].op;
         req_addr = request_queue[0].addr;
-        req_tag = TAG_W'($urandom);
+        req_tag  = TAG_W'($urandom);
         for (int word = 0; word < LineDataBits / 32; word++) begin
           req_line.data[word*32+:32] = $urandom;
         end
-        req_line.meta = {$urandom, $urandom};
+        req_line.meta   = {$urandom, $urandom};
         req_line.poison = 1'($urandom);
       end
       req_valid = 1'b1;
@@ -557,14 +626,14 @@ module tb_pdc_buffer #(
     // commit port
     if (commit_valid && commit_ready_seen) commit_queue.pop_front();
     if (commit_queue.size() > 0 && commit_queue[0].not_before <= cycle) begin
-      commit_valid = 1'b1;
+      commit_valid   = 1'b1;
       commit_discard = commit_queue[0].discard;
     end else begin
-      commit_valid = 1'b0;
+      commit_valid   = 1'b0;
       commit_discard = 1'($urandom);
     end
 
-    slot_free = reads_open < READS;
+    slot_free  = reads_open < READS;
     slot_index = SlotW'(cycle);
 
     // finishes out of order, cleared after retirement
@@ -572,6 +641,7 @@ module tb_pdc_buffer #(
       if (writes[i].issued && !writes[i].finished && writes[i].finish_at <= cycle) begin
         writes[i].finished = 1'b1;
         writes[i].lost = $urandom_range(0, 99) < lost_percent;
+        writes[i].lost_at = cycle;
         if (writes[i].lost) lost_seen++;
         finished[writes[i].entry] = 1'b1;
         lost[writes[i].entry] = writes[i].lost;
@@ -599,19 +669,6 @@ module tb_pdc_buffer #(
     hit_read_valid = hits.size() > 0 && hits[0].ready_at <= cycle;
     hit_read_entry = hit_read_valid ? writes[hits[0].write].entry : index_t'($urandom);
   endtask
-
-  // handshakes seen at the rising edge, for the falling-edge drivers
-  bit req_ready_seen;
-  bit commit_ready_seen;
-  bit retire_seen;
-  index_t retire_entry_seen;
-
-  always @(posedge clk) begin
-    req_ready_seen <= req_ready;
-    commit_ready_seen <= commit_ready;
-    retire_seen <= retire_valid;
-    retire_entry_seen <= retire_entry;
-  end
 
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge clk);
@@ -667,7 +724,7 @@ module tb_pdc_buffer #(
         while (request_queue.size() > 0 || req_valid) @(posedge clk);
         @(negedge clk);
         start = cycle + 1;
-        code = pattern;
+        code  = pattern;
         for (int step = 0; step < 3; step++) begin
           int request_choice;
           int commit_choice;
@@ -702,7 +759,7 @@ module tb_pdc_buffer #(
       for (int i = 0; i < 2 * DEPTH; i++) begin
         @(negedge clk);
         while (request_queue.size() > 1) @(negedge clk);
-        push_request(OP_WRITE, pool[3 + i % 4], 0);
+        push_request(OP_WRITE, pool[3+i%4], 0);
         if (span(model_tail, model_commit) > 12 && commit_queue.size() == 0) push_commit(1'b0, 0);
       end
       push_commit(1'b0, 0);
@@ -715,7 +772,7 @@ module tb_pdc_buffer #(
   task automatic directed_drops();
     for (int round = 0; round < 200; round++) begin
       int unsigned start;
-      for (int i = 0; i < 1 + round % 5; i++) push_request(OP_WRITE, pool[i % 3], 0);
+      for (int i = 0; i < 1 + round % 5; i++) push_request(OP_WRITE, pool[i%3], 0);
       push_request(OP_READ, pool[0], 0);
       push_request(OP_READ, pool[1], 0);
       while (request_queue.size() > 1 || req_valid) @(posedge clk);
@@ -726,7 +783,7 @@ module tb_pdc_buffer #(
       @(negedge clk);
       pf_drop = 1'b0;
       pf_stop = 1'b0;
-      start = cycle;
+      start   = cycle;
       push_request(OP_READ, pool[0], start);
       push_request(OP_READ, pool[2], start);
       settle();
@@ -747,6 +804,60 @@ module tb_pdc_buffer #(
     settle();
   endtask
 
+  // random traffic cut by a reset, then a write, a read and a commit offered
+  // in the first cycle after it
+  task automatic reset_in_traffic();
+    logic [ADDR_W-1:0] line;
+    for (int round = 0; round < 20; round++) begin
+      int unsigned stop;
+      stop = cycle + $urandom_range(20, 4 * DEPTH);
+      while (cycle < stop) begin
+        @(negedge clk);
+        if (request_queue.size() < 2) begin
+          push_request($urandom_range(0, 1) ? OP_WRITE : OP_READ, pool[$urandom_range(0, 3)], 0);
+        end
+        if (commit_queue.size() == 0 && $urandom_range(0, 9) == 0) push_commit(1'b0, 0);
+      end
+      @(negedge clk);
+      rst_ni = 1'b0;
+      clear_model();
+      wait_cycles(2);
+      line = pool[$urandom_range(0, 3)];
+      push_request(OP_WRITE, line, 0);
+      push_request(OP_READ, line, 0);
+      push_request(OP_READ, line, 0);
+      if (round % 2 == 0) push_commit(1'b0, 0);
+      #0.1 rst_ni = 1'b1;
+      @(posedge clk);
+      check(req_ready && req_valid && commit_ready, "ports closed in the first cycle after reset");
+      settle();
+    end
+  endtask
+
+  task automatic clear_model();
+    request_queue.delete();
+    commit_queue.delete();
+    writes.delete();
+    reads.delete();
+    hits.delete();
+    latest.delete();
+    oldest_live = 0;
+    next_issue = 0;
+    model_head = '0;
+    model_commit = '0;
+    model_tail = '0;
+    reads_open = 0;
+    ram_check_pending = 1'b0;
+    hold_release_seen = 1'b0;
+    last_grant_hit = 1'b1;
+    req_valid = 1'b0;
+    commit_valid = 1'b0;
+    hit_read_valid = 1'b0;
+    drain_read_valid = 1'b0;
+    finished = '0;
+    lost = '0;
+  endtask
+
   task automatic random_traffic();
     int unsigned stop;
     stop = cycle + RandomCycles;
@@ -761,8 +872,8 @@ module tb_pdc_buffer #(
       end
       drain_priority = 1'($urandom);
       if (request_queue.size() < 2 && $urandom_range(0, 99) < 80) begin
-        push_request($urandom_range(0, 99) < 55 ? OP_WRITE : OP_READ,
-                     pool[$urandom_range(0, pool_size - 1)], 0);
+        push_request($urandom_range(0, 99) < 55 ? OP_WRITE : OP_READ, pool[$urandom_range(
+                     0, pool_size-1)], 0);
       end
       if (commit_queue.size() == 0) begin
         int unsigned draw;
@@ -805,6 +916,8 @@ module tb_pdc_buffer #(
     model_tail = '0;
     reads_open = 0;
     ram_check_pending = 1'b0;
+    hold_release_seen = 1'b0;
+    last_grant_hit = 1'b1;
     hit_delay_max = 4;
     finish_delay_max = 12;
     drain_gap_percent = 10;
@@ -831,19 +944,24 @@ module tb_pdc_buffer #(
       $display("cycle %0d: hit hold done", cycle);
       directed_drops();
       $display("cycle %0d: drops done", cycle);
+      reset_in_traffic();
+      $display("cycle %0d: resets done", cycle);
     end
     if (phase == "all" || phase == "random") random_traffic();
 
     $display("checks %0d, hits %0d, misses %0d, stale hits %0d, hold stalls %0d, drops %0d",
              checks, hits_seen, misses_seen, stale_hits, hold_stalls, drops_seen);
-    $display("drops beside a read lookup %0d, commits beside a write lookup %0d, lost %0d, finishes out of order %0d",
-             drops_with_read_lookup, commits_with_write_lookup, lost_seen, out_of_order_finishes);
+    $display("drops beside a read lookup %0d, commits beside a write lookup %0d, lost %0d",
+             drops_with_read_lookup, commits_with_write_lookup, lost_seen);
+    $display("finishes out of order %0d, ram port alternations %0d", out_of_order_finishes,
+             alternations);
     if (phase == "all" || phase == "directed") begin
       if (hold_stalls == 0) fail("no write waited for a hit hold");
       if (stale_hits == 0) fail("no hit on a dropped or retired write");
       if (drops_with_read_lookup == 0) fail("no drop beside a read lookup");
     end
-    if (hits_seen == 0 || misses_seen == 0 || lost_seen == 0 || out_of_order_finishes == 0)
+    if (hits_seen == 0 || misses_seen == 0 || lost_seen == 0 || out_of_order_finishes == 0 ||
+        (phase != "directed" && alternations == 0))
       fail("a basic case was never reached");
     for (int i = 0; i < writes.size(); i++) begin
       if (writes[i].state != W_RETIRED && writes[i].state != W_DROPPED) begin
