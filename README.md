@@ -9,6 +9,14 @@ resynchronizes credits and sequence numbers. Lane degrade and credit
 repartition happen under live traffic. The block runs on one clock at 333 MHz
 and is written in SystemVerilog for the ASAP7 PDK.
 
+The repository also holds the first companion block, the persistence-domain
+controller `fer_pdc`: the module's energy-backed write buffer, which serves
+reads, completes persistence barriers and drains every released write to
+the media within the hold-up energy when power fails. It is usable alone and
+shares only the RAM and synchronizer wrappers with the link.
+
+## Link
+
 ```
                       +----------------------------------------------------+
  media response ----->| fer_tx_packer -> fer_fec_enc -> fer_lane_tx        |----> PHY transmit
@@ -22,7 +30,7 @@ and is written in SystemVerilog for the ASAP7 PDK.
                       +----------------------------------------------------+
 ```
 
-## Features
+### Features
 
 | feature | where | top-level tests |
 |---|---|---|
@@ -41,17 +49,51 @@ The build has one default (`NUM_LANES` 8, `SLOT_DEPTH` 128). The shipped
 builds are 8 lanes with 64, 128, 192 and 256 slots, and 4 lanes with 128
 slots.
 
+## Persistence-domain controller
+
+```
+                 +-------------------------------------------------------------+
+ request  ------>| fer_pdc_intake --> fer_pdc_buffer (entries, data RAM) ----+ |
+ commit   ------>|                      |        |                          | |
+                 |                      |   fer_pdc_drain (issue, retries) -+-|----> media command
+                 |        fer_pdc_flush <+        ^                           |<---- write acknowledge
+ response <------| fer_pdc_read (hits, misses, response RAM) <---------------|<---- read data
+                 | fer_pdc_energy (capacity, usage)   fer_pdc_pfail (record) |<---- pf_i, holdup_low_i
+ APB4, irq <---->| fer_pdc_csr (registers, counters, error log)              |----> pf_active_o, pf_done_o
+                 +-------------------------------------------------------------+
+```
+
+### Features
+
+| feature | where | top-level tests |
+|---|---|---|
+| one ordered request stream of writes, reads and flushes at one per cycle, admission by space only | `fer_pdc_intake` | `pdc_budget_write_rate`, `pdc_budget_read_rate`, `pdc_p1_unreleased_burst` |
+| circular write buffer with newest and newest-released flags per line, commit and discard as parallel flag copies, hit holds, in-order retirement of out-of-order outcomes | `fer_pdc_buffer` | `pdc_same_line`, `pdc_p8_discard_lookup`, `pdc_p9_hit_reuse`, `pdc_p10_commit_lookup` |
+| in-order drain at one line per cycle, retries ahead of new issues, superseding by an issued younger write, lost writes, read-miss marks, media arbitration with drain priority | `fer_pdc_drain` | `pdc_p2_miss_order`, `pdc_p3_supersede_ok`, `pdc_p3_supersede_lost`, `pdc_p13_retry_offered`, `pdc_budget_commit_latency` |
+| read hits from the buffer, misses to the media with `READS` in flight, response RAM, response arbitration | `fer_pdc_read` | `pdc_budget_hit_latency`, `pdc_budget_miss_latency`, `pdc_p7_read_after_loss`, `pdc_p11_miss_discard` |
+| flush queue with the protected and media rules, failure of every waiting flush at a discard or a loss | `fer_pdc_flush` | `pdc_p6_flush_fail_all`, `pdc_budget_flush_latency` |
+| shadowed energy settings, capacity by an iterative divider, usage, protection | `fer_pdc_energy` | `pdc_budget_change`, `pdc_p15_budget_short`, `pdc_energy_ledger` |
+| power-fail sequence (stop, drain, record, done), filters, deadline and hold-up-low aborts, retry reserve, shutdown record with its CRC-32 | `fer_pdc_pfail` | `pdc_pf_deadline`, `pdc_pf_holdup_low`, `pdc_p4_retry_reserve`, `pdc_p14_pf_at_reset`, `pdc_budget_record_latency` |
+| wait for `mc_idle_i` after a reset alone, with commands of the media kept | `fer_pdc_drain` | `pdc_p5_reset_inflight` |
+| APB4 registers, shadow commit, counters, first-error log, interrupt | `fer_pdc_csr`, `include/fer_pdc_regs.h` | `pdc_registers` |
+
+The default build has `DEPTH` 128, `ADDR_W` 34, `TAG_W` 10, `READS` 32 and
+`FLUSHES` 16. The tests run the default build and `DEPTH` 64 and 256, and
+lint and elaboration also take `DEPTH` 192 and the smallest and largest
+widths of every parameter.
+
 ## Repository
 
 | path | contents |
 |---|---|
-| `rtl/` | the RTL, `fer_link.f` (every build) and `macros.f` (simulation models of the register-file macros) |
-| `include/fer_regs.h` | register header for software |
+| `rtl/` | the RTL, `fer_link.f` and `fer_pdc.f` (every build of each block) and `macros.f` (simulation models of the register-file macros) |
+| `include/fer_regs.h`, `include/fer_pdc_regs.h` | register headers for software |
 | `dv/unit/` | unit testbenches |
-| `dv/top/` | top-level testbench: host link model, lane channel, media and APB models, reference model |
-| `dv/mutants/` | mutant table (deliberate test bugs) and its draw script |
+| `dv/top/` | the link's top-level testbench: host link model, lane channel, media and APB models, reference model |
+| `dv/top/pdc/` | the controller's top-level testbench: request, media, hold-up supply and APB models, reference model, invariant monitor |
+| `dv/mutants/` | mutant tables of each block (deliberate test bugs) and their draw script |
 | `formal/` | proof jobs and properties |
-| `model/` | Murphi models of the link protocol |
+| `model/` | Murphi models of the link protocol and of the controller's ordering rules |
 | `syn/` | constraints and layout settings |
 | `doc/` | specification and reference manual (reStructuredText) |
 | `tools/` | everything that names the synthesis, layout, simulation and equivalence tools, with their versions |
@@ -66,17 +108,18 @@ make lint test elab mutants coverage formal
 
 | target | what it does |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on every shipped build, waivers with reasons in `rtl/lint.vlt` |
+| `lint` | Verilator `-Wall` and slang on every shipped build of both blocks, waivers with reasons in `rtl/lint.vlt` |
 | `test` | every unit and top-level test in the simulator on fixed seeds, with assertions on; prints `N passed, N failed`. Each top-level run prints what its checkers compared and fails when a check it depends on never ran, and a run listed in `dv/known_failing.txt` is excused only when a check failed |
-| `elab` | synthesis elaboration of every shipped build, refusing latches, loops and undriven or multiply driven nets |
-| `mutants` | the 30 rows of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
+| `elab` | synthesis elaboration of every shipped build of both blocks, refusing latches, loops and undriven or multiply driven nets |
+| `mutants` | the 30 rows of `dv/mutants/table.tsv` (link) and the 30 of `dv/mutants/pdc_table.tsv` (controller), each applied to a copy of `rtl/` and run against its test |
 | `coverage` | the tests under Verilator with line and branch coverage |
 | `formal` | the proofs in `formal/` |
-| `model` | the Murphi models on two verifier threads (needs the Debian package `rumur`), outside CI; `model-liveness-full` checks the containment model's liveness at full size and `model-variants` each rule choice set back, also outside CI |
-| `synth` | synthesis of the default build at the slow corner; `SYNTH_BUILD=4x128` takes the 4-lane build |
+| `model` | the Murphi models of both blocks on two verifier threads (needs the Debian package `rumur`), outside CI; `model-liveness-full` checks the containment model's liveness at full size and `model-variants` each rule choice set back, also outside CI |
+| `synth` | synthesis of the link's default build at the slow corner; `SYNTH_BUILD=4x128` takes the 4-lane build, and `SYNTH_BLOCK=pdc` the controller's default build |
 | `gls` | after `make synth`, `top_traffic` and `top_reset_known` on the synthesized netlist from unknown values, outside CI |
-| `regress` | the random mixed-event test on 200 seeds from seed 1 (`REGRESS_SEEDS`, `REGRESS_FIRST`, `REGRESS_BUILD`), listing failing seeds and coverage holes, outside CI |
-| `pnr` | place and route, then equivalence of the routed netlist, outside CI |
+| `regress` | the link's random mixed-event test on 200 seeds from seed 1 (`REGRESS_SEEDS`, `REGRESS_FIRST`, `REGRESS_BUILD`), listing failing seeds and coverage holes, outside CI |
+| `pdc-regress` | the controller's random test on 50 seeds from seed 1 (`PDC_REGRESS_SEEDS`, `PDC_REGRESS_FIRST`, `PDC_REGRESS_DEPTH`), outside CI |
+| `pnr` | place and route of the link, then equivalence of the routed netlist, outside CI |
 
 `.ci/run` installs what a fresh machine lacks (make, the C++ compiler, pip
 and the PyPI package `galois`, used by the codec test to build its vectors),
@@ -88,6 +131,8 @@ Verilator builds compile their C++ within make's job slots. The tools and the
 commands behind each target are described in `tools/README.rst`.
 
 ## Measured results
+
+### Link
 
 The figures below were measured on the default build unless the row says
 otherwise, on the design as it stands in this repository. Latencies are the
@@ -178,6 +223,8 @@ every adoption boundary, could hold bring-up if a channel fault were timed
 to the markers.
 
 ## Known issues
+
+### Link
 
 Each line is a weakness that is known and not yet fixed.
 
