@@ -8,7 +8,7 @@ A message that a state does not expect is an error in both models. The media mod
 Message model
 -------------
 
-The message model holds the request port (writes, reads and flushes, accepted in order), the commit port (commits and discards), the write buffer with its pointers (head, issue, commit and tail), the youngest, youngest-released and newer-link flags, the drain with its acknowledge, retry, supersede and loss rules, the read path with hits, hit holds and read misses with their marks, the flush queue with its completion and failure rules, and the power-fail sequence with its stop, drain and record steps. The media model applies each write to its line when it is issued, so that writes to one address take effect in command order, picks an OK or error acknowledge for it, and returns a read the line as it stands when the read is issued. A line whose last write failed reads back as an error. Acknowledges and read data return in any order.
+The message model holds the request port (writes, reads and flushes, accepted in order), the commit port (commits and discards), the write buffer with its pointers (head, issue, commit and tail), the youngest, youngest-released and newer-link flags, the drain with its acknowledge, retry, supersede and loss rules, the read path with hits, hit holds and read misses with their marks, the flush queue with its completion and failure rules, and the power-fail sequence with its stop, drain and record steps. The media model applies each write to its line when it is issued, so that writes to one address take effect in command order, picks an OK or error acknowledge for it, and answers a read with the line as it stands when the read is issued. A line whose last write failed reads back as an error. Acknowledges and read data return in any order.
 
 The request source sends a write, read or flush whenever the controller can accept it and presents a commit whenever a write is not yet released, without waiting for any request to be accepted. Energy is counted in lines. At the start of the power-fail sequence the hold-up supply holds ``capacity + PF_RETRIES`` lines, and every write command after that point takes one line. Once they are spent the supply raises hold-up low, the controller stops the drain and the record is written with a dirty status.
 
@@ -175,7 +175,7 @@ Each rule choice is a boolean constant in its model. ``make model-variants`` set
 Counterexamples
 ---------------
 
-Each case below is the trace of the variant, written as a directed test. Writes are W1, W2 and W3 in acceptance order, X and Y are two line addresses, and F1 and F2 are flushes. In the message model's cases the order of events is what matters. In the pipeline model's cases each event is given its cycle, counted from the first accept, and the test needs the same spacing. Where a case needs the buffer or the media to hold back, the test stalls the media command port or withholds an acknowledge.
+Each case below is a trace that the variant gave, written as a directed test. With two verifier threads a run can report another trace with the same cause. Writes are W1, W2 and W3 in acceptance order, X and Y are two line addresses, and F1 and F2 are flushes. In the message model's cases the order of events is what matters. In the pipeline model's cases each event is given its cycle, counted from the first accept, and the test needs the same spacing. Where a case needs the buffer or the media to hold back, the test stalls the media command port or withholds an acknowledge.
 
 .. list-table::
    :header-rows: 1
@@ -187,7 +187,7 @@ Each case below is the trace of the variant, written as a directed test. Writes 
      - W1 to X is accepted and no commit follows. The drain sends W1 to the media. A later discard could no longer drop it.
      - The drain issues only entries before the commit pointer.
    * - ``pdc_cex_supersede_when_younger_issued``
-     - Write-through. W1 and W2 to X are committed and both issued. W1 is acknowledged with an error after W2 was issued, and W1 is retried, so the old data reaches the media after W2.
+     - W1 and W2 to X are committed and both issued. W1 is acknowledged with an error after W2 was issued, and W1 is retried, so the old data reaches the media after W2.
      - A failed write with an issued younger write to its address is superseded and never retried.
    * - ``pdc_cex_supersede_only_if_issued``
      - W1 to X is committed, W2 to X is accepted and not committed. W1 is issued and fails, and it is superseded by W2, which has not been issued. The power fails and a discard in the stop step drops W2. W1 waits for a successor that no longer exists, the drain never ends and no record is written. Without a power failure a discard leaves head stuck at W1 in the same way, which a separate run with ``POWER_FAIL`` false confirmed.
@@ -241,4 +241,5 @@ The models needed the following rules, which the architecture of the controller 
 * A flush takes its status in the cycle its condition holds, and a flush that has its status is not failed by a later loss or discard while its response waits. A flush barrier and a mark are compared with the pointers back from tail, because head can pass a barrier while the flush's response waits.
 * A younger write counts as issued for the supersede rule once it has been sent at least once, including while it waits for its own retry.
 * A hit hold is taken at the edge that registers the lookup's match, so that an entry freed by retirement or by a discard in the lookup cycle is never allocated before the hit has its data.
+* The hit hold counts the hits on its entry. A single flag cleared by the first hit's data lets the entry be allocated while a second hit on it still waits. A separate run of the pipeline model with a flag gave that case: two reads of X hit W1, a discard drops W1, the first hit reads its data, W2 to Y takes the entry and the second hit reads W2's data.
 * The drain's mark check looks at the miss queue only. This is enough because a write accepted after a read is released by a commit no earlier than the cycle in which the read enters the miss queue, and the drain issues it no earlier than the next cycle. A longer intake, or a commit that releases a write in its accept cycle, would need the check to cover the reads in the intake too.

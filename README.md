@@ -51,7 +51,7 @@ slots.
 | `dv/top/` | top-level testbench: host link model, lane channel, media and APB models, reference model |
 | `dv/mutants/` | mutant table (deliberate test bugs) and its draw script |
 | `formal/` | proof jobs and properties |
-| `model/` | Murphi models of the link protocol |
+| `model/` | Murphi models of the link protocol and of the persistence-domain controller |
 | `syn/` | constraints and layout settings |
 | `doc/` | specification and reference manual (reStructuredText) |
 | `tools/` | everything that names the synthesis, layout, simulation and equivalence tools, with their versions |
