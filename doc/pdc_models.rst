@@ -118,7 +118,7 @@ The pipeline model leaves out flushes, media errors, retries, superseding and th
 Rule choices
 ------------
 
-Each rule choice is a boolean constant in its model. ``make model-variants`` sets each to false in a copy and requires a counterexample, so every rule is shown to matter. The table gives the first error of each variant, and the directed top-level test that is to repeat the case against the controller. Every variant gave a counterexample.
+Each rule choice is a boolean constant in its model. ``make model-variants`` sets each to false in a copy and requires a counterexample, so every rule is shown to matter. The table gives the first error of each variant, and the directed top-level test that is to repeat the case against the controller. In the run of ``make model-variants`` on the same machine every variant gave a counterexample, the controller's fifteen and the link's ten, and the whole run took 5 minutes 54 seconds at a load average of about 9 to 22.
 
 .. list-table::
    :header-rows: 1

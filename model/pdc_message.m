@@ -146,8 +146,8 @@ begin
   return entries[e].drain = D_DURABLE | entries[e].drain = D_LOST;
 end;
 
--- Pointers are compared back from tail, because a flush barrier may lie behind head
--- while its response waits.
+-- pointers are compared back from tail, because a flush barrier may lie behind head
+-- while its response waits
 function beyond(p: pointer_t; e: entry_t): boolean;
 begin
   return distance(p, tail) < distance(head, tail) - offset(e);
@@ -197,8 +197,8 @@ begin
   return n;
 end;
 
--- Part of the hold-up energy is spent once the sequence has started, so usage within
--- the capacity no longer shows that the rest is covered.
+-- part of the hold-up energy is spent once the sequence has started, so usage within
+-- the capacity no longer shows that the rest is covered
 function protected(): boolean;
 begin
   return protect & (usage() <= CAPACITY | !PROTECT_WITHIN_CAPACITY)
@@ -353,8 +353,8 @@ begin
   end;
 end;
 
--- A retry decided before the power failure counts against the reserve too, so every
--- waiting retry is given up once the reserve is spent.
+-- a retry decided before the power failure counts against the reserve too, so every
+-- waiting retry is given up once the reserve is spent
 procedure give_up_retries();
 begin
   if pf_started() & pf_retries >= PF_RETRIES & PF_RETRY_CAP then
@@ -411,8 +411,8 @@ begin
   if step = RECORDING | step = DONE | (pf_started() & energy = 0) then
     return false;
   end;
-  -- Past the capacity a line waits for every earlier outcome, so that it never spends
-  -- the energy of a retry that a promised line may still need.
+  -- past the capacity a line waits for every earlier outcome, so that it never spends
+  -- the energy of a retry that a promised line may still need
   if pf_started() & pf_issued = CAPACITY & PF_OVER_CAPACITY_WAITS then
     for e: entry_t do
       if valid(e) & offset(e) < distance(head, issue) & !finished(e) then
@@ -484,8 +484,8 @@ begin
   end;
 end;
 
--- A flush takes its status in the cycle its condition holds, and only its response
--- waits for the port, so completion is evaluated after every step.
+-- a flush takes its status in the cycle its condition holds, and only its response
+-- waits for the port, so completion is evaluated after every step
 procedure settle_flushes();
 begin
   for f: flush_t do
