@@ -73,6 +73,7 @@ module fer_pdc_drain
 
     // priority and limits
     input  logic              over_capacity_i,
+    input  logic [CountW-1:0] capacity_i,
     input  logic              pf_drain_i,
     input  logic              pf_halt_i,
     input  logic [       7:0] pf_retries_i,
@@ -284,9 +285,30 @@ module fer_pdc_drain
   logic                  retry_grant;
 
   assign blocked = ack_failed || |error_wait_q || decide_valid_q || retry_valid_q;
+  // In a power failure only the first capacity lines go out at once. Each
+  // line after them waits until every line issued before it is durable or
+  // lost, so that the retry reserve is never spent on lines beyond the
+  // promise.
+  logic [CountW-1:0] pf_issued_q;
+  logic              issued_open;
+  logic              pf_wait;
+
+  assign issued_open = |(issued_q & ~finished_now);
+  assign pf_wait = pf_drain_i && pf_issued_q >= capacity_i && issued_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_issued_q <= '0;
+    end else if (!pf_drain_i) begin
+      pf_issued_q <= '0;
+    end else if (issue_grant && pf_issued_q != '1) begin
+      pf_issued_q <= pf_issued_q + 1'b1;
+    end
+  end
+
   assign issue_open = issue_q != commit_ptr_i
       && !(miss_mark_valid_i && issue_q == miss_mark_i)
-      && !blocked;
+      && !pf_wait && !blocked;
   assign room = skid_count_q == '0 || (skid_count_q == SkidCountW'(1) && !read_pending_q);
 
   assign drain_read_valid_o = idle_seen_q && !pf_halt_i && room && (retry_valid_q || issue_open);

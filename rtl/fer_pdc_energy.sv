@@ -11,6 +11,7 @@ module fer_pdc_energy
     input energy_config_t    shadow_i,
     input logic              shadow_commit_i,
     input logic              protect_i,
+    input logic              pf_active_i,
 
     // released entries not yet retired, and the outcomes of entries
     input logic [CountW-1:0] released_i,
@@ -174,7 +175,8 @@ module fer_pdc_energy
 
   assign capacity_o = capacity_q;
   assign computing_o = state_q != IDLE || shadow_commit_i;
-  assign protected_o = protect_i && !computing_o && feasible_q && usage <= capacity_q;
+  // From the start of a power failure flushes wait for the media.
+  assign protected_o = protect_i && !pf_active_i && !computing_o && feasible_q && usage <= capacity_q;
   assign over_capacity_o = usage > capacity_q;
   assign pf_retries_o = active_q.pf_retries;
 

@@ -124,6 +124,7 @@ module tb_pdc_drain;
       .record_ack_o       (record_ack),
       .record_ack_error_o (record_ack_error),
       .over_capacity_i    (over_capacity),
+      .capacity_i         (CountW'(DEPTH)),
       .pf_drain_i         (pf_drain),
       .pf_halt_i          (pf_halt),
       .pf_retries_i       (pf_retries),
