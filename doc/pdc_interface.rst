@@ -606,8 +606,9 @@ controller is not protected until the first computation has ended.
 
 The usage is the number of released writes that are neither durable nor
 lost (``USAGE``). The controller is protected (``STATUS.PROTECTED``) while
-``CTRL.PROTECT`` is set, no computation runs, the last computation met the
-inequality, and the usage is at most the capacity. The energy rule follows:
+``CTRL.PROTECT`` is set, no power-fail sequence has started, no computation
+runs, the last computation met the inequality, and the usage is at most the
+capacity. The energy rule follows:
 in every cycle in which the controller is protected,
 
     ``COST_FIXED + (usage + PF_RETRIES) x COST_LINE <= BUDGET``.
@@ -707,10 +708,14 @@ The sequence runs as follows.
    With ``CTRL.AUTO_COMMIT`` set every accepted write is released before
    this point, so none is dropped. Every flush still waiting on a dropped
    write fails.
-4. The drain issues every released write in acceptance order. Retries count
-   against the reserve from the first cycle of the stop step. Once
-   ``PF_RETRIES`` retries have been issued in the sequence, a write that
-   fails and is not superseded is lost at once. ``RETRY_LIMIT`` still applies
+4. The drain issues every released write in acceptance order. The first
+   ``CAPACITY`` writes issued in the sequence go out without waiting. Each
+   later one waits until every write issued before it is durable or lost,
+   so that the retry reserve is spent on the promised writes first. Retries
+   count against the reserve when they are issued, from the first cycle of
+   the stop step, a retry decided earlier included. Once ``PF_RETRIES``
+   retries have been issued in the sequence, a write that fails and is not
+   superseded is lost at once. ``RETRY_LIMIT`` still applies
    to each write. Read misses that wait are issued as usual, and reads
    already issued complete.
 5. Responses owed are still offered, and flushes still complete by their
@@ -980,7 +985,8 @@ transfer or event to the first cycle in which the output is high.
    * - filtered power fail to ``req_ready_o`` low
      - at most 2 cycles
      - ``pdc_budget_pf_stop``
-   * - drain issue rate during a power failure, media always ready
+   * - drain issue rate during a power failure, media always ready, over the
+       first ``CAPACITY`` lines
      - one line per cycle
      - ``pdc_budget_pf_drain_rate``
    * - last drain acknowledge to the record command
