@@ -49,7 +49,8 @@ Parameters
    * - ``READS``
      - 8 to 64
      - 32
-     - response slots, which bound the reads in flight
+     - media reads in flight; the read unit has ``READS + 20`` response
+       slots
    * - ``FLUSHES``
      - 4 to 32
      - 16
@@ -57,8 +58,8 @@ Parameters
 
 ``DEPTH`` need not be a power of two. Buffer pointers wrap at ``DEPTH`` and
 carry a separate wrap bit. The media id is ``ID_W = 2 + IndexW`` bits wide,
-where ``IndexW`` is the larger of ``clog2(DEPTH)`` and ``clog2(READS)`` (9
-bits in the default build). The default build and the builds with ``DEPTH``
+where ``IndexW`` is the larger of ``clog2(DEPTH)`` and ``clog2(READS + 20)``
+(9 bits in the default build). The default build and the builds with ``DEPTH``
 64 and 256 are tested.
 
 Clock and reset
@@ -317,7 +318,7 @@ most significant bits. Unused high index bits are zero.
      - a drain write and each of its retries
    * - ``ID_READ``
      - 1
-     - response slot, 0 to ``READS`` - 1
+     - response slot, 0 to ``READS + 19``
      - a read miss
    * - ``ID_RECORD``
      - 2
@@ -605,8 +606,9 @@ controller is not protected until the first computation has ended.
 
 The usage is the number of released writes that are neither durable nor
 lost (``USAGE``). The controller is protected (``STATUS.PROTECTED``) while
-``CTRL.PROTECT`` is set, no computation runs, the last computation met the
-inequality, and the usage is at most the capacity. The energy rule follows:
+``CTRL.PROTECT`` is set, no power-fail sequence has started, no computation
+runs, the last computation met the inequality, and the usage is at most the
+capacity. The energy rule follows:
 in every cycle in which the controller is protected,
 
     ``COST_FIXED + (usage + PF_RETRIES) x COST_LINE <= BUDGET``.
@@ -706,10 +708,14 @@ The sequence runs as follows.
    With ``CTRL.AUTO_COMMIT`` set every accepted write is released before
    this point, so none is dropped. Every flush still waiting on a dropped
    write fails.
-4. The drain issues every released write in acceptance order. Retries count
-   against the reserve from the first cycle of the stop step. Once
-   ``PF_RETRIES`` retries have been issued in the sequence, a write that
-   fails and is not superseded is lost at once. ``RETRY_LIMIT`` still applies
+4. The drain issues every released write in acceptance order. The first
+   ``CAPACITY`` writes issued in the sequence go out without waiting. Each
+   later one waits until every write issued before it is durable or lost,
+   so that the retry reserve is spent on the promised writes first. Retries
+   count against the reserve when they are issued, from the first cycle of
+   the stop step, a retry decided earlier included. Once ``PF_RETRIES``
+   retries have been issued in the sequence, a write that fails and is not
+   superseded is lost at once. ``RETRY_LIMIT`` still applies
    to each write. Read misses that wait are issued as usual, and reads
    already issued complete.
 5. Responses owed are still offered, and flushes still complete by their
@@ -979,7 +985,8 @@ transfer or event to the first cycle in which the output is high.
    * - filtered power fail to ``req_ready_o`` low
      - at most 2 cycles
      - ``pdc_budget_pf_stop``
-   * - drain issue rate during a power failure, media always ready
+   * - drain issue rate during a power failure, media always ready, over the
+       first ``CAPACITY`` lines
      - one line per cycle
      - ``pdc_budget_pf_drain_rate``
    * - last drain acknowledge to the record command
@@ -992,14 +999,13 @@ transfer or event to the first cycle in which the output is high.
        every promised write is durable and the record is acknowledged
      - ``pdc_energy_ledger``
 
-The read rate target cannot be met at the longest read latency it names. A
-read keeps its response slot from its accept until its response is taken,
+A read keeps its response slot from its accept until its response is taken,
 which is the media latency plus the controller's own path (up to 4 cycles to
-the command and about 4 from the read data to the response). With a latency
-of ``READS`` cycles a slot is held for more than ``READS`` cycles, so the
-``READS`` slots carry fewer than one read per cycle. The target stays as
-written, and its test reports the rate against it. One read per cycle is
-expected with a media latency of at most ``READS`` minus that own path.
+the command and about 12 from the read data to the response being taken at
+most). The read unit therefore has ``READS + 20`` response slots, while at
+most ``READS`` reads are at the media at once. A read whose data arrives in a
+cycle frees its place at the media in that cycle, so ``READS`` reads in flight
+carry one read per cycle at a media latency of ``READS`` cycles.
 
 During a power failure the drain shares the buffer's read port with the
 read hits accepted before the request port closed, alternating with them,

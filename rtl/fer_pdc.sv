@@ -9,7 +9,7 @@ module fer_pdc
     parameter  int unsigned READS    = 32,
     parameter  int unsigned FLUSHES  = 16,
     localparam int unsigned IndexW   = $clog2(DEPTH),
-    localparam int unsigned SlotW    = $clog2(READS),
+    localparam int unsigned SlotW    = $clog2(READS + ResponseSlack),
     localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW,
     localparam int unsigned IdW      = IdIndexW + 2
 ) (
@@ -365,6 +365,7 @@ module fer_pdc
       .record_ack_o       (record_ack),
       .record_ack_error_o (record_ack_error),
       .over_capacity_i    (over_capacity),
+      .capacity_i         (capacity),
       .pf_drain_i         (pf_drain),
       .pf_halt_i          (pf_halt),
       .pf_retries_i       (pf_retries),
@@ -465,6 +466,7 @@ module fer_pdc
       .shadow_i       (energy_shadow),
       .shadow_commit_i(shadow_commit),
       .protect_i      (config_q.protect),
+      .pf_active_i    (pf_active_o),
       .released_i     (released_count),
       .finished_i     (finished),
       .lost_i         (lost),

@@ -59,6 +59,7 @@ module fer_pdc_invariant_monitor
     bit                released;
     bit                discarded;
     bit                durable;
+    longint            failed_at;
   } write_t;
 
   typedef struct {
@@ -71,6 +72,7 @@ module fer_pdc_invariant_monitor
   typedef struct {
     int     barrier;
     bit     protected_seen;
+    longint accept_cycle;
   } flush_t;
 
   int errors;
@@ -79,6 +81,7 @@ module fer_pdc_invariant_monitor
   write_t writes[$];
   int epoch_start;
   int released_to;
+  int unreleased_from;
   int writes_by_line[logic [191:0]][$];
   int last_issued[logic [ADDR_W-1:0]];
   int write_of_id[logic [ID_W-1:0]];
@@ -114,6 +117,7 @@ module fer_pdc_invariant_monitor
     cycle = 0;
     epoch_start = 0;
     released_to = 0;
+    unreleased_from = 0;
     idle_seen = 1'b0;
     pf_cycles = 0;
     pf_commits = 0;
@@ -150,7 +154,7 @@ module fer_pdc_invariant_monitor
     if (pf_cycles > 0) fail("request accepted with pf_active_o high");
     case (req_op)
       OpWrite: begin
-        writes.push_back('{req_addr, auto_release, 1'b0, 1'b0});
+        writes.push_back('{req_addr, auto_release, 1'b0, 1'b0, -1});
         writes_by_line[line_key(req_addr, req_data, req_meta, req_poison)].push_back(
             writes.size() - 1);
       end
@@ -162,7 +166,7 @@ module fer_pdc_invariant_monitor
         reads[tag] = '{req_addr, !earlier, 1'b0, writes.size()};
         reads_of[req_addr].push_back(tag);
       end
-      default: flushes[tag] = '{writes.size(), 1'b0};
+      default: flushes[tag] = '{writes.size(), 1'b0, cycle};
     endcase
   endfunction
 
@@ -230,7 +234,10 @@ module fer_pdc_invariant_monitor
         for (int i = epoch_start; i < flushes[tag].barrier; i++) begin
           if (!writes[i].discarded && !writes[i].released)
             fail($sformatf("flush %0h completed OK with the write %0d before it unreleased", tag, i));
-          if (!writes[i].discarded && !durable_line(i)) all_durable = 1'b0;
+          // a write that failed before the flush was accepted may have been lost already
+          if (!writes[i].discarded && !durable_line(i)
+              && !(writes[i].failed_at >= 0 && writes[i].failed_at < flushes[tag].accept_cycle))
+            all_durable = 1'b0;
         end
         if (!all_durable && !flushes[tag].protected_seen)
           fail($sformatf("flush %0h completed OK unprotected before every write before it was durable",
@@ -254,6 +261,7 @@ module fer_pdc_invariant_monitor
       if (mc_valid === 1'b1) fail("mc_valid_o high in reset");
       epoch_start = writes.size();
       released_to = epoch_start;
+      unreleased_from = epoch_start;
       last_issued.delete();
       write_of_id.delete();
       reads.delete();
@@ -308,12 +316,17 @@ module fer_pdc_invariant_monitor
       end
       if (ma_valid && write_of_id.exists(ma_id)) begin
         if (!ma_error) writes[write_of_id[ma_id]].durable = 1'b1;
+        else writes[write_of_id[ma_id]].failed_at = cycle;
         write_of_id.delete(ma_id);
       end
       if (rsp_valid && rsp_ready) take_response();
 
+      while (unreleased_from < writes.size()
+             && (writes[unreleased_from].released || writes[unreleased_from].discarded))
+        unreleased_from++;
       foreach (flushes[tag])
-      if (block_protected && released_to >= flushes[tag].barrier) flushes[tag].protected_seen = 1'b1;
+      if (block_protected && unreleased_from >= flushes[tag].barrier)
+        flushes[tag].protected_seen = 1'b1;
       if (pf_done && record_status == RecordClean) begin
         clean_done();
         record_status = -1;

@@ -8,7 +8,7 @@ module tb_fer_pdc #(
   import fer_pdc_tb_pkg::*;
 
   localparam int IndexW = $clog2(DEPTH);
-  localparam int SlotW = $clog2(READS);
+  localparam int SlotW = $clog2(READS + fer_pdc_pkg::ResponseSlack);
   localparam int ID_W = 2 + (IndexW > SlotW ? IndexW : SlotW);
   localparam longint DefaultWatchdog = 200_000;
 
@@ -156,8 +156,9 @@ module tb_fer_pdc #(
   );
 
   fer_pdc_media_bfm #(
-      .ADDR_W(ADDR_W),
-      .ID_W  (ID_W)
+      .ADDR_W   (ADDR_W),
+      .ID_W     (ID_W),
+      .MAX_READS(READS)
   ) u_media (
       .clk      (clk),
       .mc_valid (mc_valid),

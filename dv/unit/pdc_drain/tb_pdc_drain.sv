@@ -7,7 +7,7 @@ module tb_pdc_drain;
 
   localparam int unsigned IndexW = $clog2(DEPTH);
   localparam int unsigned PtrW = IndexW + 1;
-  localparam int unsigned SlotW = $clog2(READS);
+  localparam int unsigned SlotW = $clog2(READS + fer_pdc_pkg::ResponseSlack);
   localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW;
   localparam int unsigned IdW = IdIndexW + 2;
   localparam int unsigned WatchdogCycles = 200000;
@@ -124,6 +124,7 @@ module tb_pdc_drain;
       .record_ack_o       (record_ack),
       .record_ack_error_o (record_ack_error),
       .over_capacity_i    (over_capacity),
+      .capacity_i         (CountW'(DEPTH)),
       .pf_drain_i         (pf_drain),
       .pf_halt_i          (pf_halt),
       .pf_retries_i       (pf_retries),
