@@ -8,7 +8,7 @@ module fer_pdc_buffer_fv
     parameter  int unsigned FLUSHES = 2,
     localparam int unsigned IndexW  = $clog2(DEPTH),
     localparam int unsigned PtrW    = IndexW + 1,
-    localparam int unsigned SlotW   = $clog2(READS)
+    localparam int unsigned SlotW   = $clog2(READS + ResponseSlack)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,7 +27,7 @@ module fer_pdc_buffer_fv
     input logic [IndexW-1:0] drain_read_entry_i,
     input logic              drain_priority_i,
     input logic [ DEPTH-1:0] finished_i,
-    input logic [ DEPTH-1:0] lost_i
+    input logic [ DEPTH-1:0] lose_i
 );
 
   localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
@@ -79,6 +79,7 @@ module fer_pdc_buffer_fv
   logic                               event_write;
   logic                               event_read;
   logic                               event_flush;
+  logic  [     DEPTH-1:0]             lost_q;
 
   // reads in flight and the hit queue of the read unit
   logic  [ReadCountW-1:0]             reads_q;
@@ -182,7 +183,7 @@ module fer_pdc_buffer_fv
       .newer_valid_o     (newer_valid),
       .newer_entry_o     (newer_entry),
       .finished_i        (finished_i),
-      .lost_i            (lost_i),
+      .lost_i            (lost_q),
       .retire_valid_o    (retire_valid),
       .retire_entry_o    (retire_entry),
       .retire_lost_o     (retire_lost)
@@ -217,6 +218,18 @@ module fer_pdc_buffer_fv
     if (hit_push) hit_queue_q[hits_q-ReadCountW'(hit_pop)] <= result_entry;
   end
 
+  // The drain loses released writes, and a lost write stays lost until it
+  // retires.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else begin
+      lost_q <= lost_q | lose_i;
+      if (retire_valid) lost_q[retire_entry] <= 1'b0;
+    end
+  end
+
   // reset first, then the drain's and the sequencer's rules
   logic init_q = 1'b1;
 
@@ -238,6 +251,10 @@ module fer_pdc_buffer_fv
     assume (!req_valid_i || req_op_i != OP_RSVD);
     assume (!drain_read_valid_i || age(drain_read_entry_i, head) < released);
     assume (!pf_drop_i || (pf_stop_i && pf_commit_close_i && !lookup_write));
+    assume ((lost_q & ~finished_i) == '0);
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      assume (!lose_i[entry] || age(IndexW'(entry), head) < released);
+    end
   end
 
   // the environment's own count of held entries, a proof helper
@@ -247,6 +264,7 @@ module fer_pdc_buffer_fv
     always_comb begin
       holders = '0;
       if (result_valid && result_hit && result_entry == entry) holders += 1'b1;
+      if (u_buffer.hold_release_q && u_buffer.hold_release_entry_q == entry) holders += 1'b1;
       for (int slot = 0; slot < READS; slot++) begin
         if (slot < hits_q && hit_queue_q[slot] == entry) holders += 1'b1;
       end
@@ -270,6 +288,9 @@ module fer_pdc_buffer_fv
               && reads_q <= ReadCountW'(READS));
       queued_entries_in_range : assert (queue_in_range);
       lookup_entry_in_range : assert (!lookup_write || 32'(lookup_entry) < DEPTH);
+      lost_only_released : assert ((lost_q & ~u_buffer.released_q) == '0);
+      hold_release_in_range :
+      assert (!u_buffer.hold_release_q || 32'(u_buffer.hold_release_entry_q) < DEPTH);
     end
   end
 

@@ -6,7 +6,7 @@ module fer_pdc_buffer_props
     parameter  int unsigned READS  = 32,
     localparam int unsigned IndexW = $clog2(DEPTH),
     localparam int unsigned PtrW   = IndexW + 1,
-    localparam int unsigned HoldW  = $clog2(READS + 1)
+    localparam int unsigned HoldW  = $clog2(READS + ResponseSlack + 1)
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -15,6 +15,7 @@ module fer_pdc_buffer_props
     input logic [ DEPTH-1:0]             youngest_q,
     input logic [ DEPTH-1:0]             youngest_released_q,
     input logic [ DEPTH-1:0]             newer_valid_q,
+    input logic [ DEPTH-1:0]             lost_i,
     input logic [ DEPTH-1:0][IndexW-1:0] newer_entry_q,
     input logic [ DEPTH-1:0][ HoldW-1:0] hold_q,
     input logic [ DEPTH-1:0][ADDR_W-1:0] addr_q,
@@ -52,6 +53,14 @@ module fer_pdc_buffer_props
   logic               released_twice;
   logic               link_wrong;
 
+  // a loss takes the flag off at the end of the cycle it is shown
+  logic   [DEPTH-1:0] lost_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lost_seen_q <= '0;
+    else lost_seen_q <= lost_i & valid_q;
+  end
+
   assign allocated = span(tail_q, head_q);
   assign released  = span(commit_q, head_q);
 
@@ -82,8 +91,8 @@ module fer_pdc_buffer_props
           end
         end
       end
-      if (settled[entry]) link_wrong |= newer_valid_q[entry] == youngest_q[entry];
-      if (valid_q[entry] && newer_valid_q[entry]) begin
+      if (settled[entry] && !lost_i[entry]) link_wrong |= newer_valid_q[entry] == youngest_q[entry];
+      if (valid_q[entry] && !lost_i[entry] && newer_valid_q[entry]) begin
         link_wrong |= 32'(newer_entry_q[entry]) >= DEPTH || !valid_q[newer_entry_q[entry]]
             || addr_q[newer_entry_q[entry]] != addr_q[entry]
             || age(
@@ -113,8 +122,11 @@ module fer_pdc_buffer_props
     if (rst_ni) begin
       one_youngest_per_address : assert (!youngest_twice);
       one_youngest_released_per_address : assert (!released_twice);
-      youngest_is_newest : assert (youngest_q == newest);
-      youngest_released_is_newest_released : assert (youngest_released_q == newest_released);
+      youngest_is_newest :
+      assert ((youngest_q & ~newest) == '0 && (newest & ~lost_i & ~youngest_q) == '0);
+      lost_write_answers_no_read : assert ((youngest_q & lost_seen_q) == '0);
+      youngest_released_is_newest_released :
+      assert ((youngest_released_q & ~newest_released) == '0 && (newest_released & ~lost_i & ~youngest_released_q) == '0);
       newer_link_names_next_write : assert (!link_wrong);
     end
   end

@@ -6,7 +6,7 @@ module fer_pdc_drain_fv
     localparam int unsigned IndexW   = $clog2(DEPTH),
     localparam int unsigned ADDR_W   = IndexW,
     localparam int unsigned PtrW     = IndexW + 1,
-    localparam int unsigned SlotW    = $clog2(READS),
+    localparam int unsigned SlotW    = $clog2(READS + ResponseSlack),
     localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW,
     localparam int unsigned IdW      = IdIndexW + 2
 ) (
@@ -32,7 +32,8 @@ module fer_pdc_drain_fv
     input logic              pf_halt_i,
     input logic [       7:0] pf_retries_i,
     input logic [       8:0] drain_high_i,
-    input logic [       3:0] retry_limit_i
+    input logic [       3:0] retry_limit_i,
+    input logic [       8:0] capacity_i
 );
 
   localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
@@ -173,6 +174,7 @@ module fer_pdc_drain_fv
       .pf_retries_i       (pf_retries_i),
       .drain_high_i       (drain_high_i),
       .retry_limit_i      (retry_limit_i),
+      .capacity_i         (capacity_i),
       .drain_priority_o   (drain_priority),
       .event_write_error_o(event_write_error),
       .event_retry_o      (event_retry),
@@ -284,7 +286,7 @@ module fer_pdc_drain_fv
   always_comb begin
     if (init_q) assume (!rst_ni);
     assume (!ma_valid_i || ack_write || ack_record);
-    assume (!ack_write || (32'(ma_id_i[IndexW-1:0]) < DEPTH && in_flight_q[ma_id_i[IndexW-1:0]]));
+    assume (!ack_write || (32'(ma_id_i[IdIndexW-1:0]) < DEPTH && in_flight_q[ma_id_i[IndexW-1:0]]));
     assume (!ack_record || record_flight_q);
     assume (!(alloc_i && link_i) || (32'(link_entry_i) < DEPTH && age(
         link_entry_i, head_q

@@ -6,7 +6,7 @@ module fer_pdc_drain_sva
     parameter  int unsigned READS    = 32,
     localparam int unsigned IndexW   = $clog2(DEPTH),
     localparam int unsigned PtrW     = IndexW + 1,
-    localparam int unsigned SlotW    = $clog2(READS),
+    localparam int unsigned SlotW    = $clog2(READS + ResponseSlack),
     localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW,
     localparam int unsigned IdW      = IdIndexW + 2
 ) (

@@ -20,6 +20,7 @@ module fer_pdc_flush_fv
     input logic              loss_start_i,
     input logic [IndexW-1:0] loss_pick_i,
     input logic              loss_report_i,
+    input logic              loss_cancel_i,
     input logic              flush_rsp_ready_i
 );
 
@@ -57,15 +58,23 @@ module fer_pdc_flush_fv
   logic                      loss_active_q;
   logic    [     IndexW-1:0] loss_entry_q;
   logic                      loss_valid;
+  logic                      loss_start;
+  logic                      loss_pending;
+  logic                      loss_end_q;
   logic                      alloc;
   logic                      retire;
 
   assign flush_push = flush_valid_i && flush_free;
+  // A failing acknowledge opens a window that ends in a retry or in a loss,
+  // reported in the first cycle after the window. Windows are a cycle apart,
+  // so the unit can tell them apart.
+  assign loss_start = !loss_active_q && !loss_end_q && loss_start_i;
+  assign loss_pending = loss_start || (loss_active_q && !loss_report_i);
   assign loss_valid = loss_active_q && loss_report_i;
   assign alloc = alloc_i && span(tail_q, head_q) < count_t'(DEPTH) && !drop_i;
   assign retire = retire_i && head_q != commit_q
       && !(loss_active_q && !loss_valid && head_q[IndexW-1:0] == loss_entry_q)
-      && !(!loss_active_q && loss_start_i && head_q[IndexW-1:0] == loss_pick_i);
+      && !(loss_start && head_q[IndexW-1:0] == loss_pick_i);
 
   fer_pdc_flush #(
       .DEPTH  (DEPTH),
@@ -84,7 +93,7 @@ module fer_pdc_flush_fv
       .drop_valid_i          (drop_i),
       .loss_valid_i          (loss_valid),
       .loss_entry_i          (loss_entry_q),
-      .loss_pending_i        (loss_active_q),
+      .loss_pending_i        (loss_pending),
       .flush_rsp_valid_o     (flush_rsp_valid),
       .flush_rsp_ready_i     (flush_rsp_ready_i),
       .flush_rsp_tag_o       (flush_rsp_tag),
@@ -102,14 +111,16 @@ module fer_pdc_flush_fv
       tail_q        <= '0;
       loss_active_q <= 1'b0;
       loss_entry_q  <= '0;
+      loss_end_q    <= 1'b0;
     end else begin
       if (retire) head_q <= ptr_next(head_q);
       if (commit_i && !drop_i) commit_q <= tail_q;
       if (drop_i) tail_q <= commit_q;
       else if (alloc) tail_q <= ptr_next(tail_q);
-      if (loss_valid) begin
+      loss_end_q <= loss_active_q && (loss_report_i || loss_cancel_i);
+      if (loss_active_q && (loss_report_i || loss_cancel_i)) begin
         loss_active_q <= 1'b0;
-      end else if (!loss_active_q && loss_start_i) begin
+      end else if (loss_start) begin
         loss_active_q <= 1'b1;
         loss_entry_q  <= loss_pick_i;
       end
@@ -122,7 +133,7 @@ module fer_pdc_flush_fv
 
   always_comb begin
     if (init_q) assume (!rst_ni);
-    assume (!loss_start_i || (32'(loss_pick_i) < DEPTH && age(
+    assume (!loss_start || (32'(loss_pick_i) < DEPTH && age(
         loss_pick_i, head_q
     ) < span(
         commit_q, head_q

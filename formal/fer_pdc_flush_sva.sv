@@ -100,6 +100,9 @@ module fer_pdc_flush_sva
   logic                  doomed_q;
   logic                  ok_allowed_q;
   logic                  waiting_q;
+  logic                  pending_q;
+  logic                  window_start;
+  logic                  window_after_push_q;
   logic                  due_q;
   logic [    QueueW-1:0] waited_q;
   logic                  start;
@@ -109,19 +112,24 @@ module fer_pdc_flush_sva
   logic                  doom;
   logic                  taken;
 
-  assign start   = pick_i && flush_push_i && !tracking_q;
+
+  // A loss fails the flushes taken in or before the cycle of the acknowledge
+  // that opened its pending window.
+  assign window_start = loss_pending_i && !pending_q;
+  assign start = pick_i && flush_push_i && !tracking_q;
   assign waiting = tracking_q && !done_q[slot_q];
-  assign passed  = passed_q || head_i == tracked_barrier_q;
-  assign taken   = tracking_q && offer_take && offer_slot == slot_q;
+  assign passed = passed_q || head_i == tracked_barrier_q;
+  assign taken = tracking_q && offer_take && offer_slot == slot_q;
 
   // a write before the barrier dropped or lost while the flush waits
   always_comb begin
     doom = 1'b0;
     if (start) begin
-      doom = (drop_valid_i && flush_barrier_i != commit_ptr_i) || loss_valid_i;
+      doom = (drop_valid_i && flush_barrier_i != commit_ptr_i) || (loss_valid_i && window_start);
     end else if (waiting && !passed) begin
       doom = (drop_valid_i && span(commit_ptr_i, head_i) < span(tracked_barrier_q, head_i)) ||
-          (loss_valid_i && age(loss_entry_i, head_i) < span(tracked_barrier_q, head_i));
+          (loss_valid_i && window_after_push_q &&
+           age(loss_entry_i, head_i) < span(tracked_barrier_q, head_i));
     end
   end
 
@@ -151,28 +159,34 @@ module fer_pdc_flush_sva
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tracking_q        <= 1'b0;
-      slot_q            <= '0;
-      tracked_tag_q     <= '0;
-      tracked_barrier_q <= '0;
-      passed_q          <= 1'b0;
-      doomed_q          <= 1'b0;
-      ok_allowed_q      <= 1'b0;
-      waiting_q         <= 1'b0;
-      due_q             <= 1'b0;
-      waited_q          <= '0;
+      tracking_q          <= 1'b0;
+      slot_q              <= '0;
+      tracked_tag_q       <= '0;
+      tracked_barrier_q   <= '0;
+      passed_q            <= 1'b0;
+      doomed_q            <= 1'b0;
+      ok_allowed_q        <= 1'b0;
+      waiting_q           <= 1'b0;
+      pending_q           <= 1'b0;
+      window_after_push_q <= 1'b0;
+      due_q               <= 1'b0;
+      waited_q            <= '0;
     end else begin
       waiting_q <= waiting && !taken;
+      pending_q <= loss_pending_i;
+      if (!loss_pending_i) window_after_push_q <= 1'b0;
+      else if (window_start) window_after_push_q <= 1'b1;
       due_q <= waiting && !doom && ok_rule && !loss_pending_i && !loss_valid_i && !drop_valid_i;
       if (start) begin
-        tracking_q        <= 1'b1;
-        slot_q            <= push_slot;
-        tracked_tag_q     <= flush_tag_i;
-        tracked_barrier_q <= flush_barrier_i;
-        passed_q          <= flush_barrier_i == head_i;
-        doomed_q          <= doom;
-        ok_allowed_q      <= 1'b0;
-        waited_q          <= '0;
+        tracking_q          <= 1'b1;
+        slot_q              <= push_slot;
+        tracked_tag_q       <= flush_tag_i;
+        tracked_barrier_q   <= flush_barrier_i;
+        window_after_push_q <= window_start;
+        passed_q            <= flush_barrier_i == head_i;
+        doomed_q            <= doom;
+        ok_allowed_q        <= 1'b0;
+        waited_q            <= '0;
       end else if (taken) begin
         tracking_q <= 1'b0;
       end else if (tracking_q) begin
