@@ -274,6 +274,7 @@ endtask
 `include "pdc_tests_budget.svh"
 `include "pdc_tests_random.svh"
 `include "pdc_tests_cex.svh"
+`include "pdc_tests_edges.svh"
 
 // test selection and watchdog
 
@@ -312,6 +313,10 @@ initial begin
     "p15_budget_short": test_p15_budget_short();
     "same_line": test_same_line();
     "registers": test_registers();
+    "counter_clear": test_counter_clear();
+    "irq_clear": test_irq_clear();
+    "budget_exact": test_budget_exact();
+    "pf_abort_stop": test_pf_abort_stop();
     "pf_during": test_pf_during();
     "pf_abort": test_pf_abort();
     "pf_fall": test_pf_fall();
