@@ -1,0 +1,279 @@
+Persistence-domain controller proofs and mutants
+================================================
+
+Proofs
+------
+
+The write buffer, the flush queue and the drain carry properties that are
+proved with SymbiYosys by k-induction, so each proof that passes holds for
+runs of any length at its size. The properties sit in checker modules in
+``formal/`` (``fer_pdc_*_props.sv``) that are bound to the units, so no RTL is
+changed. Each job's top (``fer_pdc_*_fv.sv``) drives the unit with free inputs
+under the assumptions below and starts in reset. Every property is also
+written as a concurrent assertion in a second checker
+(``fer_pdc_*_sva.sv``), which the simulator binds in the test
+``pdc_formal_props``. Helper assertions in the job tops, which only
+strengthen the induction (the environment's own pointers, marks, links and
+counts), are proved but not simulated.
+
+The ages of entries and the order of pointers are computed in the checkers
+from the pointers' index and wrap bit, by their own functions, so a property
+does not rest on the distance functions of the unit it checks. Six entries
+take the pointers through a wrap that is not a power of two.
+
+Order and completion of flushes are checked on one flush that the solver
+chooses as it is pushed. The checker keeps its tag and barrier, follows its
+slot to the response, and judges its outcome by its own count of the entries
+before the barrier. Because the choice is free, the proof covers every
+flush. In simulation a flush is chosen at random, and another once the
+followed one has been answered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - unit and size
+     - properties
+   * - ``pdc_buffer``, ``pdc_buffer_d6``
+     - ``fer_pdc_intake`` with ``fer_pdc_buffer``, ``DEPTH`` 8 and 6,
+       ``READS`` 3, 2-bit addresses
+     - At most one valid entry per address carries the youngest flag, and at
+       most one the youngest-released flag. The youngest flag is on exactly
+       the newest entry of its line that has passed lookup, unless that
+       entry is lost, and it is off on every entry that was lost in an
+       earlier cycle. The youngest-released flag is only on the newest
+       released entry of its line, and always there unless that entry is
+       lost. A newer link of a valid entry that is not lost names the next
+       younger valid write to the same line, and a settled entry that is not
+       lost has a link exactly when it is not youngest. The pointers stay in
+       the order head, commit, tail, with at most ``DEPTH`` entries; an entry
+       is valid exactly between head and tail and released exactly between
+       head and commit. No entry is allocated while it is valid or a hit
+       holds it, and the hold count of each entry equals the reads that
+       matched it and have not been released, so a hit is never read from a
+       reused entry.
+   * - ``pdc_flush``
+     - ``fer_pdc_flush``, ``DEPTH`` 4, ``FLUSHES`` 3
+     - The queue's slots in use lie exactly between its pointers, and every
+       push is owed exactly one response. A response is offered only for a
+       completed slot that has not been answered, and a slot is freed only
+       after its response is taken. The followed flush keeps its tag and
+       barrier, and its response carries its tag. It fails at once when a
+       write of its barrier is dropped, or is lost by a loss whose pending
+       window opened in or after the cycle of the flush, and it fails in no
+       other case. It completes with ``STATUS_OK`` only when every write of
+       its barrier has retired or, while protected, has been released, and
+       it completes in the cycle after that rule holds with no loss or drop
+       in progress. Once complete, its response is taken within ``FLUSHES``
+       cycles in which ``flush_rsp_ready_i`` is high.
+   * - ``pdc_drain``, ``pdc_drain_d6``
+     - ``fer_pdc_drain``, ``DEPTH`` 4 and 6, ``READS`` 2
+     - The issue pointer stays between head and commit, and an entry is
+       issued exactly when it lies between head and the issue pointer. No
+       unreleased entry is issued or sent, and none at or beyond the mark of
+       the oldest waiting read miss. Entries go out to the media for the first
+       time in entry order. Each line is at most once in the read, the skid
+       buffer and the command register, and a command's address is that of
+       the entry its id names. No write is sent while it is in flight, and an
+       acknowledge is taken only for a write in flight. Every issued write
+       that is neither durable, lost nor superseded is in exactly one place
+       (pipeline, media, failed, deciding or retrying), unless a halt
+       dropped it, and a finished one is in none. Durable and lost exclude
+       each other, and only issued entries have an outcome. The successor of
+       a superseded entry is an issued, younger entry that is not itself
+       superseded, and a decision reads the newer link that is current.
+       Nothing is issued or sent before ``mc_idle_i`` is seen.
+
+Each proof assumes only what the neighbouring units guarantee:
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - assumptions
+   * - ``pdc_buffer``
+     - The request port carries no reserved operation. The read unit keeps
+       at most ``READS`` reads in flight and requests the data of its hits in
+       order. The drain reads only released entries, finishes at least every
+       lost entry, and loses only released entries, which stay lost until
+       they retire. A power-fail drop comes only with the request and commit
+       ports closed and no write in lookup.
+   * - ``pdc_flush``
+     - The buffer's pointers move as in ``pdc_buffer``: one allocation and
+       one retirement a cycle at most, a commit up to the tail, a drop back
+       to the commit pointer. A loss names a released entry, which cannot
+       retire before its loss is reported. Loss windows open with the failing
+       acknowledge, end in a retry or in a loss reported in the next cycle,
+       and are at least a cycle apart.
+   * - ``pdc_drain``
+     - The buffer's pointers move as above. A newer link is set once, at the
+       allocation of a younger entry and only on an entry without one, and is
+       cleared when either end leaves the buffer. Acknowledges name a write
+       in flight or the record. A read miss waits from the third cycle after
+       its accept, with the tail of its accept cycle as its mark and no write
+       accepted beside it, at most two misses wait, and a drop pulls marks
+       back to the new tail. The halt, once raised, stays.
+
+``make formal`` runs these jobs with the link's. A job listed in the known
+failures is excused only by a counterexample. The induction depth is 4, and
+10 for ``pdc_flush``, whose base case must reach the nine-cycle case below.
+The times were measured by ``make formal`` on two cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - result
+     - time
+   * - ``pdc_buffer``
+     - proved
+     - 29 s
+   * - ``pdc_buffer_d6``
+     - proved
+     - 13 s
+   * - ``pdc_drain``
+     - proved
+     - 13 s
+   * - ``pdc_drain_d6``
+     - proved
+     - 22 s
+   * - ``pdc_flush``
+     - counterexample in 9 cycles (known failing)
+     - 6 s
+
+The shipped depths of 64 to 256 entries are not proved. The pointer, flag and
+link logic is the same at every size, and the sizes above include one that is
+not a power of two. The read unit, the energy unit, the power-fail sequencer
+and the registers carry no proof. The drain's proof leaves out the media's
+read data and the shutdown record's contents, and the buffer's proof leaves
+out the line data, which the unit and top-level tests check against their
+models.
+
+The test ``pdc_formal_props`` runs the concurrent copies in the whole
+controller (``DEPTH`` 64, ``READS`` 8, ``FLUSHES`` 4) for about 26,000 cycles
+on three seeds: random requests on 12 lines, commits and discards, a media
+model that answers each command once after 2 to 24 cycles with a write error
+one time in 12 and a read error one time in 16, random back-pressure on the
+media and response ports, a capacity of eight lines, a reset in mid-traffic
+and a power failure to the end of the record. It passes only when no
+assertion failed and at least 50 followed flushes, 500 first sends and 200
+writes over an older write of their line were seen.
+
+Cases found by the proofs
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - trace
+     - case
+   * - ``flags_only_in_use`` (``pdc_flush``)
+     - 6 cycles
+     - A flush slot kept its done and sent flags after it left the queue. The
+       RTL now clears them.
+   * - ``failed_at_once_when_write_dropped_or_lost`` (``pdc_flush``)
+     - 9 cycles
+     - The first failing acknowledge of a write opens a loss window that ends
+       in a retry. A flush taken in the cycle after that window, or during
+       it, is marked exempt, and the mark is cleared only by the next
+       reported loss. The retry fails and the write is lost, decided by an
+       acknowledge after the flush, but the flush is not failed and later
+       completes with ``STATUS_OK``. Open, listed in the known failures.
+   * - ``completes_when_due`` (``pdc_flush``, with the case above mended)
+     - 10 cycles
+     - Head passes a waiting flush's barrier while losses and drops keep its
+       completion back for ``DEPTH`` retirements. The barrier then lies
+       ``DEPTH`` entries behind head, the signed distance reads it as ahead,
+       and the flush waits until head comes round again. Open.
+
+Mutants
+-------
+
+The controller has its own table of 30 one-line faults,
+``dv/mutants/pdc_table.tsv``, drawn once by ``dv/mutants/draw`` across the
+eight units, half on control lines, each with the test that should catch
+it. ``make mutants`` runs its rows as ``pdc-1`` to ``pdc-30`` beside the
+link's rows, and ``make mutants MUTANTS_ONLY=pdc`` runs them alone. A row
+runs only when its unit is listed in ``dv/mutants/enabled_units.txt``. At
+most two rows of each table may be waived as equivalent, each in its own
+list with a reason and an eqy job in ``dv/mutants/equivalent``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - unit
+     - result
+   * - 2
+     - buffer
+     - proved equivalent at the ports by eqy (waived, see below)
+   * - 3, 5, 6, 10, 12, 21, 22, 23, 25, 26
+     - buffer
+     - killed by ``pdc_buffer_128``
+   * - 7, 8, 11, 13, 19, 28
+     - drain
+     - killed by ``pdc_drain``
+   * - 30
+     - read
+     - killed by ``pdc_read``
+   * - 4, 24
+     - energy
+     - killed by ``pdc_energy_ledger``
+   * - 18
+     - energy
+     - killed by ``pdc_budget_exact``
+   * - 9, 14
+     - registers
+     - killed by ``pdc_registers``
+   * - 15
+     - registers
+     - killed by ``pdc_counter_clear``
+   * - 20
+     - registers
+     - killed by ``pdc_irq_clear``
+   * - 17
+     - flush
+     - killed by ``pdc_random``
+   * - 27
+     - intake
+     - killed by ``pdc_random``
+   * - 1
+     - power fail
+     - killed by ``pdc_pf_unreleased``
+   * - 29
+     - power fail
+     - killed by ``pdc_pf_abort_stop``
+   * - 16
+     - power fail
+     - survived ``pdc_pf_abort_stop``
+
+The table was committed before the first run. All 30 rows were then run with
+every unit enabled for the run (``make mutants MUTANTS_ONLY=pdc
+MUTANT_UNITS=<list of all eight>``). Rows 15, 16, 18, 20 and 29 survived the
+tests first named for them (``pdc_registers``, ``pdc_pf_holdup_low`` and
+``pdc_p15_budget_short``). The tests ``pdc_counter_clear``, ``pdc_irq_clear``,
+``pdc_budget_exact`` and ``pdc_pf_abort_stop`` were added for them, and all
+but row 16 are killed. Rows 17 and 27 are killed on seeds that pass without
+the fault, because ``pdc_random`` also fails on two of its four seeds without
+any fault. Rows 3, 23 and 26 fall in the buffer's own assertion scan and are
+killed by those assertions.
+
+Row 2 changes the wrap of ``scan_q``, which only picks the entry that the
+buffer's assertions check in each cycle and drives no port. Its job
+``dv/mutants/equivalent/pdc-2.eqy`` compiles the assertion macros out, keeps
+the scan register, and proves the ports unchanged at ``DEPTH`` 8, in about
+five minutes. The check it narrows is made over every entry by the proofs
+``pdc_buffer`` and ``pdc_buffer_d6``.
+
+Row 16 makes the filtered ``holdup_low_i`` rise one cycle late. The abort
+then comes a cycle later, which lets one more write be issued, and no test
+checks the cycle of the abort, so the row survives and needs a test that
+does.
+
+``dv/mutants/enabled_units.txt`` lists the buffer, drain, read, energy and
+register units, whose own tests pass and whose rows are all killed or
+waived. The intake and the flush queue stay out while ``pdc_random`` fails on
+some seeds and the flush proof has an open counterexample, and the power-fail
+sequencer stays out while row 16 survives, so ``make mutants`` reports their
+rows 1, 16, 17, 27 and 29 as not run.

@@ -353,3 +353,16 @@ Each line is a weakness that is known and not yet fixed.
 - The model's 12-cycle window, in which a response slot taken before a reset
   of the block may be lost, is stated in the verification chapter only and
   has not been traced to a rule of *Interface specification*.
+- The controller's flush proof (`pdc_flush`, listed as known failing) finds
+  a nine-cycle case: a flush taken in the cycle after a loss window of a
+  retried write, or during it, stays exempt until the next reported loss,
+  so the later loss of that write does not fail it and it can complete with
+  `STATUS_OK`. With that mended, a flush whose barrier head passed while
+  losses and drops held its completion back for `DEPTH` retirements waits
+  until head comes round again (*Persistence-domain controller proofs and
+  mutants*, Cases found by the proofs).
+- The controller's proofs run at 4 to 8 entries, below the shipped 64 to
+  256. Controller mutant 16, a hold-up filter that rises a cycle late,
+  survives, because no test checks the cycle of a hold-up abort, so the
+  power-fail sequencer's rows are not yet run by `make mutants`, nor are the
+  intake's and the flush queue's while `pdc_random` fails on some seeds.
