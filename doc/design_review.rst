@@ -411,8 +411,10 @@ the cases P1 to P7. The cases P8 to P16 were found while the controller's
 specification was written, by working cases on one line and one resource
 through the plan's rules cycle by cycle, and their fixes are given in
 *Persistence-domain controller interface* and *Persistence-domain controller
-microarchitecture*. They were not reviewed again. The controller's RTL,
-testbench and models had not run when this table was written. The last
+microarchitecture*. They were not reviewed again. The cases P17 to P20 were
+found by the Murphi models of *Persistence-domain controller models* and
+fixed in the specification and the RTL. The controller's RTL,
+testbench and models had not run when the rows up to P16 were written. The last
 column names the model of *Persistence-domain controller models* and the
 top-level tests of ``make test`` that are to cover each case.
 
@@ -590,3 +592,38 @@ top-level tests of ``make test`` that are to cover each case.
        place at the media in the same cycle.
      - ``pdc_budget_read_rate`` (at the latency of the target and at a
        shorter one)
+   * - P17
+     - Three lines are released when power fails and the capacity is two.
+       The first acknowledge brings the usage to two, so the controller
+       counts as protected and a waiting flush completes OK. The hold-up
+       energy then runs out before the last promised line's retry, and that
+       line is lost after its flush reported it safe.
+     - high
+     - The controller is not protected from the first cycle of a power-fail
+       sequence, so flushes then complete only when the media has the writes.
+     - message model (``UNPROTECTED_IN_POWER_FAIL``)
+   * - P18
+     - A power failure with two promised lines and one over the capacity. The
+       drain issues all three at once, the line over the capacity takes the
+       last energy, and the promised line whose write fails is never retried.
+     - high
+     - In a power failure only the first ``CAPACITY`` lines go out at once.
+       Each later line waits until every line issued before it is durable or
+       lost, so the retry reserve serves the promised lines first.
+     - message model (``PF_OVER_CAPACITY_WAITS``)
+   * - P19
+     - Two reads hit one entry, a discard drops it, the first hit's data
+       clears a one-bit hold, the entry is reused and the second hit reads the
+       new write's data.
+     - medium
+     - The hit hold is a count of the hits on the entry.
+     - pipeline model (``HIT_HOLD``), ``pdc_p9_hit_reuse``, ``pdc_buffer_128``
+   * - P20
+     - A retry decided just before a power failure is issued after it and
+       does not count against ``PF_RETRIES``, so the reserve covers one retry
+       fewer than the energy rule assumes.
+     - medium
+     - Retries count against the reserve when they are issued, from the first
+       cycle of the stop step.
+     - message model (``PF_RETRY_CAP``), ``pdc_p4_retry_reserve``,
+       ``pdc_cex_pf_retry_cap``
