@@ -36,7 +36,7 @@ Enums, structs and widths live in ``fer_pdc_pkg``, and the top level is
    * - buffer
      - ``fer_pdc_buffer``
      - entry flops, head, commit and tail pointers, address match, newest
-       flags and links, commit and discard, hit holds, retirement, usage, the
+       flags and links, commit and discard, hit holds, retirement, the
        data RAM and its read port
    * - drain
      - ``fer_pdc_drain``
@@ -122,8 +122,9 @@ entry) and tail (next allocation), and the drain holds the issue pointer
 ``DEPTH - 1`` to zero and a wrap bit that toggles there, so ``DEPTH`` need not
 be a power of two. They stay in the order head, issue, commit, tail. Head
 advances by one entry per cycle over an entry that the drain reports as
-finished. The usage is the count of released entries not finished, kept as
-``commit - head`` less the finished entries not yet retired.
+finished. The usage is the count of released entries not finished. The
+energy unit keeps it as ``commit - head`` less the finished entries not yet
+retired, which it counts from the outcomes that the drain reports.
 
 Drain
 -----
@@ -155,7 +156,9 @@ The command port takes, in order of priority, the record, then the drain or
 a read miss. The drain and the misses alternate when both wait, and the drain
 goes first while more than ``DRAIN_HIGH`` released entries wait, the usage is
 above the capacity, or a power-fail sequence runs. Nothing is offered before
-``mc_idle_i`` is seen after reset.
+``mc_idle_i`` is seen after reset. In a power-fail sequence the first
+``CAPACITY`` lines go out without waiting, and each later line waits until
+every line issued before it is durable or lost.
 
 Data RAM and response buffer
 ----------------------------
@@ -164,8 +167,12 @@ The data RAM holds ``DEPTH`` lines of 577 bits (data, metadata, poison). Its
 one read port is shared by the hit queue and the drain. Hits go first, except
 while the drain has priority, when the two alternate.
 
-The response RAM holds one line per response slot (``READS`` x 577). A slot is
-reserved at accept and is also the index of the read's media id. Media read
+The response RAM holds one line per response slot (``READS + 20`` slots of
+577 bits). A slot is reserved at accept and is also the index of the read's
+media id. At most ``READS`` reads are at the media at once, and a read whose
+data arrives frees its place there in the same cycle. The 20 slots beyond
+``READS`` cover a read's own path before and after the media, so that a media
+latency of ``READS`` cycles still carries one read per cycle. Media read
 data and hit data both write it. Media read data has no ready and goes first,
 and a hit line waits in a skid register, holding the hit queue behind it. A
 slot whose data is in is queued for the response port. Read completions and
