@@ -187,20 +187,31 @@ module fer_pdc_flush
       ((drop_valid_i && flush_barrier_i != commit_ptr_i) || (loss_valid_i && !loss_pending_q));
 
   // response offer, oldest completion first, held until taken
+  // The ready slots are rotated to start at the oldest, so that the search
+  // is one priority encoder instead of a chain around the queue.
+  logic [2*FLUSHES-1:0] ready_twice;
+  logic [  FLUSHES-1:0] ready_rotated;
+  logic [  SlotIndexW:0] pick_offset;
+  logic [  SlotIndexW:0] pick_sum;
+
   always_comb begin
-    slot_index_t slot;
-    ready_mask = valid_q & done_q & ~sent_q;
-    pick_valid = 1'b0;
-    pick_slot  = '0;
-    slot       = first_q[SlotIndexW-1:0];
-    for (int step = 0; step < FLUSHES; step++) begin
-      if (!pick_valid && ready_mask[slot]) begin
-        pick_valid = 1'b1;
-        pick_slot  = slot;
+    ready_mask    = valid_q & done_q & ~sent_q;
+    ready_twice   = {ready_mask, ready_mask};
+    ready_rotated = FLUSHES'(ready_twice >> first_q[SlotIndexW-1:0]);
+    pick_offset   = '0;
+    for (int step = FLUSHES - 1; step >= 0; step--) begin
+      if (ready_rotated[step]) begin
+        pick_offset = (SlotIndexW + 1)'(step);
       end
-      slot = slot == slot_index_t'(FLUSHES - 1) ? '0 : slot + slot_index_t'(1);
     end
+    pick_sum = (SlotIndexW + 1)'(first_q[SlotIndexW-1:0]) + pick_offset;
+    if (pick_sum >= (SlotIndexW + 1)'(FLUSHES)) begin
+      pick_sum = pick_sum - (SlotIndexW + 1)'(FLUSHES);
+    end
+    pick_slot = slot_index_t'(pick_sum);
   end
+
+  assign pick_valid = |ready_mask;
 
   assign offer_valid = locked_q || pick_valid;
   assign offer_slot  = locked_q ? locked_slot_q : pick_slot;
