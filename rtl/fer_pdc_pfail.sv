@@ -249,6 +249,22 @@ module fer_pdc_pfail
   assign step_o = step_q;
 
   // record counts
+  // A drop is counted from a register, because its count comes from the
+  // commit port in the same cycle. The record waits two cycles after the
+  // sequence's own drop, which covers it.
+  logic              drop_seen_q;
+  logic [CountW-1:0] drop_seen_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_seen_q       <= 1'b0;
+      drop_seen_count_q <= '0;
+    end else begin
+      drop_seen_q       <= sequence_on && drop_valid_i;
+      drop_seen_count_q <= drop_count_i;
+    end
+  end
+
   // The drain reports a write durable two cycles after its acknowledge, so
   // the count of written lines starts two cycles into the sequence and takes
   // only acknowledges from its first cycle on.
@@ -277,8 +293,8 @@ module fer_pdc_pfail
         written_q <= written_q + LineCountW'(durable_count_i);
       end
       failed_q  <= failed_q + LineCountW'(lost_count_i);
-      if (drop_valid_i) begin
-        dropped_lines_q <= dropped_lines_q + LineCountW'(drop_count_i);
+      if (drop_seen_q) begin
+        dropped_lines_q <= dropped_lines_q + LineCountW'(drop_seen_count_q);
       end
     end
   end
