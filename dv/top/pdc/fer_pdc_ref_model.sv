@@ -532,6 +532,11 @@ module fer_pdc_ref_model
       writes[serial].retry_wait = 1'b0;
       retries_seen++;
       if (in_pf) pf_retries_used++;
+
+      // Retries still pending when the reserve runs out are lost, so that the
+      // sequence issues at most PF_RETRIES of them.
+      if (in_pf && pf_retries_used >= pf_retries)
+        while (retry_q.size() > 0) finish(retry_q.pop_front(), WriteLost);
       if (writes[serial].retries > retry_limit)
         fail($sformatf("write %0d retried %0d times, limit %0d", serial, writes[serial].retries,
                        retry_limit));
