@@ -279,6 +279,7 @@ task automatic test_energy_ledger();
   needs = NeedRecord | NeedWrites | NeedMeasure | NeedFlushes;
   protected_reads = 0;
   apb_write(RegCommitWait, 16);
+  apb_write(RegRecordWait, 64);
   set_rule_energy(DEPTH / 2, 4, 2);
   u_media.set_ready_pace(PaceBursty, 50, 1);
   for (int burst = 0; burst < 40; burst++) begin

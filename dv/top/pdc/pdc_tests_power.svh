@@ -60,6 +60,7 @@ task automatic test_p4_retry_reserve();
     int failing;
     failing = round == 0 ? 5 : round == 1 ? 8 : 2;
     apb_write(RegCommitWait, 16);
+    apb_write(RegRecordWait, 64);
     apb_write(RegRetryLimit, round == 2 ? 1 : 3);
     set_rule_energy(64, 5, 1);
     u_media.set_ready_pace(PaceNever);
