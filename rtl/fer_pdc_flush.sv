@@ -28,10 +28,10 @@ module fer_pdc_flush
     input logic              loss_pending_i,
 
     // completions
-    output logic             flush_rsp_valid_o,
-    input  logic             flush_rsp_ready_i,
-    output logic [TAG_W-1:0] flush_rsp_tag_o,
-    output status_e          flush_rsp_status_o,
+    output logic                flush_rsp_valid_o,
+    input  logic                flush_rsp_ready_i,
+    output logic    [TAG_W-1:0] flush_rsp_tag_o,
+    output status_e             flush_rsp_status_o,
 
     output logic [FlushCountW-1:0] event_flushes_failed_o
 );
@@ -61,7 +61,7 @@ module fer_pdc_flush
     dist_t ptr_pos;
     dist_t base_pos;
     dist_t raw;
-    ptr_pos  = dist_t'(ptr[IndexW-1:0]) + (ptr[PtrW-1] ? dist_t'(DEPTH) : dist_t'(0));
+    ptr_pos = dist_t'(ptr[IndexW-1:0]) + (ptr[PtrW-1] ? dist_t'(DEPTH) : dist_t'(0));
     base_pos = dist_t'(base[IndexW-1:0]) + (base[PtrW-1] ? dist_t'(DEPTH) : dist_t'(0));
     raw = ptr_pos - base_pos;
     if (raw < 0) begin
@@ -73,54 +73,47 @@ module fer_pdc_flush
     return raw;
   endfunction
 
-  logic active_q;
-
   // queue
-  slot_ptr_t                      first_q;
-  slot_ptr_t                      first_d;
-  slot_ptr_t                      last_q;
-  slot_ptr_t                      last_d;
-  logic      [SlotCountW-1:0]     count;
-  logic      [   FLUSHES-1:0]     valid_q;
-  logic      [   FLUSHES-1:0]     valid_d;
-  logic      [   FLUSHES-1:0]     done_q;
-  logic      [   FLUSHES-1:0]     done_d;
-  logic      [   FLUSHES-1:0]     failed_q;
-  logic      [   FLUSHES-1:0]     failed_d;
-  logic      [   FLUSHES-1:0]     sent_q;
-  logic      [   FLUSHES-1:0]     sent_d;
-  logic      [   FLUSHES-1:0][TAG_W-1:0] tag_q;
-  ptr_t      [   FLUSHES-1:0]     barrier_q;
-  logic                           push;
-  slot_index_t                    push_slot;
-  logic                           pop;
+  slot_ptr_t                               first_q;
+  slot_ptr_t                               first_d;
+  slot_ptr_t                               last_q;
+  slot_ptr_t                               last_d;
+  logic        [SlotCountW-1:0]            count;
+  logic        [   FLUSHES-1:0]            valid_q;
+  logic        [   FLUSHES-1:0]            valid_d;
+  logic        [   FLUSHES-1:0]            done_q;
+  logic        [   FLUSHES-1:0]            done_d;
+  logic        [   FLUSHES-1:0]            failed_q;
+  logic        [   FLUSHES-1:0]            failed_d;
+  logic        [   FLUSHES-1:0]            sent_q;
+  logic        [   FLUSHES-1:0]            sent_d;
+  logic        [   FLUSHES-1:0]            exempt_q;
+  logic        [   FLUSHES-1:0]            exempt_d;
+  logic        [   FLUSHES-1:0][TAG_W-1:0] tag_q;
+  ptr_t        [   FLUSHES-1:0]            barrier_q;
+  logic                                    push;
+  slot_index_t                             push_slot;
+  logic                                    pop;
 
   // completion rules
-  ptr_t                           loss_base_q;
-  dist_t                          commit_distance;
-  dist_t                          loss_distance;
-  logic      [   FLUSHES-1:0]     complete_ok;
-  logic      [   FLUSHES-1:0]     complete_failed;
-  logic                           push_failed;
-  logic                           settle;
+  ptr_t                                    loss_base_q;
+  logic                                    loss_pending_q;
+  dist_t                                   commit_distance;
+  dist_t                                   loss_distance;
+  logic        [   FLUSHES-1:0]            complete_ok;
+  logic        [   FLUSHES-1:0]            complete_failed;
+  logic                                    push_failed;
+  logic                                    settle;
 
   // response offer
-  logic      [   FLUSHES-1:0]     ready_mask;
-  logic                           pick_valid;
-  slot_index_t                    pick_slot;
-  logic                           locked_q;
-  slot_index_t                    locked_slot_q;
-  logic                           offer_valid;
-  slot_index_t                    offer_slot;
-  logic                           offer_take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  logic        [   FLUSHES-1:0]            ready_mask;
+  logic                                    pick_valid;
+  slot_index_t                             pick_slot;
+  logic                                    locked_q;
+  slot_index_t                             locked_slot_q;
+  logic                                    offer_valid;
+  slot_index_t                             offer_slot;
+  logic                                    offer_take;
 
   // queue space
   always_comb begin
@@ -132,7 +125,7 @@ module fer_pdc_flush
     end
   end
 
-  assign flush_free_o = active_q && count < SlotCountW'(FLUSHES);
+  assign flush_free_o = rst_ni && count < SlotCountW'(FLUSHES);
   assign push = flush_push_i;
   assign push_slot = last_q[SlotIndexW-1:0];
   assign pop = valid_q[first_q[SlotIndexW-1:0]] && sent_q[first_q[SlotIndexW-1:0]];
@@ -144,6 +137,16 @@ module fer_pdc_flush
       loss_base_q <= '0;
     end else if (!loss_pending_i && !loss_valid_i) begin
       loss_base_q <= head_i;
+    end
+  end
+
+  // A flush taken after the acknowledge of a pending loss is exempt from that
+  // loss, which is reported only some cycles later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_pending_q <= 1'b0;
+    end else begin
+      loss_pending_q <= loss_pending_i;
     end
   end
 
@@ -172,7 +175,8 @@ module fer_pdc_flush
       waiting = valid_q[slot] && !done_q[slot];
       complete_failed[slot] = waiting &&
           ((drop_valid_i && barrier_distance > commit_distance) ||
-           (loss_valid_i && distance(barrier_q[slot], loss_base_q) > loss_distance));
+           (loss_valid_i && !exempt_q[slot] &&
+            distance(barrier_q[slot], loss_base_q) > loss_distance));
       complete_ok[slot] = waiting && settle &&
           ((protected_i && barrier_distance <= commit_distance) || barrier_distance <= 0);
     end
@@ -180,7 +184,7 @@ module fer_pdc_flush
 
   // the barrier of a flush taken now lies past every entry in the buffer
   assign push_failed = push &&
-      ((drop_valid_i && flush_barrier_i != commit_ptr_i) || loss_valid_i);
+      ((drop_valid_i && flush_barrier_i != commit_ptr_i) || (loss_valid_i && !loss_pending_q));
 
   // response offer, oldest completion first, held until taken
   always_comb begin
@@ -199,8 +203,8 @@ module fer_pdc_flush
   end
 
   assign offer_valid = locked_q || pick_valid;
-  assign offer_slot = locked_q ? locked_slot_q : pick_slot;
-  assign offer_take = offer_valid && flush_rsp_ready_i;
+  assign offer_slot  = locked_q ? locked_slot_q : pick_slot;
+  assign offer_take  = offer_valid && flush_rsp_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,6 +226,7 @@ module fer_pdc_flush
     done_d   = done_q | complete_ok | complete_failed;
     failed_d = failed_q | complete_failed;
     sent_d   = sent_q;
+    exempt_d = loss_valid_i ? '0 : exempt_q;
     if (offer_take) begin
       sent_d[offer_slot] = 1'b1;
     end
@@ -230,12 +235,14 @@ module fer_pdc_flush
       done_d[first_q[SlotIndexW-1:0]]   = 1'b0;
       failed_d[first_q[SlotIndexW-1:0]] = 1'b0;
       sent_d[first_q[SlotIndexW-1:0]]   = 1'b0;
+      exempt_d[first_q[SlotIndexW-1:0]] = 1'b0;
     end
     if (push) begin
       valid_d[push_slot]  = 1'b1;
       done_d[push_slot]   = push_failed;
       failed_d[push_slot] = push_failed;
       sent_d[push_slot]   = 1'b0;
+      exempt_d[push_slot] = loss_pending_q && !loss_valid_i;
     end
   end
 
@@ -252,6 +259,7 @@ module fer_pdc_flush
       done_q   <= '0;
       failed_q <= '0;
       sent_q   <= '0;
+      exempt_q <= '0;
     end else begin
       first_q  <= first_d;
       last_q   <= last_d;
@@ -259,6 +267,7 @@ module fer_pdc_flush
       done_q   <= done_d;
       failed_q <= failed_d;
       sent_q   <= sent_d;
+      exempt_q <= exempt_d;
     end
   end
 
@@ -280,13 +289,13 @@ module fer_pdc_flush
   `FER_ASSERT_IMPLY(push_into_free_a, flush_push_i, flush_free_o)
   `FER_ASSERT(count_within_queue_a, count <= SlotCountW'(FLUSHES))
   `FER_ASSERT_IMPLY(push_into_empty_slot_a, flush_push_i, !valid_q[push_slot])
-  `FER_ASSERT(flags_on_valid_a, ((done_q | failed_q | sent_q) & ~valid_q) == '0)
+  `FER_ASSERT(flags_on_valid_a, ((done_q | failed_q | sent_q | exempt_q) & ~valid_q) == '0)
   `FER_ASSERT(sent_only_done_a, (sent_q & ~done_q) == '0)
   `FER_ASSERT(failed_is_done_a, (failed_q & ~done_q) == '0)
   `FER_ASSERT(one_outcome_a, (complete_ok & complete_failed) == '0)
   `FER_ASSERT_IMPLY(offer_is_ready_a, offer_valid, ready_mask[offer_slot])
-  `FER_ASSERT_HOLD(response_hold_a, flush_rsp_valid_o, flush_rsp_ready_i,
-                   {flush_rsp_tag_o, flush_rsp_status_o})
+  `FER_ASSERT_HOLD(response_hold_a, flush_rsp_valid_o, flush_rsp_ready_i, {flush_rsp_tag_o,
+                                                                           flush_rsp_status_o})
   `FER_ASSERT_IMPLY(no_ok_during_loss_a, loss_pending_i || loss_valid_i || drop_valid_i,
                     complete_ok == '0)
   `FER_ASSERT_KNOWN(control_known_a, {flush_free_o, flush_rsp_valid_o})
