@@ -51,6 +51,8 @@ module fer_pdc_media_bfm
   int read_error_percent = 0;
   int fail_next_writes = 0;
   int fail_writes_at[logic [ADDR_W-1:0]];
+  // per line, one bit for each coming write: 1 fails it
+  bit fail_plan[logic [ADDR_W-1:0]][$];
 
   // media state, kept across a reset of the block
   cell_t store[logic [63:0]];
@@ -160,6 +162,8 @@ module fer_pdc_media_bfm
           error = 1'b1;
           fail_next_writes--;
         end
+        if (fail_plan.exists(mc_addr) && fail_plan[mc_addr].size() > 0)
+          error = fail_plan[mc_addr].pop_front();
         if (fail_writes_at.exists(mc_addr) && fail_writes_at[mc_addr] > 0) begin
           error = 1'b1;
           fail_writes_at[mc_addr]--;

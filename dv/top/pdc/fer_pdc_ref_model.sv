@@ -168,6 +168,7 @@ module fer_pdc_ref_model
   longint stop_end_cycle;
   longint holdup_cycle;
   int pf_retries_used;
+  int pf_new_issued;
   int dirty_status;
   bit record_seen;
   bit record_acked;
@@ -231,6 +232,7 @@ module fer_pdc_ref_model
     stop_end_cycle = -1;
     holdup_cycle = -1;
     pf_retries_used = 0;
+    pf_new_issued = 0;
     dirty_status = -1;
     record_seen = 1'b0;
     record_acked = 1'b0;
@@ -290,7 +292,7 @@ module fer_pdc_ref_model
   endfunction
 
   function automatic bit protected_now();
-    return protect && capacity_met && usage <= effective_capacity();
+    return protect && capacity_met && !in_pf && usage <= effective_capacity();
   endfunction
 
   function automatic bit retry_pending();
@@ -554,6 +556,16 @@ module fer_pdc_ref_model
         end
         writes[serial].issued = 1'b1;
         if (writes[serial].first_offer < 0) writes[serial].first_offer = cycle;
+
+        // past the capacity a power failure drains one line at a time, counting
+        // the lines first offered in the sequence
+        if (in_pf && writes[serial].first_offer >= pf_start_cycle) begin
+          pf_new_issued++;
+          if (pf_new_issued > capacity && pending_from < serial)
+            fail($sformatf(
+                 "write %0d issued as line %0d of the power failure, past the capacity of %0d, before write %0d had its outcome",
+                 serial, pf_new_issued, capacity, pending_from));
+        end
 
         // a younger write the drain had selected by the failure supersedes it,
         // one selected later must follow its retry

@@ -329,13 +329,21 @@ initial begin
     "energy_ledger": test_energy_ledger();
     "random": test_random();
     "cex_released_only": test_cex_released_only();
-    "cex_supersede_younger_issued": test_cex_supersede_younger_issued();
-    "cex_supersede_only_issued": test_cex_supersede_only_issued();
+    "cex_supersede_when_younger_issued": test_cex_supersede_when_younger_issued();
+    "cex_supersede_only_if_issued": test_cex_supersede_only_if_issued();
     "cex_fail_all_waiting": test_cex_fail_all_waiting();
     "cex_discard_fails_flushes": test_cex_discard_fails_flushes();
     "cex_discard_clamps_marks": test_cex_discard_clamps_marks();
     "cex_protect_within_capacity": test_cex_protect_within_capacity();
     "cex_pf_retry_cap": test_cex_pf_retry_cap();
+    "cex_unprotected_in_power_fail": test_cex_unprotected_in_power_fail();
+    "cex_pf_over_capacity_waits": test_cex_pf_over_capacity_waits();
+    "cex_miss_mark": test_cex_miss_mark();
+    "cex_discard_quiet": test_cex_discard_quiet();
+    "cex_commit_copies_updated": test_cex_commit_copies_updated();
+    "cex_hit_hold": test_cex_hit_hold();
+    "cex_clamp_intake_marks": test_cex_clamp_intake_marks();
+    "retry_before_held_write": test_retry_before_held_write();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

@@ -1,35 +1,32 @@
-// One test for each counterexample of the protocol models, named after the
-// rule whose removal produces it. The media is held where the trace needs a
-// command to wait.
+// One test for each counterexample of the protocol models, repeating the
+// trace of the model variant that lacks the rule. X and Y are two lines.
+localparam int LineX = 0;
+localparam int LineY = 1;
 
-// writes held unreleased while the media is idle and ready, then dropped
+// W1 accepted and never committed, then dropped
 task automatic test_cex_released_only();
   needs = NeedWrites | NeedReads;
   set_capacity(2);
-  write(line_at(0));
-  write(line_at(1));
+  write(line_at(LineY));
   commit();
-  write(line_at(0));
-  write(line_at(1));
-  write(line_at(2));
-  wait_requests("unreleased writes");
+  write(line_at(LineX));
+  wait_requests("unreleased write");
   cycles(40);
-  check(u_media.writes == 2, $sformatf("%0d writes reached the media, 2 were released",
+  check(u_media.writes == 1, $sformatf("%0d writes reached the media, one was released",
                                        u_media.writes));
-  read(line_at(0));
+  read(line_at(LineX));
   discard();
-  read(line_at(0));
-  read(line_at(2));
+  read(line_at(LineX));
   wait_settled("discard");
 endtask
 
-// W1(X) fails after W2(X) was issued: W1 is superseded and never retried
-task automatic test_cex_supersede_younger_issued();
+// W1 and W2 to X both issued, W1 failing after W2 was issued: never retried
+task automatic test_cex_supersede_when_younger_issued();
   logic [ADDR_W-1:0] x;
   needs = NeedWrites | NeedErrors | NeedFlushes | NeedReads;
   set_capacity(2);
   apb_write(RegRetryLimit, 1);
-  x = line_at(0);
+  x = line_at(LineX);
   u_media.set_latency(12, 12);
   u_media.fail_writes(x, 1);
   write(x);
@@ -44,15 +41,313 @@ task automatic test_cex_supersede_younger_issued();
   wait_settled("read");
 endtask
 
-// W1(X) fails while W2(X) is released but held behind a waiting miss, so not
-// yet selected: W1 is retried ahead of W2, not superseded by a write that was
-// never issued
-task automatic test_cex_supersede_only_issued();
+// W1 to X committed and failing while W2 to X is accepted but not committed:
+// W1 is retried, and a discard of W2 in the stop step leaves a drain that ends
+task automatic test_cex_supersede_only_if_issued();
+  logic [ADDR_W-1:0] x;
+  needs = NeedWrites | NeedErrors | NeedRecord;
+  apb_write(RegCommitWait, 32);
+  apb_write(RegRecordWait, 64);
+  set_rule_energy(2, 1, 1);
+  apb_write(RegRetryLimit, 1);
+  x = line_at(LineX);
+  u_media.set_latency(10, 10);
+  u_media.fail_writes(x, 1);
+  write(x);
+  commit();
+  write(x);
+  wait_requests("two writes, the second unreleased");
+  while (u_model.acks_checked == 0) tick();
+  charge_supply();
+  power_fail();
+  while (!pf_active) tick();
+  discard();
+  wait_done("power failure after the discard");
+  cycles(20);
+  check(u_model.retries_seen == 1, $sformatf("%0d retries, expected the failed write retried",
+                                             u_model.retries_seen));
+  check(u_model.record_expected.dropped == 1, $sformatf("%0d lines dropped, expected 1",
+                                                        u_model.record_expected.dropped));
+  check_ledger("retry of a write whose younger write was dropped");
+endtask
+
+// Write-through: W1, F1, F2, a commit, and W1 lost: both flushes fail
+task automatic test_cex_fail_all_waiting();
+  needs = NeedWrites | NeedErrors | NeedFlushes | NeedFailed;
+  set_capacity(2);
+  set_ctrl(1'b0, 1'b0);
+  apb_write(RegRetryLimit, 1);
+  u_media.fail_writes(line_at(LineX), 2);
+  write(line_at(LineX));
+  flush();
+  flush();
+  commit();
+  wait_settled("loss under two flushes");
+  check(u_model.flushes_failed == 2, $sformatf("%0d flushes failed, expected 2",
+                                               u_model.flushes_failed));
+endtask
+
+// Write-through: W1, F1, a discard: F1 fails
+task automatic test_cex_discard_fails_flushes();
+  needs = NeedFlushes | NeedFailed;
+  set_capacity(2);
+  set_ctrl(1'b0, 1'b0);
+  write(line_at(LineX));
+  flush();
+  discard();
+  wait_settled("discard under a flush");
+  check(u_model.flushes_failed == 1, $sformatf("%0d flushes failed, expected 1",
+                                               u_model.flushes_failed));
+endtask
+
+// W1 to Y, a miss of X with its mark behind W1, a discard of W1, then W2 to X
+// in W1's entry, committed: the miss still goes first
+task automatic test_cex_discard_clamps_marks();
+  needs = NeedWrites | NeedReads | NeedMissOrder;
+  set_capacity(2);
+  for (int round = 0; round < 4; round++) begin
+    logic [ADDR_W-1:0] x;
+    x = line_at(10 + round);
+    u_media.set_ready_pace(PaceNever);
+    write(line_at(LineY));
+    read(x);
+    discard(round);
+    write(x);
+    commit();
+    wait_requests("miss behind a discard");
+    cycles(2 + round);
+    u_media.set_ready_pace(PaceAlways);
+    wait_settled($sformatf("round %0d", round));
+  end
+endtask
+
+// capacity 2, W1, W2 and W3 to X, F1, a commit: F1 waits for the media
+task automatic test_cex_protect_within_capacity();
+  needs = NeedWrites | NeedFlushes;
+  set_capacity(2);
+  u_media.hold = 1'b1;
+  for (int i = 0; i < 3; i++) write(line_at(LineX));
+  flush();
+  commit();
+  wait_requests("three writes");
+  cycles(30);
+  check(u_model.flushes_checked == 0, "the flush completed with a usage of 3 and a capacity of 2");
+  u_media.hold = 1'b0;
+  wait_settled("flush after the media");
+  check(u_model.flushes_checked == 1, "the flush never completed");
+endtask
+
+// Capacity 2, PF_RETRIES 1, W1 and W2 to X promised by F1. In the power
+// failure W1 fails and is retried, then W2 fails and is lost at once. Misses
+// of other lines ahead of each write hold the drain, so that nothing is
+// issued before the failure and W2 is not selected before W1 fails.
+task automatic test_cex_pf_retry_cap();
+  logic [ADDR_W-1:0] x;
+  needs = NeedWrites | NeedErrors | NeedRecord | NeedFlushes;
+  apb_write(RegCommitWait, 8);
+  apb_write(RegRecordWait, 64);
+  set_rule_energy(2, 1, 1);
+  x = line_at(LineX);
+  u_media.set_ready_pace(PaceNever);
+  read(line_at(20));
+  write(x);
+  read(line_at(21));
+  write(x);
+  flush();
+  commit();
+  wait_requests("two writes behind misses");
+  while (u_model.flushes_checked == 0) tick();
+  u_media.fail_plan[x] = '{1'b1, 1'b0, 1'b1};
+  u_media.set_latency(4, 4);
+  charge_supply();
+  power_fail();
+  while (!pf_active) tick();
+
+  // the first miss and W1, then the port held with the second miss offered;
+  // the port's ready for the next edge is already set when the first is taken
+  u_media.set_ready_pace(PaceAlways);
+  while (u_media.writes + u_media.reads < 1) tick();
+  u_media.set_ready_pace(PaceNever);
+  while (u_model.acks_checked == 0) tick();
+  cycles(2);
+  u_media.set_ready_pace(PaceAlways);
+  wait_done("retry reserve of one");
+  cycles(20);
+  check_ledger("two failures, a reserve of one");
+  check(u_model.retries_seen == 1 && u_model.record_expected.failed == 1,
+        $sformatf("%0d retries and %0d lines failed in the record, expected one of each",
+                  u_model.retries_seen, u_model.record_expected.failed));
+  wait_pending_responses();
+endtask
+
+// capacity 2, W1 to X and F1, then a power failure whose stop step a commit
+// ends: F1 completes only once W1 is durable
+task automatic test_cex_unprotected_in_power_fail();
+  needs = NeedWrites | NeedFlushes | NeedRecord;
+  apb_write(RegCommitWait, 32);
+  apb_write(RegRecordWait, 64);
+  set_rule_energy(2, 1, 1);
+  write(line_at(LineX));
+  flush();
+  wait_requests("write and flush");
+  u_media.hold = 1'b1;
+  charge_supply();
+  power_fail();
+  while (!pf_active) tick();
+  commit();
+  wait_requests("commit in the stop step");
+  cycles(30);
+  check(u_model.flushes_checked == 0, "the flush completed on the protected rule in the power failure");
+  u_media.hold = 1'b0;
+  wait_done("flush in the power failure");
+  wait_pending_responses();
+endtask
+
+// W1 and W2 to X promised, W3 and W4 beyond the capacity, then a power
+// failure with W2 failing once: the line past the capacity waits for every
+// earlier outcome. A write of another line stuck on the port keeps a miss
+// waiting, whose mark holds the drain until the failure, and the capacity of
+// 3 covers that write too, so that W1 to W3 are the capacity's lines of the
+// sequence and W4 is past it.
+task automatic test_cex_pf_over_capacity_waits();
+  needs = NeedWrites | NeedErrors | NeedRecord | NeedFlushes;
+  apb_write(RegCommitWait, 8);
+  apb_write(RegRecordWait, 64);
+  set_rule_energy(3, 1, 1);
+  u_media.set_ready_pace(PaceNever);
+  write(line_at(30));
+  commit();
+  read(line_at(20));
+  write(line_at(LineX));
+  write(line_at(LineX));
+  flush();
+  commit();
+  wait_requests("promised writes");
+  while (u_model.flushes_checked == 0) tick();
+  write(line_at(LineY));
+  commit();
+  write(line_at(31));
+  commit();
+  wait_requests("writes past the capacity");
+  u_media.fail_plan[line_at(LineX)] = '{1'b0, 1'b1};
+  u_media.set_latency(6, 6);
+  charge_supply();
+  power_fail();
+  while (!pf_active) tick();
+  cycles(5);
+  u_media.set_ready_pace(PaceAlways);
+  wait_done("drain past the capacity");
+  cycles(20);
+  check_ledger("one line past the capacity");
+  check(u_model.pf_new_issued == 4, $sformatf(
+        "%0d lines first offered in the power failure, expected 4", u_model.pf_new_issued));
+  wait_pending_responses();
+endtask
+
+// cycle 0 W1 to Y, 1 a read of X and a commit, 2 W2 to X, 3 a commit
+task automatic test_cex_miss_mark();
+  needs = NeedWrites | NeedReads | NeedMissOrder;
+  set_capacity(4);
+  for (int round = 0; round < 6; round++) begin
+    logic [ADDR_W-1:0] x;
+    x = line_at(10 + round);
+    if (round % 2) u_media.set_ready_pace(PaceBursty, 50, 1);
+    write(line_at(LineY));
+    commit();
+    read(x);
+    write(x);
+    commit();
+    wait_settled($sformatf("round %0d", round));
+    u_media.set_ready_pace(PaceAlways);
+  end
+endtask
+
+// cycle 0 W1 to X, 1 W2 to X and a commit, 2 a discard, 3 a read of X
+task automatic test_cex_discard_quiet();
+  needs = NeedWrites | NeedReads;
+  set_capacity(4);
+  u_media.hold = 1'b1;
+  for (int round = 0; round < 4; round++) begin
+    logic [ADDR_W-1:0] x;
+    x = line_at(10 + round);
+    write(x);
+    commit();
+    write(x);
+    discard();
+    read(x);
+    wait_requests($sformatf("round %0d", round));
+  end
+  u_media.hold = 1'b0;
+  wait_settled("discard in a lookup");
+endtask
+
+// cycle 0 W1 to X, 1 W2 to X and a commit, 3 a discard, 4 a read of X
+task automatic test_cex_commit_copies_updated();
+  needs = NeedWrites | NeedReads;
+  set_capacity(4);
+  u_media.hold = 1'b1;
+  for (int round = 0; round < 4; round++) begin
+    logic [ADDR_W-1:0] x;
+    x = line_at(10 + round);
+    write(x);
+    commit();
+    write(x);
+    discard(1);
+    read(x, 2);
+    wait_requests($sformatf("round %0d", round));
+  end
+  u_media.hold = 1'b0;
+  wait_settled("commit in a lookup");
+endtask
+
+// cycle 0 W1 to X, 1 a read of X, 2 a discard, 3 W2 to X while the drain
+// holds the data RAM
+task automatic test_cex_hit_hold();
+  needs = NeedWrites | NeedReads;
+  set_capacity(DEPTH);
+  for (int round = 0; round < 4; round++) begin
+    logic [ADDR_W-1:0] x;
+    x = line_at(10 + round);
+    for (int i = 0; i < 16; i++) write(line_at(100 + i));
+    commit();
+    write(x);
+    read(x);
+    discard();
+    write(x);
+    commit();
+    wait_settled($sformatf("round %0d", round));
+  end
+endtask
+
+// cycle 0 W1 to Y, 1 a read of X, 2 a discard with the read in its lookup,
+// 3 W2 to X in W1's entry, 4 a commit
+task automatic test_cex_clamp_intake_marks();
+  needs = NeedWrites | NeedReads | NeedMissOrder;
+  set_capacity(4);
+  for (int round = 0; round < 4; round++) begin
+    logic [ADDR_W-1:0] x;
+    x = line_at(10 + round);
+    u_media.set_ready_pace(PaceNever);
+    write(line_at(LineY));
+    read(x);
+    discard();
+    write(x);
+    commit();
+    wait_requests($sformatf("round %0d", round));
+    cycles(round);
+    u_media.set_ready_pace(PaceAlways);
+    wait_settled($sformatf("round %0d", round));
+  end
+endtask
+
+// W1 to X fails while W2 to X, released, is held behind a waiting miss and so
+// not yet selected: W1 is retried ahead of W2
+task automatic test_retry_before_held_write();
   logic [ADDR_W-1:0] x;
   needs = NeedWrites | NeedErrors | NeedFlushes | NeedReads;
   set_capacity(2);
   apb_write(RegRetryLimit, 1);
-  x = line_at(0);
+  x = line_at(LineX);
   u_media.set_latency(12, 12);
   u_media.fail_writes(x, 1);
   write(x);
@@ -75,98 +370,4 @@ task automatic test_cex_supersede_only_issued();
                   u_model.superseded_seen));
   read(x);
   wait_settled("read");
-endtask
-
-// two flushes waiting on one write that is lost both fail
-task automatic test_cex_fail_all_waiting();
-  needs = NeedWrites | NeedErrors | NeedFlushes | NeedFailed;
-  set_capacity(2);
-  set_ctrl(1'b0, 1'b0);
-  apb_write(RegRetryLimit, 1);
-  u_media.fail_writes(line_at(0), 2);
-  write(line_at(0));
-  flush();
-  write(line_at(1));
-  flush();
-  commit();
-  wait_settled("loss under two flushes");
-  check(u_model.flushes_failed == 2, $sformatf("%0d flushes failed, expected 2",
-                                               u_model.flushes_failed));
-endtask
-
-// flushes waiting for a commit fail when a discard drops their writes
-task automatic test_cex_discard_fails_flushes();
-  needs = NeedWrites | NeedFlushes | NeedFailed;
-  set_capacity(2);
-  write(line_at(0));
-  commit();
-  write(line_at(1));
-  flush();
-  flush();
-  discard();
-  write(line_at(1));
-  flush();
-  commit();
-  wait_settled("discard under flushes");
-  check(u_model.flushes_failed == 2, $sformatf("%0d flushes failed, expected 2",
-                                               u_model.flushes_failed));
-endtask
-
-// A miss waits behind unreleased writes, a discard moves the tail back over
-// its mark, and a write to its line reuses a dropped entry: the miss still goes first.
-task automatic test_cex_discard_clamps_marks();
-  needs = NeedWrites | NeedReads | NeedMissOrder;
-  set_capacity(2);
-  for (int round = 0; round < 4; round++) begin
-    logic [ADDR_W-1:0] x;
-    x = line_at(10 + round);
-    u_media.set_ready_pace(PaceNever);
-    write(line_at(0));
-    commit();
-    for (int i = 0; i < round + 1; i++) write(line_at(1));
-    read(x);
-    discard(round);
-    write(x);
-    commit();
-    wait_requests("miss behind a discard");
-    cycles(8);
-    u_media.set_ready_pace(PaceAlways);
-    wait_settled($sformatf("round %0d", round));
-  end
-endtask
-
-// a commit takes the usage past the capacity: the flush behind it waits for the media
-task automatic test_cex_protect_within_capacity();
-  needs = NeedWrites | NeedFlushes;
-  set_capacity(2);
-  u_media.hold = 1'b1;
-  for (int i = 0; i < 3; i++) write(line_at(i));
-  flush();
-  commit();
-  wait_requests("three writes");
-  cycles(30);
-  check(u_model.flushes_checked == 0, "the flush completed with three lines in flight and a capacity of 2");
-  u_media.hold = 1'b0;
-  wait_settled("flush after the media");
-  check(u_model.flushes_checked == 1, "the flush never completed");
-endtask
-
-// failures in the power-fail drain past the reserve are lost at once
-task automatic test_cex_pf_retry_cap();
-  needs = NeedWrites | NeedErrors | NeedRecord;
-  apb_write(RegCommitWait, 8);
-  set_rule_energy(2, 1, 1);
-  u_media.set_ready_pace(PaceNever);
-  write(line_at(0));
-  write(line_at(1));
-  commit();
-  wait_requests("two writes");
-  u_media.fail_writes(line_at(0), 1);
-  u_media.fail_writes(line_at(1), 1);
-  u_media.set_ready_pace(PaceAlways);
-  power_fail_and_wait("retry reserve of one");
-  check_ledger("two failures, a reserve of one");
-  check(u_model.retries_seen == 1 && u_model.lost_seen == 1,
-        $sformatf("%0d retries and %0d lost, expected one of each", u_model.retries_seen,
-                  u_model.lost_seen));
 endtask

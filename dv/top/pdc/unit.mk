@@ -36,6 +36,7 @@ $(call pdc_add,pdc_p12_read_lost_inflight,p12_read_lost_inflight,1,128)
 $(call pdc_add,pdc_p13_retry_offered,p13_retry_offered,1,128)
 $(call pdc_add,pdc_p14_pf_at_reset,p14_pf_at_reset,1,128)
 $(call pdc_add,pdc_p15_budget_short,p15_budget_short,1,128)
+$(call pdc_add,pdc_retry_before_held_write,retry_before_held_write,1,128)
 $(call pdc_add,pdc_same_line,same_line,1 2,128)
 $(call pdc_add,pdc_same_line_d64,same_line,1,64)
 $(call pdc_add,pdc_pf_compute,pf_during,1,128)
@@ -72,8 +73,10 @@ $(call pdc_add,pdc_budget_pf_drain_rate,budget_pf_drain_rate,1,128)
 $(call pdc_add,pdc_budget_record_latency,budget_record_latency,1,128)
 $(call pdc_add,pdc_energy_ledger,energy_ledger,1,128)
 # counterexamples of the protocol models, one test for each
-$(foreach c,released_only supersede_younger_issued supersede_only_issued fail_all_waiting \
-  discard_fails_flushes discard_clamps_marks protect_within_capacity pf_retry_cap,\
+$(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued fail_all_waiting \
+  discard_fails_flushes discard_clamps_marks protect_within_capacity pf_retry_cap \
+  unprotected_in_power_fail pf_over_capacity_waits miss_mark discard_quiet commit_copies_updated \
+  hit_hold clamp_intake_marks,\
   $(call pdc_add,pdc_cex_$(c),cex_$(c),1,128))
 $(call pdc_add,pdc_random,random,1 2 3 4,128)
 $(call pdc_add,pdc_random_d64,random,1 2,64)
