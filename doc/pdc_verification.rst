@@ -201,7 +201,7 @@ idle, unless it ends in a power failure.
    * - ``pdc_p9_hit_reuse``
      - A hit whose entry a discard frees, and a full ring retiring entries
        while reads of them run.
-   * - ``pdc_p11_miss_discard``, ``pdc_cex_discard_clamps_marks``
+   * - ``pdc_p11_miss_discard``
      - A waiting miss behind unreleased writes that a discard drops, then a
        write to its line in a reused entry.
    * - ``pdc_p12_read_lost_inflight``
@@ -230,9 +230,15 @@ idle, unless it ends in a power failure.
      - The budget shrinks and grows under traffic with flushes.
    * - ``pdc_mode_live``
      - ``CTRL.PROTECT`` and ``CTRL.AUTO_COMMIT`` changed under traffic.
+   * - ``pdc_retry_before_held_write``
+     - W1(X) fails while W2(X) is released but held behind a waiting miss, so
+       that W1 must be retried ahead of W2.
    * - ``pdc_cex_*``
-     - One test for each counterexample of the protocol models in
-       *Persistence-domain controller models*.
+     - One test for each counterexample in *Persistence-domain controller
+       models*, named there, repeating its trace. Where the trace needs the
+       drain to hold a write back, a miss of another line waits ahead of it,
+       and where it needs nothing issued before a power failure, a write of
+       another line is stuck on the stalled command port ahead of that miss.
    * - ``pdc_budget_*``, ``pdc_energy_ledger``
      - The budgets below.
    * - ``pdc_random``

@@ -9,7 +9,9 @@ module fer_pdc_ref_model
     // cycles around a change of AUTO_COMMIT in which a write may be released either way
     parameter int ModeWindow = 3,
     // most cycles of the capacity computation
-    parameter int ComputeCycles = 16
+    parameter int ComputeCycles = 16,
+    // lines the drain can have selected ahead of a stalled command port
+    parameter int SelectAhead = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -291,6 +293,13 @@ module fer_pdc_ref_model
     return capacity;
   endfunction
 
+  // a power failure during a computation may drain by the old capacity or the new one
+  function automatic int pf_capacity();
+    if (pf_start_cycle <= capacity_cycle + ComputeCycles)
+      return capacity > capacity_before ? capacity : capacity_before;
+    return capacity;
+  endfunction
+
   function automatic bit protected_now();
     return protect && capacity_met && !in_pf && usage <= effective_capacity();
   endfunction
@@ -557,14 +566,15 @@ module fer_pdc_ref_model
         writes[serial].issued = 1'b1;
         if (writes[serial].first_offer < 0) writes[serial].first_offer = cycle;
 
-        // past the capacity a power failure drains one line at a time, counting
-        // the lines first offered in the sequence
+        // Past the capacity a power failure drains one line at a time. The lines
+        // are counted from their first offer, and up to SelectAhead of them may
+        // have been selected before the sequence behind a stalled port.
         if (in_pf && writes[serial].first_offer >= pf_start_cycle) begin
           pf_new_issued++;
-          if (pf_new_issued > capacity && pending_from < serial)
+          if (pf_new_issued > pf_capacity() + SelectAhead && pending_from < serial)
             fail($sformatf(
                  "write %0d issued as line %0d of the power failure, past the capacity of %0d, before write %0d had its outcome",
-                 serial, pf_new_issued, capacity, pending_from));
+                 serial, pf_new_issued, pf_capacity(), pending_from));
         end
 
         // a younger write the drain had selected by the failure supersedes it,

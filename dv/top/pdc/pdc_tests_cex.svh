@@ -241,6 +241,19 @@ task automatic test_cex_pf_over_capacity_waits();
   check_ledger("one line past the capacity");
   check(u_model.pf_new_issued == 4, $sformatf(
         "%0d lines first offered in the power failure, expected 4", u_model.pf_new_issued));
+
+  // nothing was selected before the failure, so W4 waits for W1 to W3 exactly
+  begin
+    int last;
+    longint latest;
+    last = u_model.writes.size() - 1;
+    latest = -1;
+    for (int i = last - 3; i < last; i++)
+    if (u_model.writes[i].final_cycle > latest) latest = u_model.writes[i].final_cycle;
+    check(u_model.writes[last].first_offer > latest, $sformatf(
+          "the line past the capacity was first offered at cycle %0d, before the last earlier outcome at cycle %0d",
+          u_model.writes[last].first_offer, latest));
+  end
   wait_pending_responses();
 endtask
 
