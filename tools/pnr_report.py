@@ -11,8 +11,10 @@ DRC_LINES = (
 )
 ROUTE_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 FIGURE = re.compile(r"(\w+) (?:(\w+) )?(-?\d+(?:\.\d+)?)")
-TOTALS = ("nets", "routed_nets", "cells", "macros", "hold_buffers", "area", "insertion_min", "insertion_max")
+TOTALS = ("nets", "routed_nets", "cells", "macros", "hold_buffers", "hold_buffers_inputs", "hold_buffers_outputs",
+          "hold_buffers_registers", "area", "insertion_min", "insertion_max")
 SLACKS = ("setup_wns", "setup_tns", "setup_worst_slack", "hold_wns", "hold_tns", "hold_worst_slack")
+INSERTIONS = ("flop_insertion_min", "flop_insertion_max", "macro_insertion_min", "macro_insertion_max")
 
 
 def fail(message):
@@ -43,7 +45,7 @@ def route_count(logs):
 
 
 def figures(reports, corners):
-    wanted = [(name, None) for name in TOTALS] + [(name, c) for c in corners for name in SLACKS]
+    wanted = [(name, None) for name in TOTALS] + [(name, c) for c in corners for name in SLACKS + INSERTIONS]
     values = {}
     for line in read(reports / "6_signoff.rpt"):
         match = FIGURE.fullmatch(line)
@@ -72,9 +74,16 @@ def main():
     print(f"DRC violations   {drc}")
     print(f"cells            {int(values[('cells', None)])}")
     print(f"macros           {int(values[('macros', None)])}")
-    print(f"hold buffers     {int(values[('hold_buffers', None)])}")
+    print(f"hold buffers     {int(values[('hold_buffers', None)])}"
+          f" ({int(values[('hold_buffers_inputs', None)])} behind inputs,"
+          f" {int(values[('hold_buffers_outputs', None)])} toward outputs,"
+          f" {int(values[('hold_buffers_registers', None)])} between registers)")
     print(f"area             {values[('area', None)]:.1f} um2")
     print(f"clock at flops   {values[('insertion_min', None)]:.1f} to {values[('insertion_max', None)]:.1f} ps, all corners")
+    for corner in corners:
+        v = {name: values[(name, corner)] for name in INSERTIONS}
+        print(f"clock at {corner:6}  flops {v['flop_insertion_min']:.1f} to {v['flop_insertion_max']:.1f} ps,"
+              f" macros {v['macro_insertion_min']:.1f} to {v['macro_insertion_max']:.1f} ps")
     print("corner  setup WNS  setup TNS  hold WNS  hold TNS  (ps; worst setup, hold slack)")
     for corner in corners:
         v = {name: values[(name, corner)] for name in SLACKS}
