@@ -24,6 +24,13 @@ export HOLD_SLACK_MARGIN = 20
 # about 36 ps above the extracted slack on the receive lane pointer paths.
 export SETUP_SLACK_MARGIN = 60
 
+# A buffer of the widest size drives the clock from the port, in place of the
+# pair of inverters that the tree would otherwise start with. It brings the
+# latest flop about 20 ps nearer the earliest at WC, which is what the inputs
+# are held against.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+  -root_buf BUFx24_ASAP7_75t_R
+
 # the macros in five columns with their pins toward the logic, and the
 # figures of the finished layout for the report
 export MACRO_PLACEMENT_TCL = $(FER_ROOT)/syn/macro_place.tcl
