@@ -23,7 +23,7 @@ puts $report "nets $nets"
 puts $report "routed_nets $routed"
 
 # cells with a timing model, macros apart, and their area
-set register_pattern {^(DFF|ASYNC_DFF|DHL|DLL|SDF|ICG)|^fakeregfile}
+set ::register_pattern {^(DFF|ASYNC_DFF|DHL|DLL|SDF|ICG)|^fakeregfile}
 set cells 0
 set macros 0
 set hold_buffers {}
@@ -50,7 +50,7 @@ puts $report [format "area %.1f" $area]
 
 # Kinds of start behind a net, through logic: 1 an input port, 2 a register.
 proc fanin_kind {net} {
-  global fanin_memo register_pattern
+  global fanin_memo
   if {[info exists fanin_memo($net)]} {
     return $fanin_memo($net)
   }
@@ -66,7 +66,7 @@ proc fanin_kind {net} {
       continue
     }
     set inst [$iterm getInst]
-    if {[regexp $register_pattern [[$inst getMaster] getName]]} {
+    if {[regexp $::register_pattern [[$inst getMaster] getName]]} {
       set kind [expr {$kind | 2}]
       continue
     }
@@ -82,7 +82,7 @@ proc fanin_kind {net} {
 
 # whether a net reaches an output port through logic
 proc reaches_output {net} {
-  global fanout_memo register_pattern
+  global fanout_memo
   if {[info exists fanout_memo($net)]} {
     return $fanout_memo($net)
   }
@@ -101,7 +101,7 @@ proc reaches_output {net} {
       continue
     }
     set inst [$iterm getInst]
-    if {[regexp $register_pattern [[$inst getMaster] getName]]} {
+    if {[regexp $::register_pattern [[$inst getMaster] getName]]} {
       continue
     }
     foreach output [$inst getITerms] {
