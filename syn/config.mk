@@ -19,17 +19,21 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
-export HOLD_SLACK_MARGIN = 20
+# Hold repair aims 15 ps past zero. After routing the worst hold slack at BC
+# came out 9 to 14 ps below the aim, and most registers that feed themselves
+# through an enable multiplexer then take one hold buffer instead of two.
+export HOLD_SLACK_MARGIN = 15
 # Setup repair aims 60 ps past zero, because slack on global routes came out
 # about 36 ps above the extracted slack on the receive lane pointer paths.
 export SETUP_SLACK_MARGIN = 60
 
-# A buffer of the widest size drives the clock from the port, in place of the
-# pair of inverters that the tree would otherwise start with. It brings the
-# latest flop about 20 ps nearer the earliest at WC, which is what the inputs
+# The tree is built from the two widest buffers, with the widest at the root
+# in place of the pair of inverters that it would otherwise start with. This
+# brings the latest flops nearer the earliest at WC, which is what the inputs
 # are held against.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
-  -root_buf BUFx24_ASAP7_75t_R
+  -root_buf BUFx24_ASAP7_75t_R \
+  -buf_list {BUFx16f_ASAP7_75t_R BUFx24_ASAP7_75t_R}
 
 # the macros in five columns with their pins toward the logic, and the
 # figures of the finished layout for the report
