@@ -377,8 +377,11 @@ the lane is out of lock from cycle t+5 at the latest (``MAP_STATUS.LOCKED``),
 and it relocks on two markers once valid words return. Block lock low and
 electrical idle high drop the lock at once. On a lane of the active receive
 map, or of a map that the markers of the active lanes announce, the loss of
-lock triggers containment and, past the recovery delay, the recovery remap. On
-any other standby lane it causes no containment episode, leaves the receive
+lock triggers containment and, past the recovery delay, the recovery remap.
+The delay runs from the first loss of lock until a flit is received again, so
+a lane that relocks and loses its lock before every marker boundary is
+remapped too (*Link protocol*, section *Lane switch*). On any other standby
+lane the loss of lock causes no containment episode, leaves the receive
 latency unchanged, and removes the lane from the maps that the block requests
 until it relocks. An active lane whose valid stops can also be dropped by the
 deskew logic at about the same time, when the FIFO of another active lane
@@ -606,16 +609,18 @@ control flits with the cold-start flag, and runs the resync handshake. Fence
 and resync time-outs are set in the registers. When one expires the link
 stays where it is, logs the cause and raises the interrupt.
 
-A host-to-module lane that is dead or silent from reset, or that locks but
-trails the other lanes by more than the deskew FIFOs cover, does not hold the
-link in bring-up. A trailing lane raises ``SKEW_ERROR`` and is then treated as
-unlocked. Once the lanes that lock have named it in their markers for the
-lock bound of *Link protocol*, the block counts it as lost, asks the host for
-a map of four locked lanes through its own markers, and adopts that map when
-the host's markers carry it. The block answers a host that asks for a
-recovery map before its own first adoption in the same way as in the active
-state, by switching its transmitter at its next marker. With one lane dead in
-each direction, on different lanes, both remaps run at once.
+A host-to-module lane that is dead or silent from reset, that locks and
+loses its lock again before every adoption, or that locks but trails the
+other lanes by more than the deskew FIFOs cover, does not hold the link in
+bring-up. A trailing lane raises ``SKEW_ERROR`` and is then treated as
+unlocked. Once the lock bound of *Link protocol* has passed since the lanes
+that lock first named it in their markers, the block counts it as lost while
+it is not locked, asks the host for a map of four locked lanes through its
+own markers, and adopts that map when the host's markers carry it. The block
+answers a host that asks for a recovery map before its own first adoption in
+the same way as in the active state, by switching its transmitter at its next
+marker. With one lane dead in each direction, on different lanes, both remaps
+run at once.
 
 With fewer than four usable receive lanes after reset the link stays in
 locking, and after a containment episode it stays in sync, where the resync
@@ -641,7 +646,8 @@ maps, at an agreed flit sequence aligned to a marker, under traffic and
 without loss. A degrade is requested by lane health (corrected-symbol counts
 per lane over a sliding window against a threshold) or by software, and is
 agreed through the link-control field. A lane lost for longer than the
-recovery delay is remapped through the markers. The rules are in *Link
+recovery delay, counted from its first loss of lock until a flit is received
+again, is remapped through the markers. The rules are in *Link
 protocol*.
 
 Where requests meet

@@ -191,7 +191,7 @@ Bring-up
 
 After reset a side first enters drain with the cold-start flag set. In drain the commit port presents a cold fence (``commit_fence_o`` and ``commit_cold_o`` both high), so the media side drops its uncommitted work while the lanes lock. When the media side has accepted it, the side waits in locking until its receive map is adopted, then enters sync with episode number zero and sends the cold-start flag in every control flit until it leaves sync. The resync rules are those above. The models start from drain with the lanes locked, so the order of drain and locking is not part of what they check.
 
-Every marker names the lanes of its map, and a map is adopted only once all of them are locked, so a receive lane that never locks would hold a side in bring-up for good. Before its first adoption a side therefore treats a lane as missing when the map in the last good marker of some locked lane names it and it is not locked itself. When some lane, not always the same one, has been missing in each of 1,536 consecutive cycles (the lock bound), every lane that is still missing in the next cycle counts as lost. The side then raises its recovery request in its markers, with a map of four locked lanes, as it does for an active lane lost past the recovery delay (see *Lane switch*). The partner switches its transmitter to that map at its next marker, and the side adopts the map from the markers and goes on to sync. The bound is two x4 marker periods with about 440 cycles to spare (a marker period is about 274 cycles at x8 and 548 at x4 with a PHY that takes 15 words in 16). A good lane whose first markers were hit by a burst locks two marker periods after the others, so it must not count as lost within that time. A longer bound would break the bring-up figure of *Interface specification* (section *Performance*) when the block alone is reset while the host sends on an x4 map, because the lanes then lock only on the second x4 marker and the answer waits for the host's next x4 marker. A lane that locks but trails the other lanes by more than the receiver can deskew can never be read with them either, so from the first marker boundary at which the receiver finds it late until it loses lock it counts as not locked, for these rules and for the choice of a recovery map.
+Every marker names the lanes of its map, and a map is adopted only once all of them are locked, so a receive lane that never locks would hold a side in bring-up for good. Before its first adoption a side therefore treats a lane as missing when the map in the last good marker of some locked lane names it and it is not locked itself. The side counts cycles from the first one in which some lane is missing. From the cycle 1,536 cycles after that one (the lock bound) up to the adoption, every lane that is missing counts as lost. A missing lane that locks does not stop or clear the count, because a lane that locks and loses its lock again before every adoption boundary would otherwise restart it without end. The count is cleared only by the adoption and by a cycle in which no receive lane is locked, as when the partner is reset. Once a lane counts as lost, the side raises its recovery request in its markers, with a map of four locked lanes, as it does for an active lane lost past the recovery delay (see *Lane switch*). The partner switches its transmitter to that map at its next marker, and the side adopts the map from the markers and goes on to sync. The bound is two x4 marker periods with about 440 cycles to spare (a marker period is about 274 cycles at x8 and 548 at x4 with a PHY that takes 15 words in 16). A good lane whose first markers were hit by a burst locks two marker periods after the others, so it must not count as lost within that time. A longer bound would break the bring-up figure of *Interface specification* (section *Performance*) when the block alone is reset while the host sends on an x4 map, because the lanes then lock only on the second x4 marker and the answer waits for the host's next x4 marker. A lane that locks but trails the other lanes by more than the receiver can deskew can never be read with them either, so from the first marker boundary at which the receiver finds it late until it loses lock it counts as not locked, for these rules and for the choice of a recovery map.
 
 After the first adoption the rules of *Lane switch* apply in every link state, bring-up included. A lane of the adopted map that is lost before the link is active is therefore remapped after the recovery delay, and the loss triggers no containment, because containment starts only from the active state.
 
@@ -329,6 +329,8 @@ Any other message has no effect. A request is rejected when the side is not acti
 A switch is in progress at a side from the grant or the request until both directions use the new map, that is, until its own transmitter has switched and its receive map is the new map. The granter also waits until the requester is heard. A side whose transmitter switches before the partner's therefore stays busy after its own switch until the partner's switch marker arrives, and a side whose partner switched first has no such window. A request for another map that arrives in this window is rejected as during any switch in progress, in the granter and in the requester role, and its number is remembered. A request for the map being switched to is ignored, because it can be a copy sent before the requester heard a lost grant. The requester goes idle on the reject and may ask again under a new number, which is granted once the window has closed. The window closes when the partner's switch marker arrives, which the switch sequences fix by position once the grant has been received, or when a recovery remap or a reset of the partner ends the switch (see below). The side stays busy until its receive map has followed so that a new request is checked against the map that the partner sends with, and so that at most one switch is in flight in each direction.
 
 When an active lane stays lost past the recovery delay, or before the first adoption a lane stays missing past the lock bound (see *Bring-up*), the recovery request and its map travel in the alignment markers. The partner switches its transmitter to that map at its next marker, whatever its link state, and the side adopts it from the markers and relocks. Containment runs as for any other trigger, and resync follows the relock.
+
+The recovery delay is counted in cycles from the first one in which a lane of the active receive map, or of the map that the active lanes announce, is not locked. A lane that relocks does not stop or clear the count, because a lane that locks and loses its lock again before every marker boundary would otherwise restart it without end and hold the link in sync or contain. The count is cleared only when a flit is received while every such lane is locked, which shows that the map is read again. Once the count has reached the delay, every such lane that is not locked counts as lost, and the side raises its recovery request. A relocked lane is read at the next marker boundary, so a lane that keeps losing its lock before the boundary counts as lost at most the recovery delay plus one marker period after its first loss of lock. With the module's default delay of 512 cycles that is about 786 cycles at x8 and 1,060 at x4.
 
 A side answers a recovery request once. It answers again only after it has received a marker without the request or with another map. The request is still shown in the markers until the first marker after it was met, and a switch agreed in that time must not be undone by a second answer, which would end that switch at one side only.
 

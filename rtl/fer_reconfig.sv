@@ -334,6 +334,10 @@ module fer_reconfig
   // A lane of the receive map lost past the delay leaves nothing to decode,
   // so the request goes out in the markers, which the partner reads lane by
   // lane. A delay of zero turns recovery off.
+  // The delay is counted from the first loss and runs on while the lane
+  // relocks, because a lane that drops its lock again before every boundary
+  // would restart it for good. Only a flit received with no lane lost, which
+  // shows that the map is read again, clears it.
   logic      [DelayW-1:0] lost_cycles_q;
   logic                   past_delay;
   logic                   overdue;
@@ -345,6 +349,9 @@ module fer_reconfig
 
   // Before the first adoption no lane is active, so a lane that the locked
   // lanes name and that never locks is counted against the lock bound instead.
+  // The count runs on when the missing lanes lock, because a lane that locks
+  // and drops again before every boundary would restart it for good. Only the
+  // adoption and a cycle with no lane locked, as at a partner reset, clear it.
   logic [LockWaitW-1:0] lock_wait_q;
   logic                 unadopted;
   logic                 lock_late;
@@ -355,9 +362,10 @@ module fer_reconfig
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_wait_q <= '0;
-    end else if (!unadopted || (rx_missing_i == '0)) begin
+    end else if (!unadopted || (rx_lane_locked_i == '0)) begin
       lock_wait_q <= '0;
-    end else if (lock_wait_q != LockWaitW'(LockBound)) begin
+    end else if (((rx_missing_i != '0) || (lock_wait_q != '0))
+                 && (lock_wait_q != LockWaitW'(LockBound))) begin
       lock_wait_q <= lock_wait_q + LockWaitW'(1);
     end
   end
@@ -375,9 +383,9 @@ module fer_reconfig
       recovery_req_q <= 1'b0;
       recovery_map_q <= '0;
     end else begin
-      if (!rx_active_lost_i) begin
+      if (verdict_valid_i && !rx_active_lost_i) begin
         lost_cycles_q <= '0;
-      end else if (lost_cycles_q != '1) begin
+      end else if ((rx_active_lost_i || (lost_cycles_q != '0)) && (lost_cycles_q != '1)) begin
         lost_cycles_q <= lost_cycles_q + DelayW'(1);
       end
       if (own_recovered) begin
@@ -543,10 +551,14 @@ module fer_reconfig
 
   // lock bound and short lanes, counted apart from the design
 `ifndef FER_NO_ASSERT
+  logic                      bound_open_q;
+  logic                      relocked_q;
   logic      [LockWaitW-1:0] missing_run_q;
   logic      [LockWaitW-1:0] short_run_q;
   logic                      lost_checked_q;
   logic      [NUM_LANES-1:0] lost_expected_q;
+  logic                      bound_restart;
+  logic                      bound_open;
   logic                      bound_reached;
   logic                      request_due;
   logic                      few_lanes;
@@ -554,7 +566,16 @@ module fer_reconfig
   lane_map_t                 locked_lanes;
   logic                      locking_few;
   logic                      answer_due;
+  logic                      loss_open_q;
+  logic                      loss_relocked_q;
+  logic      [     DelayW:0] loss_run_q;
+  logic      [NUM_LANES-1:0] delay_expected_q;
+  logic                      loss_open;
+  logic                      delay_reached;
+  logic                      delay_due;
 
+  assign bound_restart = (rx_map_i != '0) || (rx_lane_locked_i == '0);
+  assign bound_open = bound_open_q || (rx_missing_i != '0);
   assign bound_reached = (rx_map_i == '0) && (rx_missing_i != '0)
       && (missing_run_q == LockWaitW'(LockBound));
   assign request_due = bound_reached && (recovery_delay_i != '0) && (health_map != '0)
@@ -571,15 +592,21 @@ module fer_reconfig
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      bound_open_q <= 1'b0;
+      relocked_q <= 1'b0;
       missing_run_q <= '0;
       short_run_q <= '0;
       lost_checked_q <= 1'b0;
       lost_expected_q <= '0;
     end else begin
-      if ((rx_map_i != '0) || (rx_missing_i == '0)) begin
+      if (bound_restart) begin
+        bound_open_q  <= 1'b0;
+        relocked_q    <= 1'b0;
         missing_run_q <= '0;
-      end else if (missing_run_q != LockWaitW'(LockBound)) begin
-        missing_run_q <= missing_run_q + LockWaitW'(1);
+      end else if (bound_open) begin
+        bound_open_q <= 1'b1;
+        if (rx_missing_i == '0) relocked_q <= 1'b1;
+        if (missing_run_q != LockWaitW'(LockBound)) missing_run_q <= missing_run_q + LockWaitW'(1);
       end
       if (!few_lanes) begin
         short_run_q <= '0;
@@ -588,6 +615,33 @@ module fer_reconfig
       end
       lost_checked_q  <= rx_map_i == '0;
       lost_expected_q <= bound_reached ? rx_missing_i : '0;
+    end
+  end
+
+  // recovery delay, from the first loss to a flit received with no lane lost
+  assign loss_open = loss_open_q || rx_active_lost_i;
+  assign delay_reached = rx_active_lost_i && (rx_map_i != '0)
+      && (loss_run_q >= {1'b0, recovery_delay_i});
+  assign delay_due = delay_reached && (recovery_delay_i != '0) && (health_map != '0)
+      && (NUM_LANES == 8);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_open_q <= 1'b0;
+      loss_relocked_q <= 1'b0;
+      loss_run_q <= '0;
+      delay_expected_q <= '0;
+    end else begin
+      if (verdict_valid_i && !rx_active_lost_i) begin
+        loss_open_q <= 1'b0;
+        loss_relocked_q <= 1'b0;
+        loss_run_q <= '0;
+      end else if (loss_open) begin
+        loss_open_q <= 1'b1;
+        if (!rx_active_lost_i) loss_relocked_q <= 1'b1;
+        if (!loss_run_q[DelayW]) loss_run_q <= loss_run_q + (DelayW + 1)'(1);
+      end
+      delay_expected_q <= delay_reached ? rx_missing_i : '0;
     end
   end
 
@@ -609,6 +663,12 @@ module fer_reconfig
   `FER_ASSERT_IMPLY(recovery_answer_marker_a, answer_q, tx_next_map_o == answer_map_q)
   `FER_ASSERT_IMPLY(recovery_answer_lands_a, answer_q && tx_marker_i && !answer_start,
                     ##1 !answer_q)
+  `FER_COVER(lock_bound_after_relock_c, bound_reached && relocked_q)
+  `FER_ASSERT_IMPLY(recovery_delay_lost_a, $past(rx_map_i) != '0, lane_lost_o == delay_expected_q)
+  `FER_ASSERT_IMPLY(recovery_delay_requests_a, delay_due, ##1 tx_recovery_req_o)
+  `FER_ASSERT_IMPLY(recovery_delay_not_early_a, !tx_recovery_req_o && (rx_map_i != '0),
+                    ##1 (!tx_recovery_req_o || $past(delay_reached)))
+  `FER_COVER(recovery_delay_after_relock_c, delay_due && loss_relocked_q)
   `FER_COVER(answer_unadopted_c, answer_start && (rx_map_i == '0))
   `FER_COVER(answer_in_sync_c, answer_start && (link_state_i == LINK_SYNC))
   `FER_COVER(answer_in_contain_c, answer_start && (link_state_i == LINK_CONTAIN))
