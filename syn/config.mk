@@ -20,9 +20,9 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 # Hold repair aims 15 ps past zero. After routing the worst hold slack at BC
-# came out 8 to 14 ps below the aim. Against an aim of 20 ps about a third
-# fewer registers that feed themselves through an enable multiplexer need
-# padding, and such a path shares its whole clock path, so no tree setting
+# came out 7 to 14 ps below the aim. Compared with an aim of 20 ps, about a
+# third fewer registers that feed themselves through an enable multiplexer
+# need padding. Such a path shares its whole clock path, so no tree setting
 # reaches it.
 export HOLD_SLACK_MARGIN = 15
 # Setup repair aims 60 ps past zero, because slack on global routes came out

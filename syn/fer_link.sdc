@@ -11,7 +11,9 @@ set input_delay_min 100
 set output_delay_max [expr {0.3 * $clock_period}]
 set output_delay_min 0
 
-# earliest clock arrival at a flop of the routed tree, over both corners
+# Lower bound of the earliest clock arrival at a flop of the routed tree over
+# both corners, which came out between 153 and 180 ps as the netlist changed.
+# A value above the routed one would let input hold pass that the chip fails.
 set insertion_min 145
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
@@ -25,11 +27,8 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source $insertion_min [get_clocks clk_port]
 
-# The outputs stay on the ideal clock. A capture at the tree's insertion
-# would need one latency for both corners, and hold at the outputs then
-# failed at BC after routing. The ideal capture is the stricter setup check.
-# The same latency on the ideal clock keeps the inputs as they are until the
-# tree is built, and the propagated tree then replaces it.
+# The same latency on the ideal clock keeps the inputs as they were until the
+# tree is built. The propagated tree then replaces it.
 set_clock_latency $insertion_min [get_clocks clk]
 
 set_clock_uncertainty 50 [all_clocks]
@@ -38,6 +37,12 @@ set_clock_uncertainty 50 [all_clocks]
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set_input_delay -max $input_delay_max -clock clk_port $data_inputs
 set_input_delay -min $input_delay_min -clock clk_port $data_inputs
+
+# The outputs stay on the ideal clock. A capture at the tree's insertion
+# would need one latency for both corners, spanning the earliest arrival at
+# BC and the latest at WC, and with it the outputs missed hold at BC after
+# routing. The ideal capture is the stricter check for setup, and the minimum
+# output delay stands for the hold that the chip needs.
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min $output_delay_min -clock clk [all_outputs]
 
