@@ -1823,6 +1823,141 @@ instance of the block, because it never refers into the block's hierarchy.
 A run is judged as in ``make test``. A missing or stale netlist, or a missing
 cell model, fails the target.
 
+Layout
+------
+
+``make pnr`` synthesizes the default build, places and routes it with the
+settings of ``syn/config.mk`` at 3.0 ns, and proves the routed netlist equal
+to the RTL, outside CI. One constraint file, ``syn/fer_link.sdc``, serves
+synthesis and both corners (WC and BC). The inputs are timed against a
+virtual clock whose source latency stands for the earliest clock arrival at a
+flop of the routed tree, because the registers of the chip that drive them
+hang on the same tree. The latency is 145 ps, below the 153.3 to 179.6 ps that
+the routed trees below gave. The outputs stay on the ideal clock. A capture at
+the tree's insertion needs one latency for both corners, and with it the
+outputs missed hold at BC after routing.
+
+The figures come from the sign-off hook ``syn/signoff.tcl`` on the extracted
+parasitics. A hold buffer is a cell that hold repair inserted. It is counted
+behind the inputs when an input port lies behind it through logic, toward the
+outputs when it reaches an output port through logic, and between registers
+otherwise. The clock arrival is given at each corner from the earliest early
+arrival to the latest late one, for the flops and for the register-file
+macros apart.
+
+The clock arrival of 178.5 to 363.4 ps given for the flops of the release
+layout took the earliest arrival at BC and the latest at WC. Within one corner
+its flops spanned 41 ps at BC and 55 ps at WC. Its tree was deeper than it
+needed to be, however. With the inputs' minimum delay timed against the ideal
+clock, clock tree synthesis built 4 to 9 levels, put every flop 360 to 369 ps
+from the clock port at WC and left the macros at 150 to 233 ps. On the same
+placement, with only the inputs' minimum delays removed or with the inputs on
+the virtual clock, it built 5 to 6 levels and put the latest flop at 313 to
+332 ps. These trees were built and timed on the placement of ``make pnr`` by
+separate runs of clock tree synthesis, with estimated wires, outside any
+target. A deep tree costs hold buffers on the inputs, which launch at 100 ps
+on the ideal clock against a capture at up to 363 ps at WC.
+
+The tree is now driven from the port by the widest buffer (``BUFx24``) and
+built from the two widest sizes (``BUFx16f`` and ``BUFx24``), which brought
+the latest flop at WC from 339 to 312 ps on the release RTL. On the final RTL
+the same settings gave 4 to 7 levels and the latest flop at 352 ps. Hold
+repair aims 15 ps past zero instead of 20 ps. After routing, the worst hold
+slack at BC came out 7 to 14 ps below the aim in the runs below. A trace of the release layout's netlist,
+outside any target, found 13,512 of its hold buffers between registers on the
+path from a flop through its enable multiplexer back to the same flop. Such a
+path shares its whole clock path, so no tree setting reaches it. Its padding
+is set by the uncertainty of 50 ps, the hold time and the repair margin
+against the flop's clock-to-output delay. With the margin of 15 ps the
+second attempt padded 3,743 such paths with 8,002 buffers, against 5,523 paths
+and 11,929 buffers in the first, by the same trace.
+
+Each column is one ``make pnr`` run of the default build. The release layout
+and both attempts ran on the release RTL, the last column on the RTL with the
+recovery-delay fix, with the settings of the second attempt. In the first
+attempt the sign-off hook stopped on a fault of its own after the layout was
+written, so its figures come from the same hook and the same equivalence job
+run by hand on that layout. The release layout was routed before the hook
+split the hold buffers and gave the arrival at each corner, and those figures
+come from the present hook run by hand on that layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - release layout, ports on the ideal clock
+     - inputs on the virtual clock, root buffer ``BUFx24``
+     - also buffers ``BUFx16f`` and ``BUFx24``, hold margin 15 ps
+     - the same settings, final RTL
+   * - cells (macros apart)
+     - 200,170
+     - 188,745
+     - 183,796
+     - 183,961
+   * - hold buffers
+     - 49,293
+     - 36,522
+     - 32,375
+     - 31,005
+   * - of them behind inputs, toward outputs, between registers
+     - 20,778, 34, 28,481
+     - 12,459, 26, 24,037
+     - 13,112, 7, 19,256
+     - 12,121, 15, 18,869
+   * - area with the 10 macros
+     - 27,510 um2
+     - 26,393 um2
+     - 26,011 um2
+     - 25,928 um2
+   * - clock at the flops, WC
+     - 308.9 to 363.4 ps
+     - 272.8 to 338.8 ps
+     - 259.8 to 311.7 ps
+     - 293.0 to 352.4 ps
+   * - clock at the flops, BC
+     - 178.5 to 219.6 ps
+     - 153.3 to 203.4 ps
+     - 153.7 to 193.9 ps
+     - 179.6 to 222.1 ps
+   * - clock at the macros, WC
+     - 137.3 to 241.6 ps
+     - 224.1 to 255.0 ps
+     - 225.0 to 244.5 ps
+     - 223.7 to 272.6 ps
+   * - clock at the macros, BC
+     - 87.1 to 143.6 ps
+     - 136.7 to 157.8 ps
+     - 137.3 to 155.4 ps
+     - 138.6 to 170.4 ps
+   * - worst setup and hold slack, WC
+     - +24.7 ps, +43.1 ps
+     - +492.9 ps, +29.1 ps
+     - +513.5 ps, +46.6 ps
+     - +478.2 ps, +67.4 ps
+   * - worst setup and hold slack, BC
+     - +833.7 ps, +6.1 ps
+     - +853.4 ps, +10.8 ps
+     - +853.6 ps, +7.0 ps
+     - +830.3 ps, +7.8 ps
+   * - routed nets, router DRC violations
+     - 202,544 of 202,544, 0
+     - 191,129 of 191,129, 0
+     - 186,180 of 186,180, 0
+     - 186,346 of 186,346, 0
+   * - routed netlist against the RTL
+     - proved
+     - proved
+     - proved
+     - proved
+
+The synthesized netlist of the release RTL had 133,256 cells under the
+constraints with the ports on the ideal clock and 133,557 under the virtual
+clock of the inputs, and that of the final RTL had 133,545 (``make synth``).
+The hold buffers on the inputs are set mainly at WC. In the second attempt the
+latest flop there, at 312 ps, still lay 67 ps after the earliest input data at
+245 ps (145 ps of latency and the minimum input delay of 100 ps), before the
+uncertainty of 50 ps and the margin.
+
 Formal proofs
 -------------
 
