@@ -151,17 +151,17 @@ one seed, and the simulator's figures are given.
 | silent active lane to the link active on four lanes | | 829 cycles | `make test` (`top_valid_stuck_active`) |
 | end of reset to the link active, one lane dead or silent from reset toward the block, toward the host, or one each way | at most 3,600 cycles | 2,239 (toward the block, lanes 0, 3 and 7, and lane 3 silent), 2,235 (toward the host), 2,248 (each way) | `make test` (`top_bring_dead_rx0`, `top_bring_dead_rx3`, `top_bring_dead_rx7`, `top_bring_silent_rx3`, `top_bring_dead_tx5`, `top_bring_dead_both`) |
 | end of a reset of the block alone to the link active, host on 0x0F, lane 2 toward the block dead from the reset, nine host marker phases | at most 3,600 cycles | 2,311 to 3,334 | `make test` (`top_bring_block_reset_0` to `top_bring_block_reset_448`) |
-| end of reset to the link active, lane 4 toward the block 14 words behind the others, alone and beside dead lane 3 | at most 3,600 cycles | 2,520 (alone, on 0x0F), 2,268 (beside lane 3, on 0x27) | `make test` (`top_bring_slip_rx4`, `top_bring_slip_dead`) |
-| active lane 4 slipping 14 words under traffic at x8 to the host on four lanes | | 1,555 cycles, one episode | `make test` (`top_slip_active`) |
+| end of reset to the link active, lane 4 toward the block 14 words behind the others, alone and beside dead lane 3 | at most 3,600 cycles | 2,268 (alone, on 0x0F), 2,268 (beside lane 3, on 0x27) | `make test` (`top_bring_slip_rx4`, `top_bring_slip_dead`) |
+| active lane 4 slipping 14 words under traffic at x8 to the host on four lanes | | 1,281 cycles, one episode | `make test` (`top_slip_active`) |
 | new map adopted after two bad markers on one of its lanes, from the switch marker on the last lane | the specification's bound, 1,110 cycles | 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) | `make test` (`top_marker_pair`) |
 | random mixed-event test in the simulator, with bursts on alignment markers, final RTL | every seed passes | 200 of 200 (default build, seeds 1 to 200) | `make regress` |
 | the same in Verilator, final RTL | every seed passes | 200 of 200 (default build, seeds 1 to 200) | `make regress SIM=verilator` |
 | the same on the RTL before the late-lane fix and the lock bound of 1,536 | every seed passes | simulator: 200 of 200 and 299 of 300 (default build, seeds 1 to 200 and 201 to 500, seed 244 a testbench fault since fixed), 100 of 100 and 100 of 100 (64 slots, seeds 1 to 100 and 101 to 200), 100 of 100 and 100 of 100 (4 lanes, the same seeds); Verilator: 200 of 200 (default build, seeds 1 to 200, after the model's placement fix), 299 of 300 (seeds 201 to 500, seed 343 a testbench fault since fixed), 100 of 100 (64 slots and 4 lanes, seeds 1 to 100) | `make regress` with `REGRESS_FIRST`, `REGRESS_SEEDS` and `REGRESS_BUILD`, and `SIM=verilator` |
-| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +65.8 ps (default build), +186.3 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
-| cells and area before placement, default build | | 133,256 cells and 10 register-file macros, 21,910 um2 | `make synth` |
-| layout of the default build: routed nets, router DRC violations | all routed, none | 202,544 of 202,544 nets routed, 0 violations | `make pnr` |
-| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +24.7 ps, hold +43.1 ps; BC setup +833.7 ps, hold +6.1 ps | `make pnr` |
-| cells and area after routing | | 200,170 cells (49,293 of them hold buffers) and 10 macros, 27,510 um2; clock tree insertion 178.5 to 363.4 ps at the flops | `make pnr` |
+| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +259.8 ps (default build), +225.9 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
+| cells and area before placement, default build | | 133,545 cells and 10 register-file macros, 21,923 um2 | `make synth` |
+| layout of the default build: routed nets, router DRC violations | all routed, none | 186,346 of 186,346 nets routed, 0 violations | `make pnr` |
+| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +478.2 ps, hold +67.4 ps; BC setup +830.3 ps, hold +7.8 ps | `make pnr` |
+| cells and area after routing | | 183,961 cells (31,005 of them hold buffers: 12,121 behind inputs, 15 toward outputs, 18,869 between registers) and 10 macros, 25,928 um2; clock arrival at the flops 293.0 to 352.4 ps at WC and 179.6 to 222.1 ps at BC | `make pnr` |
 | routed netlist against the RTL, macros as boxes | proved | proved | `make pnr` |
 | synthesized netlist from unknown values: `top_traffic` (2 seeds) and `top_reset_known` (2 seeds) with every control output and transmit lane known after reset | pass | 4 passed | `make gls` |
 | line and branch coverage of the RTL | 90% | 99.9% of lines (1,638 of 1,639), 93.5% of branches (11,890 of 12,710), merged from the Verilator runs of `.ci/run` on the final RTL | `make coverage` |
@@ -171,18 +171,23 @@ one seed, and the simulator's figures are given.
 | rule choices of the models set back to an earlier rule | a counterexample each | 10 of 10 | `make model-variants` |
 | mutants killed | 30, at most two proved equivalent | 28 killed, 2 proved equivalent at the ports | `make mutants` |
 
-Timing the ports against a virtual clock with the routed tree's insertion
-(179 to 356 ps at the flops) was tried on the layout and is not shipped,
-because it missed hold at BC (see the known issues). Each column is one
-`make pnr` run of the default build. The two attempts ran on earlier RTL than
-the shipped layout, which adds the late-lane fix and the shorter lock bound.
+The inputs are timed against a virtual clock whose 145 ps latency is a
+lower bound of the earliest flop arrival in the routed tree, and the outputs
+against the ideal clock (*Verification*, Layout). The clock tree is driven
+from one wide root buffer, and the hold repair margin is 15 ps. Each column
+is one `make pnr` run of the default build. The figures of the last column
+are those above.
 
-| figure | ideal port clock, earliest RTL of this release work | virtual port clock, first attempt | virtual port clock, second attempt | ideal port clock, RTL before the late-lane fix | ideal port clock, final RTL (shipped) |
-|---|---|---|---|---|---|
-| cells (macros apart) | 207,118 | 198,922 | 200,011 | 199,271 | 200,170 |
-| hold buffers | 56,252 | 46,617 | 45,055 | 48,935 | 49,293 |
-| area with the 10 macros | 27,965 um2 | 27,427 um2 | 27,471 um2 | 27,562 um2 | 27,510 um2 |
-| worst hold slack, BC | +11.5 ps | -10.9 ps | -26.3 ps | +6.9 ps | +6.1 ps |
+| figure | ideal port clock, release RTL | virtual input clock and root buffer, release RTL | the same with the tree's buffer list and a 15 ps margin, release RTL | the same, final RTL (shipped) |
+|---|---|---|---|---|
+| cells (macros apart) | 200,170 | 188,745 | 183,796 | 183,961 |
+| hold buffers (inputs, outputs, between registers) | 49,293 (20,778, 34, 28,481) | 36,522 (12,459, 26, 24,037) | 32,375 (13,112, 7, 19,256) | 31,005 (12,121, 15, 18,869) |
+| clock arrival at the flops, WC | 308.9 to 363.4 ps | 272.8 to 338.8 ps | 259.8 to 311.7 ps | 293.0 to 352.4 ps |
+| clock arrival at the flops, BC | 178.5 to 219.6 ps | 153.3 to 203.4 ps | 153.7 to 193.9 ps | 179.6 to 222.1 ps |
+| WC setup, hold | +24.7, +43.1 ps | +492.9, +29.1 ps | +513.5, +46.6 ps | +478.2, +67.4 ps |
+| BC setup, hold | +833.7, +6.1 ps | +853.4, +10.8 ps | +853.6, +7.0 ps | +830.3, +7.8 ps |
+| routed nets, DRC violations | 202,544, 0 | 191,129, 0 | 186,180, 0 | 186,346, 0 |
+| routed netlist against the RTL | proved | proved | proved | proved |
 
 Worst setup slack from each input before placement, in ps, at 3.0 ns on the
 slow corner (`make synth`, `make synth SYNTH_BUILD=4x128`). `rst_ni` is a
@@ -190,23 +195,23 @@ false path before placement and `pprot_i` is unused.
 
 | input | default build | 4-lane build |
 |---|---|---|
-| `commit_ready_i` | +1502.1 | +1415.2 |
-| `media_req_ready_i` | +529.5 | +453.4 |
-| `media_rsp_class_i` | +858.6 | +939.6 |
-| `media_rsp_data_i` | +1950.0 | +1950.3 |
-| `media_rsp_meta_i` | +1953.3 | +1950.4 |
-| `media_rsp_valid_i` | +1049.2 | +1235.1 |
-| `paddr_i` | +853.7 | +940.2 |
-| `penable_i` | +759.2 | +761.7 |
+| `commit_ready_i` | +1501.9 | +1504.3 |
+| `media_req_ready_i` | +555.6 | +529.3 |
+| `media_rsp_class_i` | +962.9 | +844.3 |
+| `media_rsp_data_i` | +1929.4 | +1950.3 |
+| `media_rsp_meta_i` | +1953.4 | +1950.3 |
+| `media_rsp_valid_i` | +1269.5 | +1037.4 |
+| `paddr_i` | +706.6 | +884.3 |
+| `penable_i` | +831.3 | +950.9 |
 | `phy_rx_block_lock_i` | +2013.9 | +2013.9 |
-| `phy_rx_data_i` | +65.8 | +186.3 |
+| `phy_rx_data_i` | +302.7 | +237.1 |
 | `phy_rx_elec_idle_i` | +2013.9 | +2013.9 |
-| `phy_rx_valid_i` | +1156.0 | +1132.7 |
+| `phy_rx_valid_i` | +1066.1 | +1178.7 |
 | `phy_tx_ready_i` | +2013.9 | +2013.9 |
-| `psel_i` | +758.2 | +774.7 |
-| `pstrb_i` | +1238.5 | +1177.5 |
-| `pwdata_i` | +1273.4 | +1224.8 |
-| `pwrite_i` | +802.0 | +1010.1 |
+| `psel_i` | +830.3 | +981.2 |
+| `pstrb_i` | +1255.4 | +1178.7 |
+| `pwdata_i` | +1289.0 | +1227.3 |
+| `pwrite_i` | +864.3 | +973.2 |
 
 ## Release status
 
@@ -251,12 +256,10 @@ Each line is a weakness that is known and not yet fixed.
   switch and at the one that carries the map, hold its adoption back by one
   to three marker periods (at most 1,110 cycles, *Lane framing and deskew*),
   so the flits sent meanwhile are lost and containment follows.
-- Before placement the thinnest path starts at `phy_rx_data_i` (+65.8 ps on
-  the default build), because the receive lane's word count, state and map
-  still take the marker check of the input word in the same cycle. Its slack
-  varied between +24.3 and +112.6 ps over synthesis runs of nearly the same
-  RTL during this release, and after routing the worst WC setup slack is
-  +24.7 ps.
+- Before placement the output paths are checked against the ideal clock
+  while the inputs carry the virtual clock's 145 ps latency, so synthesis
+  times the outputs 145 ps tighter than the layout does. The worst path
+  before placement ends at `media_rsp_ready_o` (+259.8 ps).
 - Apart from the silence limit of 5 cycles, the receiver does not check the
   accepted `phy_rx_valid_i` pattern.
 - The switch rules for recovery and reset (a recovery request is answered
@@ -302,19 +305,16 @@ Each line is a weakness that is known and not yet fixed.
   were checked only for 12 cycles from reset.
 - The gate-level runs use the typical-corner cell models without delays, on
   the synthesized (not the routed) netlist of the default build.
-- Timing the ports against a virtual clock that carries the routed tree's
-  insertion at the flops, as a chip team would, missed hold at the fast
-  corner after two attempts. The best, the first, cut the hold buffers from
-  56,252 to 46,617 but left BC hold at -10.9 ps on the outputs (`make pnr`).
-  One constraint file serves both corners, so the latency must span the
-  fast corner's earliest arrival and the slow corner's latest (179 to
-  356 ps), and outputs are then checked at BC against a capture about 160 ps
-  later than any flop of the tree would give. The shipped constraints
-  therefore still time the ports against the ideal clock. On the final
-  layout 49,293 of 200,170 cells are hold buffers. On the layout before the
-  late-lane fix, whose split was measured, 16,912 of 48,935 were on input
-  paths, 147 on output paths and 31,876 between registers, from the skew of
-  the tree.
+- The inputs are timed against a virtual clock whose latency of 145 ps is a
+  lower bound of the earliest flop arrival (153 to 180 ps in the routed
+  trees), and the outputs against the ideal clock, so output hold is checked
+  only at the ideal edge with a minimum output delay of 0. On the final
+  layout 31,005 of 183,961 cells are hold buffers: 12,121 behind inputs, set
+  mainly at WC where the latest flop is at 352 ps, 15 toward outputs, and
+  18,869 between registers. Most of the last pad a flop's path back through
+  its enable multiplexer, where the 50 ps clock uncertainty and the 15 ps
+  repair margin set the padding, not the tree. A latency closer to the
+  earliest arrival was not tried.
 - The safety run of the containment model is the longest run of `make
   model` and depends on the machine's load. It took 209 s and 264 s at a
   load average of about 20 and 292 s at about 32 on an 8-core machine shared
@@ -325,11 +325,12 @@ Each line is a weakness that is known and not yet fixed.
   release tree and 33 minutes 20 seconds on an earlier one while a layout
   ran beside it (*Verification*, Continuous integration). Its time alone was
   not measured.
-- A lane toward the block that locks and then drops its lock again before
-  every adoption boundary, within each lock bound, restarts the lock-bound
-  count each time, so it could hold the link in bring-up. This was found by
-  reasoning in the review of the lock bound. It needs dropouts timed to the
-  markers, no test makes it, and the rules have no bound for it.
+- A lane of the active receive map that loses its lock shortly after each
+  boundary at which the map is read, once a flit has been received,
+  restarts the recovery delay each time. The link then goes through a
+  containment episode at every drop and is not remapped, and if the readable
+  window is shorter than the resync it could stay in sync. This was found by
+  reasoning and no test makes it (*Design review*, B7).
 - No test or model slips a lane toward the host, so only the block's own
   handling of a late lane is tested. A late lane left on standby relocks and
   is dropped again by the skew window check about once every two markers,
