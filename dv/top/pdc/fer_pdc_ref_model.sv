@@ -9,7 +9,9 @@ module fer_pdc_ref_model
     // cycles around a change of AUTO_COMMIT in which a write may be released either way
     parameter int ModeWindow = 3,
     // most cycles of the capacity computation
-    parameter int ComputeCycles = 16
+    parameter int ComputeCycles = 16,
+    // lines the drain can have selected ahead of a stalled command port
+    parameter int SelectAhead = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -168,6 +170,7 @@ module fer_pdc_ref_model
   longint stop_end_cycle;
   longint holdup_cycle;
   int pf_retries_used;
+  int pf_new_issued;
   int dirty_status;
   bit record_seen;
   bit record_acked;
@@ -231,6 +234,7 @@ module fer_pdc_ref_model
     stop_end_cycle = -1;
     holdup_cycle = -1;
     pf_retries_used = 0;
+    pf_new_issued = 0;
     dirty_status = -1;
     record_seen = 1'b0;
     record_acked = 1'b0;
@@ -289,8 +293,15 @@ module fer_pdc_ref_model
     return capacity;
   endfunction
 
+  // a power failure during a computation may drain by the old capacity or the new one
+  function automatic int pf_capacity();
+    if (pf_start_cycle <= capacity_cycle + ComputeCycles)
+      return capacity > capacity_before ? capacity : capacity_before;
+    return capacity;
+  endfunction
+
   function automatic bit protected_now();
-    return protect && capacity_met && usage <= effective_capacity();
+    return protect && capacity_met && !in_pf && usage <= effective_capacity();
   endfunction
 
   function automatic bit retry_pending();
@@ -532,6 +543,11 @@ module fer_pdc_ref_model
       writes[serial].retry_wait = 1'b0;
       retries_seen++;
       if (in_pf) pf_retries_used++;
+
+      // Retries still pending when the reserve runs out are lost, so that the
+      // sequence issues at most PF_RETRIES of them.
+      if (in_pf && pf_retries_used >= pf_retries)
+        while (retry_q.size() > 0) finish(retry_q.pop_front(), WriteLost);
       if (writes[serial].retries > retry_limit)
         fail($sformatf("write %0d retried %0d times, limit %0d", serial, writes[serial].retries,
                        retry_limit));
@@ -549,6 +565,17 @@ module fer_pdc_ref_model
         end
         writes[serial].issued = 1'b1;
         if (writes[serial].first_offer < 0) writes[serial].first_offer = cycle;
+
+        // Past the capacity a power failure drains one line at a time. The lines
+        // are counted from their first offer, and up to SelectAhead of them may
+        // have been selected before the sequence behind a stalled port.
+        if (in_pf && writes[serial].first_offer >= pf_start_cycle) begin
+          pf_new_issued++;
+          if (pf_new_issued > pf_capacity() + SelectAhead && pending_from < serial)
+            fail($sformatf(
+                 "write %0d issued as line %0d of the power failure, past the capacity of %0d, before write %0d had its outcome",
+                 serial, pf_new_issued, pf_capacity(), pending_from));
+        end
 
         // a younger write the drain had selected by the failure supersedes it,
         // one selected later must follow its retry
