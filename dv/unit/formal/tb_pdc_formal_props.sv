@@ -267,7 +267,10 @@ module tb_pdc_formal_props;
     int unsigned flushes;
     int unsigned first_sends;
     int unsigned write_matches;
+    // the reset falls after time zero, so that its edge reaches every flop
     pf = 1'b0;
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
     start();
     while (cycle < ResetCycle) @(posedge clk);
     start();
