@@ -323,7 +323,9 @@ module tb_pdc_read;
     request_percent = 80;
     ready_percent = 70;
     grant_percent = 60;
-    rst_n = 1'b0;
+    // the reset falls after time zero, so that its edge reaches every flop
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     wait (requests >= Requests);
