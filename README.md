@@ -166,9 +166,9 @@ one seed, and the simulator's figures are given.
 | synthesized netlist from unknown values: `top_traffic` (2 seeds) and `top_reset_known` (2 seeds) with every control output and transmit lane known after reset | pass | 4 passed | `make gls` |
 | line and branch coverage of the RTL | 90% | 99.9% of lines (1,638 of 1,639), 93.5% of branches (11,890 of 12,710), merged from the Verilator runs of `.ci/run` on the final RTL | `make coverage` |
 | proofs by k-induction, five jobs | all proved | all five proved | `make formal` |
-| protocol models, two verifier threads | no error, each run within five minutes | containment model 15,110,930 states in 209 s (safety and deadlock, full size) and 3,322,152 in 70 s (liveness, one class, no limit change), switch model 586,550 in 4 s, pipeline model 395,432 in 29 s, no error (machine shared with other builds, load average about 20) | `make model` |
+| protocol models, two verifier threads | no error, each run within five minutes | containment model 15,110,930 states in 185 s (safety and deadlock, full size) and 3,322,152 in 52 s (liveness, one class, no limit change), switch model 586,550 in 4 s, pipeline model 395,432 in 24 s, no error (machine shared with other builds, load average 11 to 28) | `make model` |
 | containment model liveness at full size | no error | 15,110,930 states in 436 s, no error | `make model-liveness-full` |
-| rule choices of the models set back to an earlier rule | a counterexample each | 10 of 10 | `make model-variants` |
+| rule choices of the link's models set back to an earlier rule | a counterexample each | 10 of 10 | `make model-variants` |
 | mutants killed | 30, at most two proved equivalent | 28 killed, 2 proved equivalent at the ports | `make mutants` |
 
 The inputs are timed against a virtual clock whose 145 ps latency is a
@@ -212,6 +212,31 @@ false path before placement and `pprot_i` is unused.
 | `pstrb_i` | +1255.4 | +1178.7 |
 | `pwdata_i` | +1289.0 | +1227.3 |
 | `pwrite_i` | +864.3 | +973.2 |
+
+### Persistence-domain controller
+
+The figures were measured on the default build unless the row says
+otherwise, in the simulator.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| writes only, media always ready, commits after every burst | one write per cycle, no stall | 1.000 writes per cycle, 0 stall cycles | `make test` (`pdc_budget_write_rate`) |
+| reads only, response port ready, hits, and misses with a media latency of `READS` cycles | one read per cycle, no stall | hits 1.000, misses PDC_READ_RATE | `make test` (`pdc_budget_read_rate`) |
+| read hit, accept to `rsp_valid_o` | at most 6 cycles | 6 | `make test` (`pdc_budget_hit_latency`) |
+| read miss, accept to `mc_valid_o` | at most 4 cycles | 4 | `make test` (`pdc_budget_miss_latency`) |
+| released write, commit to `mc_valid_o` | at most 4 cycles | 3 | `make test` (`pdc_budget_commit_latency`) |
+| protected flush, from the later of its accept and its commit to `rsp_valid_o` | at most 4 cycles | 4 | `make test` (`pdc_budget_flush_latency`) |
+| filtered power fail to `req_ready_o` low | at most 2 cycles | 2 | `make test` (`pdc_budget_pf_stop`) |
+| drain issue rate in a power failure, media always ready, first `CAPACITY` lines | one line per cycle | 1.000 | `make test` (`pdc_budget_pf_drain_rate`) |
+| last drain acknowledge to the record command | at most 4 cycles | 4 | `make test` (`pdc_budget_record_latency`) |
+| energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | PDC_LEDGER | `make test` (`pdc_energy_ledger`) |
+| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | PDC_SLACK | `make synth SYNTH_BLOCK=pdc` |
+| cells and area before placement | | PDC_CELLS | `make synth SYNTH_BLOCK=pdc` |
+| line and branch coverage of the controller's RTL, its runs in Verilator | 90% | 96.6% of lines (1,182 of 1,223), 95.6% of branches (6,088 of 6,371) | `make coverage` (controller tests only, before the last fixes) |
+| proofs by k-induction at small sizes | all proved | PDC_PROOFS | `make formal` |
+| controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
+| rule choices of the controller's models set back | a counterexample each | 15 of 15 | `make model-variants` |
+| mutants of the controller killed | 30, at most two proved equivalent | PDC_MUTANTS | `make mutants` |
 
 ## Release status
 
