@@ -90,6 +90,7 @@ module fer_pdc_invariant_monitor
   flush_t flushes[int];
   bit idle_seen;
   int pf_cycles;
+  longint pf_start;
   int pf_commits;
   int record_status;
 
@@ -247,10 +248,12 @@ module fer_pdc_invariant_monitor
     end
   endfunction
 
+  // a write that failed before the sequence may have been lost before it
   function automatic void clean_done();
     done_checks++;
     for (int i = epoch_start; i < writes.size(); i++)
-    if (writes[i].released && !writes[i].discarded && !durable_line(i))
+    if (writes[i].released && !writes[i].discarded && !durable_line(i)
+        && !(writes[i].failed_at >= 0 && writes[i].failed_at < pf_start))
       fail($sformatf("clean pf_done_o with the released write %0d to %0h not durable", i,
                      writes[i].addr));
   endfunction
@@ -295,6 +298,7 @@ module fer_pdc_invariant_monitor
         fail("media command issued after reset before mc_idle_i was seen high");
       if (mc_idle) idle_seen = 1'b1;
 
+      if (pf_active && pf_cycles == 0) pf_start = cycle;
       if (pf_active) pf_cycles++;
       if (commit_valid && commit_ready) begin
         if (pf_active) begin

@@ -114,6 +114,8 @@ module fer_pdc_ref_model
   longint cycle;
   int errors;
   bit trace;
+  longint trace_from;
+  longint trace_to;
 
   // writes by acceptance order, and by address
   write_t writes[$];
@@ -250,6 +252,8 @@ module fer_pdc_ref_model
     cycle = 0;
     errors = 0;
     trace = $test$plusargs("model_trace");
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = -1;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = -1;
     unreleased_from = 0;
     pending_from = 0;
     issue_next = 0;
@@ -357,17 +361,18 @@ module fer_pdc_ref_model
     end while (changed);
   endfunction
 
+  // The successor of a failed write is the next younger write to its line,
+  // once that write has been issued. The drain issues in acceptance order, so
+  // no later write to the line is issued before it.
   function automatic int youngest_issued(int serial);
-    int found;
-    found = -1;
     for (int i = 0; i < writes_of[writes[serial].addr].size(); i++) begin
       int other;
       other = writes_of[writes[serial].addr][i];
-      if (other > serial && (writes[other].issued || writes[other].offered)
-          && writes[other].state != WriteReset)
-        found = other;
+      if (other > serial && writes[other].state != WriteDiscarded
+          && writes[other].state != WriteDropped && writes[other].state != WriteReset)
+        return writes[other].issued || writes[other].offered ? other : -1;
     end
-    return found;
+    return -1;
   endfunction
 
   function automatic void supersede(int serial, int successor);
@@ -972,6 +977,9 @@ module fer_pdc_ref_model
         drop_unreleased();
       watch_triggers();
       usage_history[cycle % 16] = usage;
+      if (trace && cycle >= trace_from && cycle <= trace_to)
+        $display("model: cycle %0d usage %0d, capacity %0d, first unreleased %0d, first pending %0d, protect %b, in power failure %b",
+                 cycle, usage, effective_capacity(), unreleased_from, pending_from, protect, in_pf);
       foreach (flushes[tag])
       if (flushes[tag].ok_cycle < 0 && flushes[tag].bad_cycle < 0
           && (pending_from >= flushes[tag].barrier
