@@ -260,3 +260,189 @@ released and errors on, then a reset. ``make pdc-regress`` runs the same test
 over a range of seeds and lists every failing one, for example
 ``make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100
 PDC_REGRESS_DEPTH=64``.
+
+Budgets
+-------
+
+Each budget test drives the condition of its figure in *Persistence-domain
+controller interface* and prints a ``MEASURE`` line with the measured value
+and the specification's target. Latencies count from the rising edge that
+performs the transfer or samples the event to the first rising edge that
+samples the output high. A rate is the number of transfers over the cycles
+from the first to the last, and a stall is a cycle with the request offered
+and ``req_ready_o`` low. The filtered power fail is taken two flops and
+``PF_FILTER`` cycles after the first edge that samples ``pf_i`` high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+     - make target
+   * - writes only, commits after every 32-write burst
+     - one per cycle, no stall
+     - 1.000 per cycle, 0 stalls
+     - ``make test TESTS_ONLY=pdc_budget_write_rate``
+   * - reads only, hits
+     - one per cycle, no stall
+     - 1.000 per cycle, 0 stalls
+     - ``make test TESTS_ONLY=pdc_budget_read_rate``
+   * - reads only, misses at a media latency of ``READS``
+     - one per cycle, no stall
+     - 0.994 per cycle, 3 stalls (missed)
+     - ``make test TESTS_ONLY=pdc_budget_read_rate``
+   * - reads only, misses at a media latency of ``READS`` - 8
+     - one per cycle, no stall
+     - 1.000 per cycle, 0 stalls
+     - ``make test TESTS_ONLY=pdc_budget_read_rate``
+   * - read hit latency
+     - at most 6 cycles
+     - 6 cycles
+     - ``make test TESTS_ONLY=pdc_budget_hit_latency``
+   * - read miss to ``mc_valid_o``
+     - at most 4 cycles
+     - 4 cycles
+     - ``make test TESTS_ONLY=pdc_budget_miss_latency``
+   * - commit to ``mc_valid_o``
+     - at most 4 cycles
+     - 3 cycles
+     - ``make test TESTS_ONLY=pdc_budget_commit_latency``
+   * - protected flush
+     - at most 4 cycles
+     - 4 cycles
+     - ``make test TESTS_ONLY=pdc_budget_flush_latency``
+   * - filtered power fail to ``req_ready_o`` low
+     - at most 2 cycles
+     - 2 cycles
+     - ``make test TESTS_ONLY=pdc_budget_pf_stop``
+   * - power-fail drain rate over the first ``CAPACITY`` lines
+     - one line per cycle
+     - 1.000 per cycle
+     - ``make test TESTS_ONLY=pdc_budget_pf_drain_rate``
+   * - last drain acknowledge to the record
+     - at most 4 cycles
+     - 4 cycles
+     - ``make test TESTS_ONLY=pdc_budget_record_latency``
+   * - energy ledger, store left at the record's acknowledge
+     - at least 0
+     - 279 of 681 (273 in Verilator)
+     - ``make test TESTS_ONLY=pdc_energy_ledger``
+
+The figures are those of the default build in the simulator, and Verilator
+gave the same values except where the table says otherwise. Verilator stops
+a run at its first failed check, so its run of ``pdc_budget_read_rate``
+printed the figures up to the missed one only.
+
+The energy tests set the costs by the rule. The hold-up model draws 4 units
+for each media write and 1 for each cycle from ``pf_i``. ``COST_LINE`` is the
+write plus the cycles per line of the slowest media pace the test uses, and
+``COST_FIXED`` counts the synchronizer, ``PF_FILTER``, two cycles to close
+the port, ``COMMIT_WAIT``, ``READS`` reads with their media writes' worth of
+energy, the longest acknowledge latency, ``RECORD_WAIT``, the record and 8
+cycles of power-down. ``pdc_energy_ledger`` fills the buffer to its capacity
+of 64 lines with the media taking a line every other cycle, and it also
+reads ``STATUS`` 40 times under traffic and requires that the block never
+reports itself protected with a usage above the capacity.
+
+Results
+-------
+
+The tests were run on the default build and the builds with ``DEPTH`` 64
+and 256, in the simulator with ``make pdc-test`` and in Verilator with
+``make pdc-test SIM=verilator``, against the controller as it stood at the
+last merge of the branch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - simulator
+     - runs
+     - passed
+     - failed
+   * - simulator
+     - 78
+     - 72
+     - 6
+   * - Verilator
+     - 78
+     - 73
+     - 5
+
+The random test was also swept with ``make pdc-regress`` in the simulator:
+seeds 1 to 40 of the default build (4 failed), and seeds 1 to 20 of the
+builds with ``DEPTH`` 64 (3 failed) and 256 (3 failed). The sweep was not
+run in Verilator.
+
+Every failing run is a case in which the controller disagrees with *Persistence-domain
+controller interface*. They are listed in ``dv/known_failing.txt`` with the
+case each shows, and the table gives one example of each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - example
+     - expected
+     - seen
+   * - A write fails while a younger write to its line waits behind a
+       stalled port or a waiting miss. The younger write is first offered
+       three or more cycles after the error acknowledge, and the failed write
+       is superseded instead of retried.
+     - ``pdc_retry_before_held_write``, acknowledge in cycle 62, younger
+       write first offered in cycle 69
+     - a retry of the failed write before the younger write
+     - the younger write, and no retry
+   * - A flush accepted after the cycle of a loss is failed by it.
+     - ``pdc_random_d256`` seed 2 (simulator), loss decided in cycle 943,
+       flush accepted in cycle 947
+     - ``STATUS_OK``
+     - ``STATUS_FAILED``
+   * - A commit and a loss in the same cycle: a flush waiting on the commit
+       completes OK on the protected rule after it.
+     - ``pdc_random`` seed 34 of the sweep, loss in cycle 2959, flush
+       accepted in cycle 2951
+     - ``STATUS_FAILED``
+     - ``STATUS_OK`` in cycle 2970
+   * - A read accepted after the acknowledge that decides a loss hits the
+       lost write.
+     - ``pdc_random`` seed 4 (simulator), loss in cycle 1368, read accepted
+       in cycle 1369
+     - ``STATUS_ERROR``
+     - ``STATUS_OK`` with the lost write's data
+   * - A write lost before the stop step is counted as failed in the record.
+     - ``pdc_random`` seed 2 (simulator), loss in cycle 1139, stop step from
+       cycle 1144
+     - status clean, 0 lines failed
+     - status media error, 1 line failed
+   * - Misses at a media latency of ``READS``.
+     - ``pdc_budget_read_rate``
+     - one read per cycle, no stall
+     - 0.994 per cycle, 3 stalls
+
+``pdc_cex_pf_retry_cap`` fails on the first case, before the trace of its
+model can play out.
+
+Limits of the testbench
+-----------------------
+
+The model accepts some behaviour that the interface does not allow, where
+the ports do not show which of two outcomes the controller chose:
+
+* While a capacity computation may run, the model applies the new capacity
+  from the cycle after the shadow commit, so a flush completed on the
+  protected rule during the computation is not caught.
+* A flush that reaches the ports before the model has settled a loss (two
+  cycles after its acknowledge) is not checked against that loss.
+* In a power failure the drain may select up to two lines before the
+  sequence behind a stalled port, so the model's check of the one-at-a-time
+  drain past the capacity allows two lines more than the capacity. The
+  counterexample test of that rule checks it exactly, because nothing is
+  selected before its failure.
+* A pending retry that the power-fail reserve leaves unissued is taken as
+  lost.
+* The invariant monitor checks read ordering only for reads of lines with
+  no write since reset, which cannot hit.
+
+The tests were not run with coverage, from a random initial state, or on a
+netlist.
