@@ -3,7 +3,7 @@ localparam int CostWrite = 4;
 localparam int CostCycle = 1;
 localparam int PowerDownCycles = 8;
 
-// COST_LINE and COST_FIXED by the specification's rule, for a media taking a
+// COST_LINE and COST_FIXED by the energy rule, for a media taking a
 // line every `line_cycles` cycles at worst and acknowledging within its latency
 function automatic longint rule_cost_line(int line_cycles);
   return CostWrite + longint'(line_cycles) * CostCycle;
