@@ -561,15 +561,14 @@ becomes superseded. The cycle that decides a loss is the cycle of the
 acknowledge that makes the write, or its successor, lost.
 
 A younger write counts as issued from the cycle in which the drain selects
-it. With the command port taking a command in every cycle, the selected
-write is first offered at most two cycles later. While the port is stalled,
-by ``mc_ready_i`` low or by a read miss ahead of it, a selected write waits
-in order behind the command on the port, so it can be first offered much
-later. Seen from the ports, a failed write whose younger write to the line
+it. While the command port is not stalled, the selected write is first
+offered at most two cycles later. While it is stalled (``mc_valid_o`` high
+and ``mc_ready_i`` low), a selected write waits in order behind the command
+on the port, so it can be first offered much later. Seen from the ports, a failed write whose younger write to the line
 was offered on ``mc_*`` in or before the cycle of the error acknowledge is
 superseded. One whose younger write is first offered three or more cycles
-after that acknowledge, with the port taking a command in each of those
-cycles, is retried or lost. In every other case either outcome is correct. A
+after that acknowledge, with no stall of the port in the three cycles
+before it is offered, is retried or lost. In every other case either outcome is correct. A
 retry is always offered before any younger write to its line, so a retry
 never reorders two writes to one line.
 
