@@ -560,17 +560,17 @@ several writes, all of one line. ``CNT_SUPERSEDED`` counts every write that
 becomes superseded. The cycle that decides a loss is the cycle of the
 acknowledge that makes the write, or its successor, lost.
 
-A younger write counts as issued from the cycle in which the drain selects
-it. While the command port is not stalled, the selected write is first
-offered at most two cycles later. While it is stalled (``mc_valid_o`` high
-and ``mc_ready_i`` low), a selected write waits in order behind the command
-on the port, so it can be first offered much later. Seen from the ports, a failed write whose younger write to the line
-was offered on ``mc_*`` in or before the cycle of the error acknowledge is
-superseded. One whose younger write is first offered three or more cycles
-after that acknowledge, with no stall of the port in the three cycles
-before it is offered, is retried or lost. In every other case either outcome is correct. A
-retry is always offered before any younger write to its line, so a retry
-never reorders two writes to one line.
+A younger write counts as issued from the cycle in which the drain selects it.
+While the command port is not stalled, the selected write is first offered at
+most two cycles later. While it is stalled (``mc_valid_o`` high and
+``mc_ready_i`` low), a selected write waits in order behind the command on the
+port, so it can be first offered much later. Seen from the ports, a failed
+write whose younger write to the line was offered on ``mc_*`` in or before the
+cycle of the error acknowledge is superseded. One whose younger write is first
+offered three or more cycles after that acknowledge, with no stall of the port
+in the three cycles before it is offered, is retried or lost. In every other
+case either outcome is correct. A retry is always offered before any younger
+write to its line, so a retry never reorders two writes to one line.
 
 The media command port is shared by the drain (retries first, then new
 writes), the read misses and the shutdown record. The record goes first.
