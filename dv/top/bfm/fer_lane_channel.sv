@@ -25,6 +25,8 @@ module fer_lane_channel #(
   localparam int RandomBurstSpacing = 32;
   localparam int RandomBurstLead = 4;
   localparam bit [31:0] MarkerPattern = 32'h4F1D_B7A2;
+  localparam int FlitsPerMarker = 64;
+  localparam int FlitBytes = 256;
 
   typedef struct {
     bit [63:0]       word;
@@ -55,6 +57,17 @@ module fer_lane_channel #(
   longint unsigned idle_until[NUM_LANES];
   longint unsigned valid_low_until[NUM_LANES];
   entry_t lane_q[NUM_LANES][$];
+  longint unsigned words_passed[NUM_LANES];
+  bit flapping[NUM_LANES];
+  int flap_markers_left[NUM_LANES];
+  int flap_every[NUM_LANES];
+  int flap_offset[NUM_LANES];
+  int flap_words[NUM_LANES];
+  int unsigned markers_passed[NUM_LANES];
+  longint unsigned next_marker[NUM_LANES];
+  longint unsigned last_marker[NUM_LANES];
+  bit next_marker_known[NUM_LANES];
+  int unsigned flaps[NUM_LANES];
   burst_t burst_q[NUM_LANES][$];
 
   // bursts that would fall on an alignment marker are not applied
@@ -120,7 +133,26 @@ module fer_lane_channel #(
     lane_q[lane].delete();
   endtask
 
+  // Block lock low for a few words next to every marker of the lane, or to
+  // every second or later one, timed from the spacing the last marker's map
+  // gives. The offset of the first word lost counts from the marker, negative
+  // before it, and the window never holds the marker itself. Windows after
+  // every second marker let the lane lock on the two markers between drops.
+  // The lane stops after the given number of markers, or never for zero.
+  task automatic flap_lane(input int lane, input int markers, input int every = 1,
+                           input int offset = -8, input int words = 4);
+    if (every < 1 || words < 1 || (offset < 0 && offset + words > 0) || offset == 0)
+      $error("%m: lock drops of %0d words at offset %0d every %0d markers", words, offset, every);
+    flapping[lane] = 1'b1;
+    flap_markers_left[lane] = markers;
+    flap_every[lane] = every;
+    flap_offset[lane] = offset;
+    flap_words[lane] = words;
+    markers_passed[lane] = 0;
+  endtask
+
   task automatic release_lane(input int lane);
+    flapping[lane] = 1'b0;
     stuck[lane] = 1'b0;
     valid_stopped[lane] = 1'b0;
     dead[lane] = 1'b0;
@@ -198,6 +230,57 @@ module fer_lane_channel #(
     random_next = cycle + RandomBurstSpacing + $urandom_range(2 * random_gap);
   endtask
 
+  // marker positions, counted in words taken off the lane whether delivered
+  // or lost
+
+  function automatic bit marker_word(bit [63:0] word);
+    int lanes = $countones(word[31:24]);
+    return word[63:32] == MarkerPattern && (lanes == 4 || lanes == 8);
+  endfunction
+
+  function automatic void pass_word(input int lane, input bit [63:0] word);
+    if (marker_word(word)) begin
+      last_marker[lane] = words_passed[lane];
+      next_marker[lane] = words_passed[lane] + 1 + FlitsPerMarker * FlitBytes
+          / (8 * $countones(word[31:24]));
+      next_marker_known[lane] = 1'b1;
+      markers_passed[lane]++;
+      if (flapping[lane] && flap_markers_left[lane] > 0) begin
+        flap_markers_left[lane]--;
+        if (flap_markers_left[lane] == 0) flapping[lane] = 1'b0;
+      end
+    end
+    words_passed[lane]++;
+  endfunction
+
+  function automatic bit in_flap_window(input int lane);
+    longint here = longint'(words_passed[lane]);
+    longint marker;
+    int number;
+    if (!flapping[lane] || !next_marker_known[lane]) return 1'b0;
+    if (flap_offset[lane] < 0) begin
+      marker = longint'(next_marker[lane]);
+      number = markers_passed[lane] + 1;
+    end else begin
+      marker = longint'(last_marker[lane]);
+      number = markers_passed[lane];
+    end
+    return number % flap_every[lane] == 0 && here >= marker + flap_offset[lane]
+        && here < marker + flap_offset[lane] + flap_words[lane];
+  endfunction
+
+  // Words of the window are lost one a cycle. A marker met early, as after a
+  // reset of the transmitter, is delivered and starts the count again.
+  task automatic flap_step(input int lane);
+    out_block_lock[lane] <= 1'b0;
+    out_elec_idle[lane]  <= 1'b0;
+    out_valid[lane]      <= 1'b0;
+    if (lane_q[lane].size() != 0 && lane_q[lane][0].due <= cycle) begin
+      pass_word(lane, lane_q[lane].pop_front().word);
+      words_lost[lane]++;
+    end
+  endtask
+
   task automatic lane_step(input int lane);
     bit dropped = cycle < dropout_until[lane] || in_elec_idle[lane] || dead[lane];
     bit lock_low = cycle < lock_drop_until[lane];
@@ -207,15 +290,21 @@ module fer_lane_channel #(
     out_elec_idle[lane]  <= dropped || idle_high;
     if (down) begin
       while (lane_q[lane].size() != 0 && lane_q[lane][0].due <= cycle) begin
-        void'(lane_q[lane].pop_front());
+        pass_word(lane, lane_q[lane].pop_front().word);
         words_lost[lane]++;
       end
       out_valid[lane] <= 1'b0;
       return;
     end
+    if (in_flap_window(lane) && !(lane_q[lane].size() != 0 && marker_word(lane_q[lane][0].word)))
+    begin
+      if (out_block_lock[lane]) flaps[lane]++;
+      flap_step(lane);
+      return;
+    end
     if (cycle < valid_low_until[lane] || valid_stopped[lane]) begin
       while (lane_q[lane].size() != 0 && lane_q[lane][0].due <= cycle) begin
-        void'(lane_q[lane].pop_front());
+        pass_word(lane, lane_q[lane].pop_front().word);
         words_lost[lane]++;
       end
       out_valid[lane] <= 1'b0;
@@ -225,6 +314,7 @@ module fer_lane_channel #(
         lane_q[lane][0].due <= cycle) begin
       bit [63:0] word = lane_q[lane].pop_front().word;
       bit [63:0] mask = burst_mask(lane);
+      pass_word(lane, word);
       if (mask != 0 && word[63:32] == MarkerPattern) begin
         markers_hit++;
         last_marker_hit = cycle;
@@ -273,12 +363,26 @@ module fer_lane_channel #(
       lock_drop_until[lane] = 0;
       idle_until[lane] = 0;
       valid_low_until[lane] = 0;
+      words_passed[lane] = 0;
+      flapping[lane] = 1'b0;
+      flap_markers_left[lane] = 0;
+      flap_every[lane] = 1;
+      flap_offset[lane] = 0;
+      flap_words[lane] = 0;
+      markers_passed[lane] = 0;
+      last_marker[lane] = 0;
+      next_marker[lane] = 0;
+      next_marker_known[lane] = 1'b0;
+      flaps[lane] = 0;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) lane_q[lane].delete();
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lane_q[lane].delete();
+        next_marker_known[lane] = 1'b0;
+      end
       in_ready <= 1'b0;
       ready_before = 1'b0;
       out_data <= '0;
