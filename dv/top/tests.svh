@@ -1279,6 +1279,7 @@ initial begin
     "reset_known": test_reset_known();
     "bring_dead": test_bring_dead();
     "bring_slip": test_bring_slip();
+    "bring_flap": test_bring_flap();
     "slip_active": test_slip_active();
     "bring_no_recovery": test_bring_no_recovery();
     "bring_die_drain": test_bring_die_drain();

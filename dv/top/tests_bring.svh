@@ -28,11 +28,21 @@ localparam int SlipWords = 14;
 localparam logic [31:0] IrqSkewError = 32'h0000_0200;
 
 // lanes dead (block lock low, electrical idle high) or silent (valid low,
-// block lock high) from before reset, by +dead_rx, +silent_rx and +dead_tx
+// block lock high) from before reset, by +dead_rx, +silent_rx and +dead_tx,
+// lanes behind the others past the FIFO by +slip_rx and +slip_tx,
+// and lanes whose block lock drops next to their markers by +flap_rx, with
+// +flap_every, +flap_offset, +flap_words and +flap_markers as the channel's
+// flap_lane takes them
 bit [7:0] bring_dead_rx;
 bit [7:0] bring_silent_rx;
 bit [7:0] bring_dead_tx;
 bit [7:0] bring_slip_rx;
+bit [7:0] bring_slip_tx;
+bit [7:0] bring_flap_rx;
+int bring_flap_markers;
+int bring_flap_every;
+int bring_flap_offset;
+int bring_flap_words;
 bit bring_together;
 longint bring_release_cycle;
 
@@ -45,17 +55,32 @@ task automatic bring_setup();
   bring_silent_rx = '0;
   bring_dead_tx   = '0;
   bring_slip_rx   = '0;
+  bring_slip_tx   = '0;
+  bring_flap_rx   = '0;
+  bring_flap_markers = 0;
+  bring_flap_every = 1;
+  bring_flap_offset = -8;
+  bring_flap_words = 4;
   bring_together  = test_name.substr(0, 5) == "bring_";
   if (bring_together) u_host.recovery_delay = HostRecoveryDelay;
   if ($value$plusargs("dead_rx=%h", mask)) bring_dead_rx = 8'(mask) & FullMap;
   if ($value$plusargs("silent_rx=%h", mask)) bring_silent_rx = 8'(mask) & FullMap;
   if ($value$plusargs("dead_tx=%h", mask)) bring_dead_tx = 8'(mask) & FullMap;
   if ($value$plusargs("slip_rx=%h", mask)) bring_slip_rx = 8'(mask) & FullMap;
+  if ($value$plusargs("slip_tx=%h", mask)) bring_slip_tx = 8'(mask) & FullMap;
+  if ($value$plusargs("flap_rx=%h", mask)) bring_flap_rx = 8'(mask) & FullMap;
+  void'($value$plusargs("flap_markers=%d", bring_flap_markers));
+  void'($value$plusargs("flap_every=%d", bring_flap_every));
+  void'($value$plusargs("flap_offset=%d", bring_flap_offset));
+  void'($value$plusargs("flap_words=%d", bring_flap_words));
   for (int lane = 0; lane < NUM_LANES; lane++) begin
     if (bring_dead_rx[lane]) u_to_module.kill_lane(lane);
     if (bring_silent_rx[lane]) u_to_module.stop_valid(lane);
     if (bring_dead_tx[lane]) u_to_host.kill_lane(lane);
     if (bring_slip_rx[lane]) u_to_module.slip_lane(lane, SlipWords);
+    if (bring_slip_tx[lane]) u_to_host.slip_lane(lane, SlipWords);
+    if (bring_flap_rx[lane]) u_to_module.flap_lane(lane, bring_flap_markers, bring_flap_every, bring_flap_offset,
+                                                 bring_flap_words);
   end
 endtask
 
@@ -323,6 +348,136 @@ task automatic test_bring_slip();
 
   for (int lane = 0; lane < NUM_LANES; lane++) if (slipped[lane]) u_to_module.slip_lane(lane, 0);
   bring_release_all(dark, '0, "slipped lanes back in step");
+  bring_traffic("back at x8");
+  check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
+endtask
+
+// Lanes toward the block that drop block lock for a few words before every
+// marker from reset, so they never hold two good markers in a row. Each must
+// count as lost after the lock bound, as a dead lane does, and the link comes
+// up without it within the bound. On the 4-lane build the link cannot come up
+// while a lane flaps. Lanes given a marker count stop flapping on their own
+// and join as standby lanes, the others are released, and software takes the
+// link back to x8.
+localparam int FlapMinimum = 3;
+localparam int FlapSettleWait = 8000;
+
+// the link active within the bound, waiting past it so that a miss still
+// gives its figure
+task automatic bring_wait_measured(string what, output longint took);
+  took = -1;
+  while (!(host_active() && rst_n && !viral) && u_timing.cycle - bring_release_cycle
+         <= 2 * BringActiveBound)
+    tick();
+  if (host_active() && rst_n && !viral) took = u_timing.cycle - bring_release_cycle;
+  measure("reset_to_active_cycles", took);
+  check(took >= 0, $sformatf(
+        "%s: link not active %0d cycles after reset (host %s, viral %b)",
+        what,
+        2 * BringActiveBound,
+        u_host.state.name(),
+        viral
+        ));
+  check(took <= BringActiveBound, $sformatf(
+        "%s: link active %0d cycles after reset, the limit is %0d", what, took, BringActiveBound));
+endtask
+
+task automatic check_flaps(logic [7:0] lanes, string what);
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    if (lanes[lane])
+      check(u_to_module.flaps[lane] >= FlapMinimum, $sformatf(
+            "%s: lane %0d dropped its lock only %0d times", what, lane, u_to_module.flaps[lane]));
+endtask
+
+// The 4-lane build cannot come up while a lane flaps. The lane counts as
+// lost whenever it is out of lock once the lock bound has passed, which is
+// nearly always. It is usable for a few cycles at each relock, so fewer than
+// four lanes are never usable for the whole bound and SHORT stays clear.
+localparam int FlapStatusReads = 8;
+
+task automatic check_flap_narrow(logic [7:0] dark, logic [7:0] never_locked);
+  logic [31:0] data;
+  logic [7:0] lost_seen;
+  bit short_seen;
+  cycles(u_host.lock_bound + 2000);
+  check(!host_active() && viral, "flapping lane: the link left bring-up");
+  apb_read(RegLinkStatus, data);
+  check(data[2:0] == StateLocking, $sformatf("flapping lane: link state %0d, expected locking",
+                                             data[2:0]));
+  lost_seen  = '0;
+  short_seen = 1'b0;
+  repeat (FlapStatusReads) begin
+    apb_read(RegLaneStatus, data);
+    check(data[7:0] == never_locked, $sformatf(
+          "flapping lane: lane status %h, expected never locked %b", data, never_locked));
+    lost_seen |= data[LaneStatusLostShift+:8];
+    short_seen |= data[LaneStatusShort];
+    cycles(50);
+  end
+  check(lost_seen == dark, $sformatf("flapping lane: lanes %b seen lost, expected %b", lost_seen,
+                                     dark));
+  check(!short_seen, "flapping lane: SHORT set with a lane that relocks");
+  check_irq_status(IrqLaneLost | IrqLanesShort | IrqLinkUp, IrqLaneLost, "flapping lane");
+  apb_check(RegId, IdValue);
+endtask
+
+task automatic test_bring_flap();
+  logic [7:0] flapping;
+  logic [7:0] dark;
+  logic [7:0] never_locked;
+  logic [31:0] recoveries;
+  longint took;
+  int waited;
+  flapping = bring_flap_rx;
+  dark = bring_dead_rx | flapping;
+  check(flapping != 0, "the test needs a flapping lane");
+
+  // a lane that drops its lock before every marker never holds two in a row
+  never_locked = bring_dead_rx | (bring_flap_every == 1 && bring_flap_offset < 0 ? flapping : '0);
+
+  if ($countones(FullMap & ~dark) < 4) begin
+    check_flap_narrow(dark, never_locked);
+    check_flaps(flapping, "flapping lane");
+    for (int lane = 0; lane < NUM_LANES; lane++) if (flapping[lane]) u_to_module.release_lane(lane);
+    bring_release_cycle = u_timing.cycle;
+    bring_wait_active("flapping stopped", BringActiveBound, took);
+    measure("relock_to_active_cycles", took);
+    if (took < 0) return;
+    check(u_model.cold_fences == 1, $sformatf("%0d cold fences", u_model.cold_fences));
+    check(u_model.episodes == 0, $sformatf("%0d episodes in bring-up", u_model.episodes));
+    check_bring_maps(bring_dead_rx, '0, "flapping stopped");
+    check_lane_status(bring_dead_rx, '0, 1'b0, "flapping stopped");
+    bring_traffic("flapping stopped");
+    return;
+  end
+
+  bring_wait_measured("flapping lane from reset", took);
+  if (took < 0) return;
+  check_flaps(flapping, "at bring-up");
+  check(u_model.episodes == 0, $sformatf("%0d episodes in bring-up", u_model.episodes));
+  check(u_model.cold_fences == 1, $sformatf("%0d cold fences", u_model.cold_fences));
+  check_bring_maps(dark, '0, "flapping lane");
+  check_lane_status(never_locked, '0, 1'b0, "flapping lane");
+  check_irq_status(IrqLaneLost | IrqLanesShort | IrqLinkUp, IrqLaneLost | IrqLinkUp,
+                   "flapping lane");
+  apb_read(RegCountRecovery, recoveries);
+  check(recoveries == 1, $sformatf("%0d recovery remaps counted", recoveries));
+  bring_traffic("flapping lane");
+
+  if (bring_flap_markers > 0) begin
+    waited = 0;
+    while ((flapping & ~bring_dead_rx) != 0 && waited < FlapSettleWait) begin
+      for (int lane = 0; lane < NUM_LANES; lane++)
+        if (flapping[lane] && !u_to_module.flapping[lane]) flapping[lane] = 1'b0;
+      tick();
+      waited++;
+    end
+    check(flapping == 0, $sformatf("lanes %b still flapping", flapping));
+    wait_locked(bring_flap_rx, "flapping ended");
+    check_lane_status(bring_dead_rx, '0, 1'b0, "flapping ended");
+    bring_traffic("flapping ended");
+  end
+  bring_release_all(dark, '0, "flapping lane");
   bring_traffic("back at x8");
   check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
 endtask
@@ -743,24 +898,32 @@ task automatic test_marker_pair();
 endtask
 
 // Every other reset of the random mix keeps a receive lane of the host's map
-// dead until the link is up again. The lane is picked without a draw, so
-// that the random streams of the seeds do not move.
+// dead until the link is up again, and every fourth, between those, lets one
+// drop its block lock for 3 words after every second marker. The lane is
+// picked without a draw, so that the random streams of the seeds do not move.
+localparam int MixFlapEvery = 2;
+localparam int MixFlapOffset = 1;
+localparam int MixFlapWords = 3;
+
 task automatic mix_dead_lane_begin(output int lane);
+  bit flap;
   lane = -1;
-  if (NUM_LANES < 8 || mix_resets % 2 == 0) return;
+  if (NUM_LANES < 8 || mix_resets % 4 == 0) return;
+  flap = mix_resets % 2 == 0;
   lane = physical_lane(u_host.tx_map, mix_resets / 2 % $countones(u_host.tx_map));
-  u_to_module.kill_lane(lane);
+  if (flap) u_to_module.flap_lane(lane, 0, MixFlapEvery, MixFlapOffset, MixFlapWords);
+  else u_to_module.kill_lane(lane);
   mix_disturb(u_timing.cycle + BringActiveBound);
-  $display("mix: cycle %0d, lane %0d dead from this reset, host sends on %b", u_timing.cycle, lane,
-           u_host.tx_map);
+  $display("mix: cycle %0d, lane %0d %s from this reset, host sends on %b", u_timing.cycle, lane,
+           flap ? "flapping" : "dead", u_host.tx_map);
 endtask
 
-// The lane stays dead until the link is up, so a bring-up that hangs on it
+// The lane stays dark until the link is up, so a bring-up that hangs on it
 // is caught by the mix's bound on the host being down.
 task automatic mix_dead_lane_end(int lane);
   if (lane < 0) return;
   while (!(host_active() && rst_n && !viral)) tick();
-  $display("mix: cycle %0d, link up with lane %0d dead, host sends on %b", u_timing.cycle, lane,
+  $display("mix: cycle %0d, link up with lane %0d dark, host sends on %b", u_timing.cycle, lane,
            u_host.tx_map);
   u_to_module.release_lane(lane);
   mix_disturb(u_timing.cycle + MixLaneFaultReach);

@@ -99,6 +99,22 @@ top_bring_slip_rx4.args += +slip_rx=10
 $(eval $(call top_test,top_bring_slip_dead,bring_slip,1,8,128))
 top_bring_slip_dead.args += +dead_rx=08 +slip_rx=10
 $(eval $(call top_test,top_slip_active,slip_active,1,8,128))
+# Lanes toward the block that lose block lock for 3 words right after every
+# second marker, so that they lock between drops, for good or for 10 markers.
+FLAP_AFTER_LOCK := +flap_every=2 +flap_offset=1 +flap_words=3
+$(eval $(call top_test,top_bring_flap_rx0,bring_flap,1,8,128))
+top_bring_flap_rx0.args += +flap_rx=01 $(FLAP_AFTER_LOCK)
+$(eval $(call top_test,top_bring_flap_rx5,bring_flap,1,8,128))
+top_bring_flap_rx5.args += +flap_rx=20 $(FLAP_AFTER_LOCK)
+$(eval $(call top_test,top_bring_flap_x4,bring_flap,1,4,128))
+top_bring_flap_x4.args += +flap_rx=04 $(FLAP_AFTER_LOCK)
+$(eval $(call top_test,top_bring_flap_dead,bring_flap,1,8,128))
+top_bring_flap_dead.args += +dead_rx=08 +flap_rx=02 $(FLAP_AFTER_LOCK)
+$(eval $(call top_test,top_bring_flap_settle,bring_flap,1,8,128))
+top_bring_flap_settle.args += +flap_rx=10 +flap_markers=10 $(FLAP_AFTER_LOCK)
+# the same lane dropping lock before every marker, which it never holds
+$(eval $(call top_test,top_bring_flap_before_rx3,bring_flap,1,8,128))
+top_bring_flap_before_rx3.args += +flap_rx=08
 $(eval $(call top_test,top_bring_no_recovery,bring_no_recovery,1,8,128))
 top_bring_no_recovery.args += +dead_rx=08
 $(eval $(call top_test,top_bring_die_drain,bring_die_drain,1,8,128))
