@@ -1153,6 +1153,7 @@ endtask
 `include "tests_lane.svh"
 `include "tests_random.svh"
 `include "tests_bring.svh"
+`include "tests_lost.svh"
 
 // test selection and watchdog
 
@@ -1280,6 +1281,9 @@ initial begin
     "bring_dead": test_bring_dead();
     "bring_slip": test_bring_slip();
     "bring_flap": test_bring_flap();
+    "sync_short": test_sync_short();
+    "lost_announced": test_lost_announced();
+    "slip_active_tx": test_slip_active_tx();
     "slip_active": test_slip_active();
     "bring_no_recovery": test_bring_no_recovery();
     "bring_die_drain": test_bring_die_drain();

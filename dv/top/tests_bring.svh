@@ -196,6 +196,23 @@ task automatic bring_release_all(logic [7:0] dark_rx, logic [7:0] dark_tx, strin
   if (NUM_LANES == 8 && (dark_rx | dark_tx) != 0) switch_untimed(FullMap);
 endtask
 
+// Lanes toward the host are put back in step. Each loses its place, misses
+// three markers and relocks in step at the host, which takes up to three x4
+// marker periods and two more.
+localparam int BackInStepWait = 8000;
+
+task automatic bring_back_in_step(logic [7:0] lanes);
+  int waited;
+  for (int lane = 0; lane < NUM_LANES; lane++) if (lanes[lane]) u_to_host.slip_lane(lane, 0);
+  waited = 0;
+  while (!u_host.map_locked(FullMap) && waited < BackInStepWait) begin
+    tick();
+    waited++;
+  end
+  check(u_host.map_locked(FullMap), $sformatf(
+        "host lanes %b not all locked in step again", lanes));
+endtask
+
 // One or more lanes dark from reset in either direction. The link comes up
 // on four lanes without them within the bound, with no episode, the lanes
 // that never locked reported, and traffic runs. Released, the lanes lock as
@@ -206,7 +223,7 @@ task automatic test_bring_dead();
   longint took;
   logic [31:0] recoveries;
   dark_rx = bring_dead_rx | bring_silent_rx;
-  dark_tx = bring_dead_tx;
+  dark_tx = bring_dead_tx | bring_slip_tx;
   bring_wait_active("dark lanes from reset", BringActiveBound, took);
   measure("reset_to_active_cycles", took);
   if (took < 0) return;
@@ -221,7 +238,9 @@ task automatic test_bring_dead();
         "%0d recovery remaps counted, expected %0d", recoveries, (dark_rx != 0) + (dark_tx != 0)));
   check(dark_tx == 0 || u_host.bring_lost == dark_tx, $sformatf(
         "host counted %b lost, the dead lanes toward it are %b", u_host.bring_lost, dark_tx));
+  check(bring_slip_tx == 0 || u_host.late_lanes > 0, "host never found a lane late");
   bring_traffic("after bring-up");
+  if (bring_slip_tx != 0) bring_back_in_step(bring_slip_tx);
   bring_release_all(dark_rx, dark_tx, "dark lanes");
   bring_traffic("back at x8");
   check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));

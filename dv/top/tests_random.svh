@@ -1122,8 +1122,9 @@ task automatic mix_dump();
         break;
       end
   for (int lane = 0; lane < NUM_LANES; lane++)
-    $display("dump: host lane %0d locked %b map %b, recovery asked %b %b, partner %b %b", lane,
-             u_host.lane_locked[lane], u_host.lane_map[lane], u_host.recovery_req,
+    $display("dump: host lane %0d locked %b late %b map %b, recovery asked %b %b, partner %b %b",
+             lane, u_host.lane_locked[lane], u_host.lane_late[lane], u_host.lane_map[lane],
+             u_host.recovery_req,
              u_host.recovery_map, u_host.partner_recovery, u_host.partner_recovery_map);
 endtask
 

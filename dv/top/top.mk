@@ -115,6 +115,11 @@ top_bring_flap_settle.args += +flap_rx=10 +flap_markers=10 $(FLAP_AFTER_LOCK)
 # the same lane dropping lock before every marker, which it never holds
 $(eval $(call top_test,top_bring_flap_before_rx3,bring_flap,1,8,128))
 top_bring_flap_before_rx3.args += +flap_rx=08
+$(eval $(call top_test,top_bring_slip_tx5,bring_dead,1,8,128))
+top_bring_slip_tx5.args += +slip_tx=20
+$(eval $(call top_test,top_slip_active_tx,slip_active_tx,1,8,128))
+$(eval $(call top_test,top_sync_short,sync_short,1,8,128))
+$(eval $(call top_test,top_lost_announced,lost_announced,1,8,128))
 $(eval $(call top_test,top_bring_no_recovery,bring_no_recovery,1,8,128))
 top_bring_no_recovery.args += +dead_rx=08
 $(eval $(call top_test,top_bring_die_drain,bring_die_drain,1,8,128))

@@ -59,6 +59,7 @@ module fer_host_bfm
   bit verbose;
   // markers naming another lane, and resync messages with a wrong next sequence
   int unsigned partner_errors;
+  int unsigned late_lanes;
   int unsigned message_errors;
 
   // queues seen by the tests
@@ -175,6 +176,8 @@ module fer_host_bfm
 
   // receive framer
   bit lane_locked[NUM_LANES];
+  bit lane_late[NUM_LANES];
+  bit lane_marker_good[NUM_LANES];
   bit lane_candidate[NUM_LANES];
   int lane_position[NUM_LANES];
   int lane_bad[NUM_LANES];
@@ -271,8 +274,14 @@ module fer_host_bfm
     return (lane_count(map) == 4 || lane_count(map) == 8) && (map & ~FullMap) == 0;
   endfunction
 
+  // A lane locked on its markers that trails the others past the deskew
+  // FIFO can never be read with them, so it counts as not locked.
+  function automatic bit lane_usable(int lane);
+    return lane_locked[lane] && !lane_late[lane];
+  endfunction
+
   function automatic bit map_locked(bit [7:0] map);
-    for (int lane = 0; lane < NUM_LANES; lane++) if (map[lane] && !lane_locked[lane]) return 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) if (map[lane] && !lane_usable(lane)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -672,12 +681,12 @@ module fer_host_bfm
     bit [7:0] named = '0;
     bit [7:0] missing = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (!lane_locked[lane]) continue;
+      if (!lane_usable(lane)) continue;
       never_locked[lane] = 1'b0;
       named |= lane_map[lane];
     end
     for (int lane = 0; lane < NUM_LANES; lane++)
-      if (named[lane] && !lane_locked[lane]) missing[lane] = 1'b1;
+      if (named[lane] && !lane_usable(lane)) missing[lane] = 1'b1;
     if (adopted || missing == 0) begin
       missing_cycles = 0;
       return '0;
@@ -694,7 +703,7 @@ module fer_host_bfm
     bit overdue = 1'b0;
     bit [7:0] map = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (lane_locked[lane]) lane_lost_cycle[lane] = cycle;
+      if (lane_usable(lane)) lane_lost_cycle[lane] = cycle;
       else if (rx_map[lane] && cycle - lane_lost_cycle[lane] > longint'(recovery_delay))
         overdue = 1'b1;
     end
@@ -705,7 +714,7 @@ module fer_host_bfm
     if (recovery_req && map_locked(recovery_map)) return;
     if (!recovery_req && !overdue) return;
     for (int lane = 0; lane < NUM_LANES && lane_count(map) < 4; lane++)
-      if (lane_locked[lane]) map[lane] = 1'b1;
+      if (lane_usable(lane)) map[lane] = 1'b1;
     if (lane_count(map) == 4) request_recovery(map);
   endtask
 
@@ -787,18 +796,40 @@ module fer_host_bfm
 
   // receive framer
 
-  task automatic note_marker(input int lane);
+  // A locked lane whose good marker comes when other lanes have taken more
+  // data words of the period than the deskew FIFO holds is late until it
+  // loses lock, provided those lanes are at least half of the locked ones. A
+  // lane that lost words meets a data word in its marker slot instead, and
+  // then neither it nor the lanes it is compared with are judged.
+  task automatic note_marker(input int lane, input bit good);
+    int ahead;
+    int locked;
     if (global_marker_cycle == 0 || cycle - global_marker_cycle > EpochWindow) begin
       global_epoch++;
       global_marker_cycle = cycle;
+    end else if (good && lane_locked[lane] && !lane_late[lane]) begin
+      ahead  = 0;
+      locked = 0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (lane_locked[other]) locked++;
+        if (other != lane && lane_usable(other) && lane_marker_good[other]
+            && lane_epoch[other] == global_epoch && lane_position[other] > DeskewWords)
+          ahead++;
+      end
+      if (ahead > 0 && 2 * ahead >= locked) begin
+        lane_late[lane] = 1'b1;
+        late_lanes++;
+      end
     end
     lane_epoch[lane] = global_epoch;
     lane_position[lane] = 0;
+    lane_marker_good[lane] = good;
   endtask
 
   task automatic unlock_lane(input int lane);
     if (lane_locked[lane]) lock_losses++;
     lane_locked[lane] = 1'b0;
+    lane_late[lane] = 1'b0;
     lane_candidate[lane] = 1'b0;
     lane_stale[lane] = 1'b0;
     lane_q[lane].delete();
@@ -828,7 +859,7 @@ module fer_host_bfm
         end
         lane_candidate[lane] = 1'b1;
         lane_map[lane] = map;
-        note_marker(lane);
+        note_marker(lane, 1'b1);
       end else if (lane_candidate[lane]) begin
         lane_position[lane]++;
         if (lane_position[lane] > marker_period(lane_map[lane])) lane_candidate[lane] = 1'b0;
@@ -856,7 +887,7 @@ module fer_host_bfm
           return;
         end
       end
-      note_marker(lane);
+      note_marker(lane, marker && valid_map);
       return;
     end
 
@@ -884,9 +915,9 @@ module fer_host_bfm
   function automatic bit [7:0] agreed_map();
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       bit [7:0] map = lane_map[lane];
-      bit agree = lane_locked[lane] && !lane_stale[lane] && map[lane] && (map & ~FullMap) == 0;
+      bit agree = lane_usable(lane) && !lane_stale[lane] && map[lane] && (map & ~FullMap) == 0;
       for (int other = 0; other < NUM_LANES; other++)
-      if (map[other] && !(lane_locked[other] && (lane_map[other] == map || lane_stale[other])))
+      if (map[other] && !(lane_usable(other) && (lane_map[other] == map || lane_stale[other])))
         agree = 1'b0;
       if (agree) return map;
     end
@@ -946,7 +977,7 @@ module fer_host_bfm
       end
 
       for (int lane = 0; lane < NUM_LANES; lane++)
-      if (rx_map[lane] && !lane_locked[lane]) begin
+      if (rx_map[lane] && !lane_usable(lane)) begin
         lose_alignment();
         return;
       end
@@ -988,7 +1019,7 @@ module fer_host_bfm
         end
         map = lane_q[lane_with_epoch][0].map;
         for (int lane = 0; lane < NUM_LANES; lane++)
-        if (map[lane] && !lane_locked[lane]) begin
+        if (map[lane] && !lane_usable(lane)) begin
           lose_alignment();
           return;
         end
@@ -1296,6 +1327,8 @@ module fer_host_bfm
     protocol_error_next = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_locked[lane] = 1'b0;
+      lane_late[lane] = 1'b0;
+      lane_marker_good[lane] = 1'b0;
       lane_candidate[lane] = 1'b0;
       lane_position[lane] = 0;
       lane_bad[lane] = 0;
