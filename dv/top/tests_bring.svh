@@ -948,11 +948,12 @@ task automatic mix_dead_lane_end(int lane);
   mix_disturb(u_timing.cycle + MixLaneFaultReach);
 endtask
 
-// Reset of the block alone while the host sends on an x4 map, with a lane of
-// that map dead toward the block from the reset. The host keeps its map, so
-// the block locks on x4 markers, counts the lane lost after the lock bound
-// and asks the host for a map without it. The reset ends at the data word of
-// the host's marker period given by +reset_phase.
+// Reset of the block alone while the host sends on an x4 map, or on the map
+// given by +host_map, with a lane of that map dead toward the block from the
+// reset. The host keeps its map, so the block locks on its markers, counts
+// the lane lost after the lock bound and asks the host for a map without it.
+// The reset ends at the data word of the host's marker period given by
+// +reset_phase.
 localparam logic [7:0] BlockResetHostMap = 8'h0F;
 localparam int BlockResetDeadLane = 2;
 localparam int BlockResetWait = 2 * BringActiveBound;
@@ -973,23 +974,27 @@ endfunction
 
 task automatic test_bring_block_reset();
   logic [7:0] dark;
+  logic [7:0] host_map;
+  string what;
   int phase;
   int period;
   int cold_before;
   longint took;
   logic [31:0] recoveries;
   dark = 8'(1 << BlockResetDeadLane);
-  period = 1 +
-      fer_tb_pkg::FlitsPerMarker * fer_tb_pkg::FlitBytes / (8 * $countones(BlockResetHostMap));
+  if ($value$plusargs("host_map=%h", host_map)) host_map &= FullMap;
+  else host_map = BlockResetHostMap;
+  what = $sformatf("block reset with the host on %b", host_map);
+  period = 1 + fer_tb_pkg::FlitsPerMarker * fer_tb_pkg::FlitBytes / (8 * $countones(host_map));
   if (!$value$plusargs("reset_phase=%d", phase)) phase = -1;
   if (phase < 0 || phase >= period - 1) begin
     fail($sformatf("+reset_phase=%0d is not a data word of the host's marker period", phase));
     return;
   end
-  wait_link_up("block reset on x4");
+  wait_link_up(what);
   full_load();
   cycles(1000);
-  switch_untimed(BlockResetHostMap);
+  if (host_map != FullMap) switch_untimed(host_map);
   cycles(1000);
 
   // The block's reset darkens every lane toward the host. A recovery request
@@ -1003,7 +1008,7 @@ task automatic test_bring_block_reset();
   u_to_module.kill_lane(BlockResetDeadLane);
   cycles(4);
   while (host_marker_phase() != phase) tick();
-  check(u_host.tx_map == BlockResetHostMap, $sformatf(
+  check(u_host.tx_map == host_map, $sformatf(
         "host sends on %b at the block's reset", u_host.tx_map));
   rst_n <= 1'b1;
   bring_release_cycle = u_timing.cycle;
@@ -1029,13 +1034,13 @@ task automatic test_bring_block_reset();
         ));
   check(u_model.cold_fences == cold_before + 1, $sformatf(
         "%0d cold fences at the block's reset", u_model.cold_fences - cold_before));
-  check_bring_maps(dark, '0, "block reset on x4");
-  check_lane_status(dark, '0, 1'b0, "block reset on x4");
+  check_bring_maps(dark, '0, what);
+  check_lane_status(dark, '0, 1'b0, what);
   check_irq_status(IrqLaneLost | IrqLanesShort | IrqLinkUp, IrqLaneLost | IrqLinkUp,
-                   "block reset on x4");
+                   what);
   apb_read(RegCountRecovery, recoveries);
   check(recoveries == 1, $sformatf("%0d recovery remaps counted since the reset", recoveries));
-  bring_traffic("block reset on x4");
-  bring_release_all(dark, '0, "block reset on x4");
-  bring_traffic("block reset on x4, back at x8");
+  bring_traffic(what);
+  bring_release_all(dark, '0, what);
+  bring_traffic({what, ", back at x8"});
 endtask

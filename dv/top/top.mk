@@ -136,6 +136,10 @@ top_bring_short_tx.args += +dead_tx=76
 BLOCK_RESET_PHASES := 0 2 64 128 192 256 320 384 448
 $(foreach p,$(BLOCK_RESET_PHASES),$(eval $(call top_test,top_bring_block_reset_$(p),bring_block_reset,1,8,128)))
 $(foreach p,$(BLOCK_RESET_PHASES),$(eval top_bring_block_reset_$(p).args += +reset_phase=$(p)))
+# the same with the host on x8
+BLOCK_RESET_X8_PHASES := 0 2 64 128 192
+$(foreach p,$(BLOCK_RESET_X8_PHASES),$(eval $(call top_test,top_bring_block_reset_x8_$(p),bring_block_reset,1,8,128)))
+$(foreach p,$(BLOCK_RESET_X8_PHASES),$(eval top_bring_block_reset_x8_$(p).args += +reset_phase=$(p) +host_map=ff))
 $(eval $(call top_test,top_switch_dropped,switch_dropped,1,8,128))
 $(eval $(call top_test,top_marker_pair,marker_pair,1 2,8,128))
 $(eval $(call top_test,top_random_mix,random_mix,3 4 6 7 8 9,8,128))
