@@ -1284,6 +1284,7 @@ initial begin
     "sync_short": test_sync_short();
     "lost_announced": test_lost_announced();
     "slip_active_tx": test_slip_active_tx();
+    "flap_active": test_flap_active();
     "slip_active": test_slip_active();
     "bring_no_recovery": test_bring_no_recovery();
     "bring_die_drain": test_bring_die_drain();

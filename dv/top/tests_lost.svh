@@ -196,3 +196,80 @@ task automatic test_slip_active_tx();
   switch_untimed(FullMap);
   bring_traffic("back at x8 after the slip");
 endtask
+
+// An active lane of the x8 map toward the block starts to flap under full
+// load. The first drop starts containment, and the lane must count as lost
+// within the recovery delay and one marker period of it, whatever it does in
+// between, so that the link comes back on four lanes without it.
+localparam int MarkerPeriodX8 = 275;
+localparam int FlapActiveWait = 10000;
+
+task automatic test_flap_active();
+  localparam int Lane = 6;
+  logic [31:0] recoveries_before;
+  logic [31:0] data;
+  longint first_loss;
+  longint lost_read;
+  int episodes_before;
+  int delivered_before;
+  int flap_every;
+  int flap_offset;
+  int flap_words;
+  wait_link_up("flapping active lane");
+  full_load();
+  cycles(2000);
+  apb_write(RegCauseLog, 32'h1);
+  apb_read(RegCountRecovery, recoveries_before);
+  episodes_before = u_model.episodes;
+  if (!$value$plusargs("flap_every=%d", flap_every)) flap_every = 1;
+  if (!$value$plusargs("flap_offset=%d", flap_offset)) flap_offset = -8;
+  if (!$value$plusargs("flap_words=%d", flap_words)) flap_words = 4;
+  u_to_module.flap_lane(Lane, 0, flap_every, flap_offset, flap_words);
+
+  // first drop, then LOST read as soon as it shows
+  while (u_to_module.flaps[Lane] == 0) tick();
+  first_loss = u_timing.cycle;
+  lost_read  = -1;
+  while (lost_read < 0 && u_timing.cycle - first_loss < FlapActiveWait) begin
+    longint read_cycle;
+    read_cycle = u_timing.cycle;
+    apb_read(RegLaneStatus, data);
+    if (data[LaneStatusLostShift+Lane]) lost_read = read_cycle;
+  end
+  check(lost_read >= 0, $sformatf("lane %0d never counted lost", Lane));
+  if (lost_read < 0) return;
+  measure("first_loss_to_lost_cycles", lost_read - first_loss);
+  check(lost_read - first_loss <= RecoveryDelayReset + MarkerPeriodX8 + StatusSlack, $sformatf(
+        "lane %0d counted lost %0d cycles after its first loss, the bound is the delay of %0d and one marker period",
+        Lane,
+        lost_read - first_loss,
+        RecoveryDelayReset
+        ));
+
+  while (!(host_active() && rst_n && !viral && !u_host.tx_map[Lane])
+         && u_timing.cycle - first_loss < FlapActiveWait)
+    tick();
+  check(host_active() && !viral && !u_host.tx_map[Lane], $sformatf(
+        "link not back without lane %0d %0d cycles after its first loss", Lane, FlapActiveWait));
+  measure("first_loss_to_active_cycles", u_timing.cycle - first_loss);
+  apb_read(RegMapStatus, data);
+  check(data[15:8] == u_host.tx_map && $countones(data[15:8]) == 4, $sformatf(
+        "block receives on %b, host sends on %b", data[15:8], u_host.tx_map));
+  check(data[15:8] == u_model.bring_map(FullMap & ~8'(1 << Lane), FullMap), $sformatf(
+        "block receives on %b", data[15:8]));
+  check_counter(RegCountRecovery, recoveries_before + 1, "recovery");
+  apb_read(RegCauseLog, data);
+  check(data[0] && data[7:4] == CauseLockLoss, $sformatf(
+        "cause log %h, expected the loss of lock as the first cause", data));
+  check(u_model.episodes == episodes_before + 1, $sformatf(
+        "%0d episodes for one flapping lane", u_model.episodes - episodes_before));
+  delivered_before = u_model.delivered;
+  cycles(3000);
+  check(u_model.delivered > delivered_before + 100, $sformatf(
+        "only %0d slots delivered after the link came back", u_model.delivered - delivered_before));
+
+  u_to_module.release_lane(Lane);
+  wait_locked(FullMap, "flapping stopped");
+  switch_untimed(FullMap);
+  bring_traffic("back at x8 after the flapping");
+endtask
