@@ -674,9 +674,10 @@ module fer_host_bfm
   endtask
 
   // Before the first adoption a lane is missing when the last good marker
-  // of a locked lane names it and it is not locked. Once some lane has been
-  // missing in each of lock_bound cycles in a row, every missing lane counts
-  // as lost.
+  // of a locked lane names it and it is not locked. The count runs from the
+  // first cycle with a missing lane, through relocks, and only the adoption
+  // or a cycle with no lane locked clears it. Once it has reached lock_bound,
+  // every missing lane counts as lost.
   function automatic bit [7:0] bring_step();
     bit [7:0] named = '0;
     bit [7:0] missing = '0;
@@ -687,10 +688,11 @@ module fer_host_bfm
     end
     for (int lane = 0; lane < NUM_LANES; lane++)
       if (named[lane] && !lane_usable(lane)) missing[lane] = 1'b1;
-    if (adopted || missing == 0) begin
+    if (adopted || named == 0) begin
       missing_cycles = 0;
       return '0;
     end
+    if (missing_cycles == 0 && missing == 0) return '0;
     if (missing_cycles < lock_bound) missing_cycles++;
     if (missing_cycles < lock_bound) return '0;
     bring_lost |= missing;
