@@ -198,9 +198,10 @@ task automatic test_slip_active_tx();
 endtask
 
 // An active lane of the x8 map toward the block starts to flap under full
-// load. The first drop starts containment, and the lane must count as lost
-// within the recovery delay and one marker period of it, whatever it does in
-// between, so that the link comes back on four lanes without it.
+// load. The first drop starts containment, and a lane that relocks and loses
+// its lock again before it is read must count as lost within the recovery
+// delay (+recovery_delay, 512 unless given) and one marker period of its
+// first loss, so that the link comes back on four lanes without it.
 localparam int MarkerPeriodX8 = 275;
 localparam int FlapActiveWait = 10000;
 
@@ -215,7 +216,10 @@ task automatic test_flap_active();
   int flap_every;
   int flap_offset;
   int flap_words;
+  int delay;
   wait_link_up("flapping active lane");
+  if (!$value$plusargs("recovery_delay=%d", delay)) delay = RecoveryDelayReset;
+  apb_write(RegRecoveryDelay, delay);
   full_load();
   cycles(2000);
   apb_write(RegCauseLog, 32'h1);
@@ -239,11 +243,11 @@ task automatic test_flap_active();
   check(lost_read >= 0, $sformatf("lane %0d never counted lost", Lane));
   if (lost_read < 0) return;
   measure("first_loss_to_lost_cycles", lost_read - first_loss);
-  check(lost_read - first_loss <= RecoveryDelayReset + MarkerPeriodX8 + StatusSlack, $sformatf(
+  check(lost_read - first_loss <= delay + MarkerPeriodX8 + StatusSlack, $sformatf(
         "lane %0d counted lost %0d cycles after its first loss, the bound is the delay of %0d and one marker period",
         Lane,
         lost_read - first_loss,
-        RecoveryDelayReset
+        delay
         ));
 
   while (!(host_active() && rst_n && !viral && !u_host.tx_map[Lane])

@@ -115,11 +115,11 @@ top_bring_flap_settle.args += +flap_rx=10 +flap_markers=10 $(FLAP_AFTER_LOCK)
 # the same lane dropping lock before every marker, which it never holds
 $(eval $(call top_test,top_bring_flap_before_rx3,bring_flap,1,8,128))
 top_bring_flap_before_rx3.args += +flap_rx=08
-# an active lane toward the block that starts to flap under traffic, losing
-# block lock before every second marker so that it relocks between drops, or
-# before every marker
+# An active lane toward the block that starts to flap under traffic, with the
+# lock drop after every second marker or before every marker. The first needs
+# a recovery delay above the 548 cycles a relock takes at x8.
 $(eval $(call top_test,top_flap_active,flap_active,1,8,128))
-top_flap_active.args += +flap_every=2
+top_flap_active.args += $(FLAP_AFTER_LOCK) +recovery_delay=1000
 $(eval $(call top_test,top_flap_active_each,flap_active,1,8,128))
 $(eval $(call top_test,top_bring_slip_tx5,bring_dead,1,8,128))
 top_bring_slip_tx5.args += +slip_tx=20
