@@ -168,9 +168,12 @@ receive map has been unlocked for that many cycles, naming the four
 lowest-numbered locked lanes, and names them again when a lane of the
 requested map loses lock. Before its first adoption it applies the lock bound
 of *Link protocol* (``lock_bound``, 1,536 cycles) instead: a lane is missing
-when the last good marker of a locked lane names it and it is not locked, and
-once some lane has been missing in each of that many cycles in a row, every
-missing lane counts as lost (``bring_lost``) and the same request follows.
+when the last good marker of a locked lane names it and it is not locked. The
+count runs from the first cycle with a missing lane, through relocks, and is
+cleared only by the adoption or a cycle with no lane locked. Once it has
+reached the bound, every missing lane counts as lost (``bring_lost``) and the
+same request follows. A lane found late (see *Flapping lanes, late host lanes
+and lanes lost after bring-up*) counts as not locked for these rules.
 This request, too, needs ``recovery_delay`` set. The host answers the
 module's recovery request in every state, its own bring-up included.
 ``send_stray_request(map)`` puts a request for a map, numbered with its own
@@ -1077,8 +1080,200 @@ from 2 to 112 and from 244 to 256 missed 3,600. The lock bound was therefore
 shortened to 1,536 cycles (*Link protocol*, section *Bring-up*). On the nine
 phases of the test list this took one x4 marker period (547 cycles) off seven
 of them and nothing off the other two, and every phase passed. The 65-phase
-sweep was not run again with the shorter bound. No directed test measures a
-reset of the block alone with the host on x8.
+sweep with the shorter bound is given in *Flapping lanes, late host lanes and
+lanes lost after bring-up*.
+
+Flapping lanes, late host lanes and lanes lost after bring-up
+-------------------------------------------------------------
+
+The lane channel can drop a lane's block lock for a few words next to its
+markers (``flap_lane``). It finds each marker word it passes and predicts the
+next one from the map that marker carries, 257 words on at x8 and 513 at x4,
+counting words that were lost as well as delivered. The window is given by
+the spacing in markers, the offset of its first word from the marker
+(negative before it) and its length, and it never holds the marker word
+itself. The lane stops flapping after a given number of markers, or never.
+The bring-up tests take these as ``+flap_rx=`` (a hex mask of lanes toward
+the block), ``+flap_every=``, ``+flap_offset=``, ``+flap_words=`` and
+``+flap_markers=``, with 1, -8, 4 and 0 (for good) as defaults.
+
+With the defaults the lane drops its lock before every marker and never
+holds two good markers in a row, so it behaves as a dead lane. The flapping
+tests therefore drop the lock for 3 words starting 1 word after every second
+marker. The lane locks on the second marker of each pair, as the other lanes
+do, and loses its lock again within a few cycles, before the block reads the
+first beat of the period, so no map that names it is adopted. Other windows were
+tried on lane 5 on the RTL before the lock bound was counted from the first
+missing lane (*Design review*, B6): spacings of 1 to 3 markers, windows of 1
+to 4 words ending up to 4 words before the marker, and windows of 1 or 3
+words starting 1 to 5 words after it. Those before a marker or after every
+marker kept the lane from ever locking, so it counted as a dead lane, and
+those of one word or starting two or more words after every second marker
+let the block adopt x8 at that marker. Only the window of the tests held
+bring-up.
+
+The host model applies the late-lane rule of *Lane framing and deskew* to its
+own receive lanes. A locked lane whose good marker arrives when at least half
+of the locked lanes have taken more than 8 data words of the period since
+their own good marker is late. It counts as not locked for adoption, the lock
+bound, the recovery delay and the recovery map until it loses lock
+(``late_lanes`` counts such findings). A lane that lost words meets a data
+word in its marker slot instead and is not judged, because it loses lock on
+its third bad marker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``bring_flap_rx0``, ``bring_flap_rx5``
+     - lane 0 or 5 toward the block flaps from reset; the link is active
+       within the specification's 3,600 cycles of reset on 0x1E or 0x0F with
+       no episode and one cold fence, the lane dropped its lock at least three
+       times before, ``LANE_STATUS`` shows no lane never locked (the lane
+       locked between drops) and none lost, ``IRQ_STATUS`` has ``LANE_LOST``
+       and ``LINK_UP`` and not ``LANES_SHORT``, and one recovery is counted.
+       Traffic runs both ways, the lane is released and software takes the
+       link back to x8
+   * - ``bring_flap_dead``
+     - the same with lane 1 flapping and lane 3 dead from reset, on 0x35
+   * - ``bring_flap_settle``
+     - lane 4 flaps for 10 markers and then stays locked; the link comes up
+       on 0x0F within 3,600 cycles as above, the lane locks as a standby lane
+       once it stops, and software takes the link back to x8
+   * - ``bring_flap_x4``
+     - the 4-lane build with lane 2 flapping, which cannot come up; 2,000
+       cycles past the lock bound the link is still in locking, eight reads
+       of ``LANE_STATUS`` 50 cycles apart show lane 2 lost and ``SHORT``
+       never set, ``IRQ_STATUS`` has ``LANE_LOST`` alone, and once the lane
+       is released the link comes up on x4 with no reset
+   * - ``bring_flap_before_rx3``
+     - lane 3 drops its lock for 4 words ending 4 words before every marker;
+       the checks of ``bring_flap_rx0`` with the lane shown as never locked
+   * - ``flap_active``
+     - under full load at x8, with ``RECOVERY_DELAY`` at 1,000 cycles
+       (``+recovery_delay=``), active lane 6 toward the block starts to drop
+       its lock after every second marker. It relocks about 548 cycles after
+       each loss, inside the delay, and loses its lock again before it is
+       read. ``LANE_STATUS`` must show it lost within the delay, one x8
+       marker period (275 cycles) and 8 cycles of slack of the first drop, as
+       *Link protocol* (Lane switch) bounds it. The link then comes back on
+       0x0F without it, with one episode, one recovery counted, the loss of
+       lock as the first cause and slots delivered. Released, the lane
+       relocks and software takes the link back to x8
+   * - ``flap_active_each``
+     - the same with the lock dropped for 4 words ending 4 words before
+       every marker and the delay at 512 cycles, so that the lane never
+       relocks
+   * - ``bring_slip_tx5``
+     - lane 5 toward the host delivers every word 14 words after the other
+       lanes from reset; the host finds it late, counts it lost after the lock
+       bound and asks for 0x0F, which the block answers in bring-up, and the
+       checks of ``bring_dead_tx5`` follow. Put back in step, the lane relocks
+       at the host and software takes the link back to x8
+   * - ``slip_active_tx``
+     - lane 5 of the active x8 map toward the host falls 14 words behind
+       under full load, with the host's recovery delay at 512 cycles; the
+       host finds it late, and within 10,000 cycles the block sends on 0x0F
+       and the link is active, with one episode, one recovery counted and
+       slots delivered both ways. Put back in step, the lane relocks and
+       software takes the link back to x8
+   * - ``sync_short``
+     - lanes 1, 2, 4, 5 and 6 toward the block die under full load at x8; the
+       link goes through one episode to sync and stays there, and 2,000
+       cycles past the lock bound ``LANE_STATUS`` has the five lanes lost and
+       ``SHORT`` set and ``IRQ_STATUS`` has ``LANE_LOST`` and
+       ``LANES_SHORT``. Lane 1 is released, and the link comes up on 0x8B
+       with no further episode and ``SHORT`` clear, within 3,600 cycles
+   * - ``lost_announced``
+     - on 0x0F, standby lane 5 falls silent 4 words before the host's marker
+       that announces x8; while two reads of ``MAP_STATUS`` around it show
+       the block still receiving on 0x0F, a read of ``LANE_STATUS`` must show
+       lane 5 alone lost, and not before the recovery delay of 512 cycles has
+       passed since the silence. The recovery remap then ends the switch, as
+       in ``valid_stuck_adopt``, and ``LOST`` clears
+   * - ``bring_block_reset_x8_N``
+     - ``bring_block_reset_N`` with the host on x8 (``+host_map=ff``) at host
+       marker phases 0, 2, 64, 128 and 192 (``BLOCK_RESET_X8_PHASES``); the
+       block asks for 0x1B, and the link must be active within 3,600 cycles
+
+The random mixed-event test also lets a receive lane of the host's map flap
+in this way from every fourth reset (see ``MixReset`` below).
+
+Every test of this section runs on the default build and seed 1, except
+``bring_flap_x4`` on the 4-lane build. On the RTL before the lock bound was
+counted from the first missing lane, ``make test`` failed ``bring_flap_rx0``
+and ``bring_flap_rx5`` (link not active 7,200 cycles after reset, the host
+waiting in sync), ``bring_flap_x4`` (the lane never shown lost) and
+``bring_flap_settle`` (the link came up on x8 after 2,505 cycles, once the
+lane stopped flapping), and ``make test SIM=verilator`` failed the same four (``bring_flap_x4`` with an
+earlier form of its status check, which also expected ``SHORT``).
+``top_random_growth_returns`` and ``top_random_limit_timing`` seed 138 failed
+in the simulator on that RTL, because a flapping lane from a reset held
+bring-up. On the RTL before the recovery delay was counted from the first loss
+of an active lane, ``flap_active`` failed with the lane never counted lost
+within 10,000 cycles, at delays of 1,000 and 2,000 cycles. On the final RTL
+every test of this section passed in both simulators with the same figures,
+and ``make test`` passed every top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - tests
+     - measured
+     - specification
+   * - end of reset to the link active, flapping lane toward the block, alone
+       or beside a dead lane, and a lane that drops its lock before every
+       marker
+     - ``bring_flap_rx0``, ``bring_flap_rx5``, ``bring_flap_dead``,
+       ``bring_flap_settle``, ``bring_flap_before_rx3``
+     - 2,239 cycles in each
+     - at most 3,600
+   * - the same, lane toward the host 14 words behind
+     - ``bring_slip_tx5``
+     - 2,235 cycles
+     - at most 3,600
+   * - end of a reset of the block alone to the link active, host on x8,
+       lane 2 toward the block dead
+     - ``bring_block_reset_x8_N``
+     - 2,246 (phase 0), 2,518 (2), 2,452 (64), 2,384 (128) and 2,041 (192)
+       cycles
+     - at most 3,600
+   * - first loss of a flapping active lane to ``LOST``
+     - ``flap_active``, ``flap_active_each``
+     - 1,004 cycles (delay 1,000) and 516 cycles (delay 512)
+     - at most the delay and one marker period
+   * - first loss of a flapping active lane to the link active without it
+     - ``flap_active``, ``flap_active_each``
+     - 1,398 and 858 cycles
+     - no figure
+   * - active lane toward the host slipped under traffic to the link active
+       without it
+     - ``slip_active_tx``
+     - 1,562 cycles
+     - no figure
+   * - silence of a standby lane before the marker announcing x8 to
+       ``LOST``
+     - ``lost_announced``
+     - 524 cycles
+     - after the recovery delay of 512
+   * - relock of a fourth lane to the link active, in sync after an episode
+       and on the 4-lane build after a flapping lane stops
+     - ``sync_short``, ``bring_flap_x4``
+     - 1,028 and 1,021 cycles
+     - no figure
+
+The figures were measured by ``make test TESTS_ONLY=`` with the test names
+above, prefixed with ``top_``. A lane that drops its lock before every second
+marker and is read for a period between drops (``+flap_every=2`` alone) was
+also run as ``flap_active`` on the final RTL. The block reads it again after
+each relock, so by the rules of *Link protocol* (Lane switch) the recovery
+delay starts again at each loss, and the link went through 20 episodes
+in a run that waited 10,000 cycles for the lane to count as lost, with no
+remap. The rules allow this, and nothing bounds
+it, so no test asserts it.
+
 
 Random mixed events
 -------------------
@@ -1175,8 +1370,10 @@ accesses of concurrent events take turns on the APB model.
        abandons a switch it was granting or announcing, which the block
        forgot. On the 8-lane build every other reset, the first included,
        keeps a lane of the host's transmit map dead toward the block until
-       the link is up again, so that it comes up on a recovery map; the lane
-       is picked without a random draw
+       the link is up again, so that it comes up on a recovery map, and
+       every fourth reset, between those, lets such a lane drop its block
+       lock for 3 words after every second marker until the link is up; the
+       lane is picked without a random draw
      - no
 
 The 4-lane build draws no switch, health or recovery event, because it runs
