@@ -342,7 +342,7 @@ was written.
      - Specification. ``SHORT`` can be set in every link state but active,
        and while it is set the link does not reach active (locking after
        reset, sync after an episode). The block was already doing this.
-     - none, no test sets ``SHORT`` in sync (known issue)
+     - ``top_sync_short``
    * - B4
      - A standby lane falls silent just before the marker that announces x8
        on an x4 link. After the recovery delay its ``LANE_STATUS.LOST`` bit is
@@ -352,7 +352,7 @@ was written.
      - low
      - Specification. ``LOST`` can name a lane of the map that the active
        lanes announce. The block was already doing this.
-     - none, no test reads ``LOST`` in this case (known issue)
+     - ``top_lost_announced``
    * - B5
      - With ``RECOVERY_DELAY`` at zero, a lane dead from reset toward the block
        is counted lost but no recovery request follows, so the link stays in

@@ -1264,6 +1264,13 @@ and ``make test`` passed every top-level test.
      - 1,028 and 1,021 cycles
      - no figure
 
+The 65-phase sweep of the reset of the block alone with the host on 0x0F
+(``make test`` with ``BLOCK_RESET_PHASES`` set to the 65 phases given above
+and ``TESTS_ONLY`` naming the matching tests) was run again in the simulator
+on the final RTL with the lock bound of 1,536 cycles. Every phase passed, with
+2,259 to 3,334 cycles from the end of the reset to the link active (phase 2
+the longest, phases 2 to 4 above 3,330), against the specification's 3,600.
+
 The figures were measured by ``make test TESTS_ONLY=`` with the test names
 above, prefixed with ``top_``. A lane that drops its lock before every second
 marker and is read for a period between drops (``+flap_every=2`` alone) was
