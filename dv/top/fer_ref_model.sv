@@ -175,9 +175,14 @@ module fer_ref_model
     flit_t      flit;
     bit         clean;
     logic [7:0] map;
+    longint     arrival;
   } held_flit_t;
 
   localparam int HeldFlits = 1024;
+  // A held flit is placed by its words on the transmit pins, which the timing
+  // monitor keeps for 2,048 cycles, so a hold that reaches further back than
+  // this is dropped as one that overflows.
+  localparam int HeldReach = 2048 - 128;
 
   verdict_t verdicts[$];
   logic [7:0] arrival_map;
@@ -999,6 +1004,10 @@ module fer_ref_model
     foreach (verdicts[i]) verdicts[i].unseen = 1'b0;
     if (!holding) return;
     holding = 1'b0;
+    if (held.size() > 0 && cycle - held[0].arrival > HeldReach) begin
+      hold_dropped();
+      return;
+    end
     replay = held;
     held.delete();
     foreach (replay[i]) module_flit_check(replay[i].flit, replay[i].clean, replay[i].map);
@@ -1269,8 +1278,8 @@ module fer_ref_model
       module_flit_check(flit, clean, map);
       return;
     end
-    held.push_back('{flit, clean, map});
-    if (held.size() > HeldFlits) hold_dropped();
+    held.push_back('{flit, clean, map, cycle});
+    if (held.size() > HeldFlits || cycle - held[0].arrival > HeldReach) hold_dropped();
   endfunction
 
   function automatic void module_flit_check(flit_t flit, bit clean, logic [7:0] map);
