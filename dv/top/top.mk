@@ -175,6 +175,10 @@ $(eval $(call top_test,top_random_unplaced,random_mix,58,8,128))
 $(eval $(call top_test,top_random_cold_poison,random_mix,244,8,128))
 # a seed of make regress SIM=verilator whose block reader waited on a lane of a new map
 $(eval $(call top_test,top_random_reader_wait,random_mix,343,8,128))
+# seeds of make regress REGRESS_BUILD=8x64 whose model held flits past the
+# transmit history, and whose block kept a grant the host had dropped
+$(eval $(call top_test,top_random_hold_reach_d64,random_mix,30,8,64))
+$(eval $(call top_test,top_random_grant_recovery_d64,random_mix,97,8,64))
 
 # The random mix over many seeds, outside CI, lists every failing seed:
 # make regress REGRESS_FIRST=1 REGRESS_SEEDS=200 REGRESS_BUILD=8x128
