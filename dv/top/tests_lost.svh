@@ -204,6 +204,7 @@ endtask
 // first loss, so that the link comes back on four lanes without it.
 localparam int MarkerPeriodX8 = 275;
 localparam int FlapActiveWait = 10000;
+localparam int MapReads = 200;
 
 task automatic test_flap_active();
   localparam int Lane = 6;
@@ -217,6 +218,7 @@ task automatic test_flap_active();
   int flap_offset;
   int flap_words;
   int delay;
+  int reads;
   wait_link_up("flapping active lane");
   if (!$value$plusargs("recovery_delay=%d", delay)) delay = RecoveryDelayReset;
   apb_write(RegRecoveryDelay, delay);
@@ -256,7 +258,14 @@ task automatic test_flap_active();
   check(host_active() && !viral && !u_host.tx_map[Lane], $sformatf(
         "link not back without lane %0d %0d cycles after its first loss", Lane, FlapActiveWait));
   measure("first_loss_to_active_cycles", u_timing.cycle - first_loss);
-  apb_read(RegMapStatus, data);
+
+  // A lane that relocks for a whole period lets the link come back on x8,
+  // and the host's answer then reaches the block a marker later.
+  reads = 0;
+  do begin
+    apb_read(RegMapStatus, data);
+    reads++;
+  end while (data[15:8] != u_host.tx_map && reads < MapReads);
   check(data[15:8] == u_host.tx_map && $countones(data[15:8]) == 4, $sformatf(
         "block receives on %b, host sends on %b", data[15:8], u_host.tx_map));
   check(data[15:8] == u_model.bring_map(FullMap & ~8'(1 << Lane), FullMap), $sformatf(

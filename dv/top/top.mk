@@ -121,6 +121,10 @@ top_bring_flap_before_rx3.args += +flap_rx=08
 $(eval $(call top_test,top_flap_active,flap_active,1,8,128))
 top_flap_active.args += $(FLAP_AFTER_LOCK) +recovery_delay=1000
 $(eval $(call top_test,top_flap_active_each,flap_active,1,8,128))
+# the drop after every third marker, so that the lane is read for a period
+# between drops and the link comes back on x8 before the remap
+$(eval $(call top_test,top_flap_active_third,flap_active,1,8,128))
+top_flap_active_third.args += +flap_every=3 +flap_offset=1 +flap_words=3
 $(eval $(call top_test,top_bring_slip_tx5,bring_dead,1,8,128))
 top_bring_slip_tx5.args += +slip_tx=20
 $(eval $(call top_test,top_slip_active_tx,slip_active_tx,1,8,128))
