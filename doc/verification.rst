@@ -1165,6 +1165,14 @@ its third bad marker.
      - the same with the lock dropped for 4 words ending 4 words before
        every marker and the delay at 512 cycles, so that the lane never
        relocks
+   * - ``flap_active_third``
+     - the same with the lock dropped after every third marker and the delay
+       at 512 cycles. The lane is read for a period between drops, so the
+       link comes back on x8 before the host's answer lands, and the block
+       then takes 0x0F from the markers. Known failing: ``CNT_RECOVERY``
+       stays 0, although *Reconfiguration and lane health* (Recovery remap)
+       keeps the request up until the receive map is its map and counts the
+       remap then
    * - ``bring_slip_tx5``
      - lane 5 toward the host delivers every word 14 words after the other
        lanes from reset; the host finds it late, counts it lost after the lock
@@ -1206,15 +1214,20 @@ counted from the first missing lane, ``make test`` failed ``bring_flap_rx0``
 and ``bring_flap_rx5`` (link not active 7,200 cycles after reset, the host
 waiting in sync), ``bring_flap_x4`` (the lane never shown lost) and
 ``bring_flap_settle`` (the link came up on x8 after 2,505 cycles, once the
-lane stopped flapping), and ``make test SIM=verilator`` failed the same four (``bring_flap_x4`` with an
-earlier form of its status check, which also expected ``SHORT``).
+lane stopped flapping), and ``make test SIM=verilator`` failed the same
+four (``bring_flap_x4`` with an earlier form of its status check, which also
+expected ``SHORT``).
 ``top_random_growth_returns`` and ``top_random_limit_timing`` seed 138 failed
 in the simulator on that RTL, because a flapping lane from a reset held
 bring-up. On the RTL before the recovery delay was counted from the first loss
 of an active lane, ``flap_active`` failed with the lane never counted lost
 within 10,000 cycles, at delays of 1,000 and 2,000 cycles. On the final RTL
-every test of this section passed in both simulators with the same figures,
-and ``make test`` passed every top-level test.
+every test of this section passed in the simulator and in Verilator with the
+same figures in both, except ``flap_active_third``, which fails in the
+simulator and is listed as known failing. It was not run in Verilator, and
+the Verilator runs of ``flap_active`` and ``flap_active_each`` used the
+testbench before its wait for the block's map. ``make test`` passed every
+other top-level test in the simulator on the final RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1768,6 +1781,17 @@ ran the same seeds on the same trees, and none failed. Its one empty bin was
 an uncorrectable flit toward the host while a switch is in progress at x8.
 The 64-slot and 4-lane builds were not swept on the final RTL.
 
+After the lock bound and the recovery delay were counted from the first
+missing or lost lane, with the flapping lane among the reset events, ``make
+regress REGRESS_BUILD=8x64 REGRESS_SEEDS=100`` and ``make regress
+REGRESS_BUILD=4x128 REGRESS_SEEDS=100`` ran in the simulator. On the 64-slot
+build seeds 30 and 97 failed (see below) and 3 bins stayed empty: a viral
+flit of the host while a switch is in progress, and a reset in bring-up and
+while a switch is in progress, all at x8. On the 4-lane build no seed failed,
+and the 207 empty bins are those that build cannot reach. The fix of the
+model's hold for seed 30 was made while the 4-lane sweep ran, so its later
+seeds ran with it.
+
 Seeds that failed in these sweeps, or in earlier sweeps of this testbench
 during the same work, are listed below with their cause, and each is kept in
 the suite under a name of its cause (``top_random_host_marker``,
@@ -1868,6 +1892,29 @@ that failed, but it keeps the seed.
        (cycle 40,027), which never came. The model now holds its check
        until a delivery on the new map shows the verdict, and the seed
        passes in both simulators (``top_random_reader_wait``).
+   * - 30 of the 64-slot build, final RTL
+     - Block flit 1751, which the host received clean in cycle 9,809, cannot
+       be placed on the transmit pins in cycle 12,621.
+     - Model, fixed. A limit commit of cycle 9,796 held the model's check of
+       the returns until a delivery on the new map, which came after 2,800
+       cycles, and by then the flit's words had left the timing monitor's
+       history of 2,048 cycles. A hold that reaches more than 1,920 cycles
+       back is now dropped as one that overflows, leaving the returns of the
+       activation unchecked, and the seed passes
+       (``top_random_hold_reach_d64``).
+   * - 97 of the 64-slot build, final RTL
+     - ``LINK_STATUS.SWITCH`` still set once idle, status 0x0b870023.
+     - Block, not fixed (``top_random_grant_recovery_d64``, known failing).
+       The host asked for 0xC9 in host flit 326, sent on 0x4B in cycle
+       34,212, and in the same cycle took the block's recovery request for
+       0x47, which ends its own request (*Link protocol*, Lane switch). The
+       block granted 0xC9 with switch sequence 1984, seen at the host in
+       cycle 34,246, after its receive map had become the recovery map, so
+       the rule that ends a granted switch at that point no longer applied.
+       The host sent no announcement, and the block showed a switch in
+       progress to the end of the run and rejected each of the 19 requests
+       that followed. The rules do not say what a granter does when the
+       request it granted was ended by a recovery.
 
 An earlier sweep, before the fixes of the reconfiguration unit, the receive
 lanes and the host model's switch rules, failed 23 of 200 seeds:
