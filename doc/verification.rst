@@ -1102,8 +1102,8 @@ holds two good markers in a row, so it behaves as a dead lane. The flapping
 tests therefore drop the lock for 3 words starting 1 word after every second
 marker. The lane locks on the second marker of each pair, as the other lanes
 do, and loses its lock again within a few cycles, before the block reads the
-first beat of the period, so no map that names it is adopted. Other windows were
-tried on lane 5 on the RTL before the lock bound was counted from the first
+first beat of the period, so no map that names it is adopted. Other windows
+were tried on lane 5 on the RTL before the lock bound was counted from the first
 missing lane (*Design review*, B6): spacings of 1 to 3 markers, windows of 1
 to 4 words ending up to 4 words before the marker, and windows of 1 or 3
 words starting 1 to 5 words after it. Those before a marker or after every
@@ -1130,8 +1130,8 @@ its third bad marker.
      - lane 0 or 5 toward the block flaps from reset; the link is active
        within the specification's 3,600 cycles of reset on 0x1E or 0x0F with
        no episode and one cold fence, the lane dropped its lock at least three
-       times before, ``LANE_STATUS`` shows no lane never locked (the lane
-       locked between drops) and none lost, ``IRQ_STATUS`` has ``LANE_LOST``
+       times before, ``LANE_STATUS`` has no ``NEVER_LOCKED`` bit (the lane
+       locked between drops) and no ``LOST`` bit, ``IRQ_STATUS`` has ``LANE_LOST``
        and ``LINK_UP`` and not ``LANES_SHORT``, and one recovery is counted.
        Traffic runs both ways, the lane is released and software takes the
        link back to x8
@@ -1146,7 +1146,9 @@ its third bad marker.
        cycles past the lock bound the link is still in locking, eight reads
        of ``LANE_STATUS`` 50 cycles apart show lane 2 lost and ``SHORT``
        never set, ``IRQ_STATUS`` has ``LANE_LOST`` alone, and once the lane
-       is released the link comes up on x4 with no reset
+       is released the link comes up on x4 with no reset. ``SHORT`` stays
+       clear by the rule of *Reconfiguration and lane health* (Lane status),
+       because the lane is usable for a few cycles at each relock
    * - ``bring_flap_before_rx3``
      - lane 3 drops its lock for 4 words ending 4 words before every marker;
        the checks of ``bring_flap_rx0`` with the lane shown as never locked
