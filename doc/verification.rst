@@ -1794,6 +1794,14 @@ and the 207 empty bins are those that build cannot reach. The fix of the
 model's hold for seed 30 was made while the 4-lane sweep ran, so its later
 seeds ran with it.
 
+The same seeds ran in Verilator on the same RTL, each with the binary that
+``make regress SIM=verilator`` builds, started outside make for the seeds
+that the make had not reached, with the arguments it gives. On the 64-slot
+build 100 of 100 passed, with the model's hold fix and 2 empty bins (a
+sequence gap toward the host and a reset, each while a switch is in
+progress at x8). On the 4-lane build 100 of 100 passed, on the testbench
+before that fix, with the 207 empty bins of that build.
+
 Seeds that failed in these sweeps, or in earlier sweeps of this testbench
 during the same work, are listed below with their cause, and each is kept in
 the suite under a name of its cause (``top_random_host_marker``,
