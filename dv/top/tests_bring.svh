@@ -28,11 +28,21 @@ localparam int SlipWords = 14;
 localparam logic [31:0] IrqSkewError = 32'h0000_0200;
 
 // lanes dead (block lock low, electrical idle high) or silent (valid low,
-// block lock high) from before reset, by +dead_rx, +silent_rx and +dead_tx
+// block lock high) from before reset, by +dead_rx, +silent_rx and +dead_tx,
+// lanes behind the others past the FIFO by +slip_rx and +slip_tx,
+// and lanes whose block lock drops next to their markers by +flap_rx, with
+// +flap_every, +flap_offset, +flap_words and +flap_markers as the channel's
+// flap_lane takes them
 bit [7:0] bring_dead_rx;
 bit [7:0] bring_silent_rx;
 bit [7:0] bring_dead_tx;
 bit [7:0] bring_slip_rx;
+bit [7:0] bring_slip_tx;
+bit [7:0] bring_flap_rx;
+int bring_flap_markers;
+int bring_flap_every;
+int bring_flap_offset;
+int bring_flap_words;
 bit bring_together;
 longint bring_release_cycle;
 
@@ -45,17 +55,32 @@ task automatic bring_setup();
   bring_silent_rx = '0;
   bring_dead_tx   = '0;
   bring_slip_rx   = '0;
+  bring_slip_tx   = '0;
+  bring_flap_rx   = '0;
+  bring_flap_markers = 0;
+  bring_flap_every = 1;
+  bring_flap_offset = -8;
+  bring_flap_words = 4;
   bring_together  = test_name.substr(0, 5) == "bring_";
   if (bring_together) u_host.recovery_delay = HostRecoveryDelay;
   if ($value$plusargs("dead_rx=%h", mask)) bring_dead_rx = 8'(mask) & FullMap;
   if ($value$plusargs("silent_rx=%h", mask)) bring_silent_rx = 8'(mask) & FullMap;
   if ($value$plusargs("dead_tx=%h", mask)) bring_dead_tx = 8'(mask) & FullMap;
   if ($value$plusargs("slip_rx=%h", mask)) bring_slip_rx = 8'(mask) & FullMap;
+  if ($value$plusargs("slip_tx=%h", mask)) bring_slip_tx = 8'(mask) & FullMap;
+  if ($value$plusargs("flap_rx=%h", mask)) bring_flap_rx = 8'(mask) & FullMap;
+  void'($value$plusargs("flap_markers=%d", bring_flap_markers));
+  void'($value$plusargs("flap_every=%d", bring_flap_every));
+  void'($value$plusargs("flap_offset=%d", bring_flap_offset));
+  void'($value$plusargs("flap_words=%d", bring_flap_words));
   for (int lane = 0; lane < NUM_LANES; lane++) begin
     if (bring_dead_rx[lane]) u_to_module.kill_lane(lane);
     if (bring_silent_rx[lane]) u_to_module.stop_valid(lane);
     if (bring_dead_tx[lane]) u_to_host.kill_lane(lane);
     if (bring_slip_rx[lane]) u_to_module.slip_lane(lane, SlipWords);
+    if (bring_slip_tx[lane]) u_to_host.slip_lane(lane, SlipWords);
+    if (bring_flap_rx[lane]) u_to_module.flap_lane(lane, bring_flap_markers, bring_flap_every, bring_flap_offset,
+                                                 bring_flap_words);
   end
 endtask
 
@@ -171,6 +196,23 @@ task automatic bring_release_all(logic [7:0] dark_rx, logic [7:0] dark_tx, strin
   if (NUM_LANES == 8 && (dark_rx | dark_tx) != 0) switch_untimed(FullMap);
 endtask
 
+// Lanes toward the host are put back in step. Each loses its place, misses
+// three markers and relocks in step at the host, which takes up to three x4
+// marker periods and two more.
+localparam int BackInStepWait = 8000;
+
+task automatic bring_back_in_step(logic [7:0] lanes);
+  int waited;
+  for (int lane = 0; lane < NUM_LANES; lane++) if (lanes[lane]) u_to_host.slip_lane(lane, 0);
+  waited = 0;
+  while (!u_host.map_locked(FullMap) && waited < BackInStepWait) begin
+    tick();
+    waited++;
+  end
+  check(u_host.map_locked(FullMap), $sformatf(
+        "host lanes %b not all locked in step again", lanes));
+endtask
+
 // One or more lanes dark from reset in either direction. The link comes up
 // on four lanes without them within the bound, with no episode, the lanes
 // that never locked reported, and traffic runs. Released, the lanes lock as
@@ -181,7 +223,7 @@ task automatic test_bring_dead();
   longint took;
   logic [31:0] recoveries;
   dark_rx = bring_dead_rx | bring_silent_rx;
-  dark_tx = bring_dead_tx;
+  dark_tx = bring_dead_tx | bring_slip_tx;
   bring_wait_active("dark lanes from reset", BringActiveBound, took);
   measure("reset_to_active_cycles", took);
   if (took < 0) return;
@@ -196,7 +238,9 @@ task automatic test_bring_dead();
         "%0d recovery remaps counted, expected %0d", recoveries, (dark_rx != 0) + (dark_tx != 0)));
   check(dark_tx == 0 || u_host.bring_lost == dark_tx, $sformatf(
         "host counted %b lost, the dead lanes toward it are %b", u_host.bring_lost, dark_tx));
+  check(bring_slip_tx == 0 || u_host.late_lanes > 0, "host never found a lane late");
   bring_traffic("after bring-up");
+  if (bring_slip_tx != 0) bring_back_in_step(bring_slip_tx);
   bring_release_all(dark_rx, dark_tx, "dark lanes");
   bring_traffic("back at x8");
   check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
@@ -323,6 +367,136 @@ task automatic test_bring_slip();
 
   for (int lane = 0; lane < NUM_LANES; lane++) if (slipped[lane]) u_to_module.slip_lane(lane, 0);
   bring_release_all(dark, '0, "slipped lanes back in step");
+  bring_traffic("back at x8");
+  check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
+endtask
+
+// Lanes toward the block that drop block lock for a few words before every
+// marker from reset, so they never hold two good markers in a row. Each must
+// count as lost after the lock bound, as a dead lane does, and the link comes
+// up without it within the bound. On the 4-lane build the link cannot come up
+// while a lane flaps. Lanes given a marker count stop flapping on their own
+// and join as standby lanes, the others are released, and software takes the
+// link back to x8.
+localparam int FlapMinimum = 3;
+localparam int FlapSettleWait = 8000;
+
+// the link active within the bound, waiting past it so that a miss still
+// gives its figure
+task automatic bring_wait_measured(string what, output longint took);
+  took = -1;
+  while (!(host_active() && rst_n && !viral) && u_timing.cycle - bring_release_cycle
+         <= 2 * BringActiveBound)
+    tick();
+  if (host_active() && rst_n && !viral) took = u_timing.cycle - bring_release_cycle;
+  measure("reset_to_active_cycles", took);
+  check(took >= 0, $sformatf(
+        "%s: link not active %0d cycles after reset (host %s, viral %b)",
+        what,
+        2 * BringActiveBound,
+        u_host.state.name(),
+        viral
+        ));
+  check(took <= BringActiveBound, $sformatf(
+        "%s: link active %0d cycles after reset, the limit is %0d", what, took, BringActiveBound));
+endtask
+
+task automatic check_flaps(logic [7:0] lanes, string what);
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    if (lanes[lane])
+      check(u_to_module.flaps[lane] >= FlapMinimum, $sformatf(
+            "%s: lane %0d dropped its lock only %0d times", what, lane, u_to_module.flaps[lane]));
+endtask
+
+// The 4-lane build cannot come up while a lane flaps. The lane counts as
+// lost whenever it is out of lock once the lock bound has passed, which is
+// nearly always. It is usable for a few cycles at each relock, so fewer than
+// four lanes are never usable for the whole bound and SHORT stays clear.
+localparam int FlapStatusReads = 8;
+
+task automatic check_flap_narrow(logic [7:0] dark, logic [7:0] never_locked);
+  logic [31:0] data;
+  logic [7:0] lost_seen;
+  bit short_seen;
+  cycles(u_host.lock_bound + 2000);
+  check(!host_active() && viral, "flapping lane: the link left bring-up");
+  apb_read(RegLinkStatus, data);
+  check(data[2:0] == StateLocking, $sformatf("flapping lane: link state %0d, expected locking",
+                                             data[2:0]));
+  lost_seen  = '0;
+  short_seen = 1'b0;
+  repeat (FlapStatusReads) begin
+    apb_read(RegLaneStatus, data);
+    check(data[7:0] == never_locked, $sformatf(
+          "flapping lane: lane status %h, expected never locked %b", data, never_locked));
+    lost_seen |= data[LaneStatusLostShift+:8];
+    short_seen |= data[LaneStatusShort];
+    cycles(50);
+  end
+  check(lost_seen == dark, $sformatf("flapping lane: lanes %b seen lost, expected %b", lost_seen,
+                                     dark));
+  check(!short_seen, "flapping lane: SHORT set with a lane that relocks");
+  check_irq_status(IrqLaneLost | IrqLanesShort | IrqLinkUp, IrqLaneLost, "flapping lane");
+  apb_check(RegId, IdValue);
+endtask
+
+task automatic test_bring_flap();
+  logic [7:0] flapping;
+  logic [7:0] dark;
+  logic [7:0] never_locked;
+  logic [31:0] recoveries;
+  longint took;
+  int waited;
+  flapping = bring_flap_rx;
+  dark = bring_dead_rx | flapping;
+  check(flapping != 0, "the test needs a flapping lane");
+
+  // a lane that drops its lock before every marker never holds two in a row
+  never_locked = bring_dead_rx | (bring_flap_every == 1 && bring_flap_offset < 0 ? flapping : '0);
+
+  if ($countones(FullMap & ~dark) < 4) begin
+    check_flap_narrow(dark, never_locked);
+    check_flaps(flapping, "flapping lane");
+    for (int lane = 0; lane < NUM_LANES; lane++) if (flapping[lane]) u_to_module.release_lane(lane);
+    bring_release_cycle = u_timing.cycle;
+    bring_wait_active("flapping stopped", BringActiveBound, took);
+    measure("relock_to_active_cycles", took);
+    if (took < 0) return;
+    check(u_model.cold_fences == 1, $sformatf("%0d cold fences", u_model.cold_fences));
+    check(u_model.episodes == 0, $sformatf("%0d episodes in bring-up", u_model.episodes));
+    check_bring_maps(bring_dead_rx, '0, "flapping stopped");
+    check_lane_status(bring_dead_rx, '0, 1'b0, "flapping stopped");
+    bring_traffic("flapping stopped");
+    return;
+  end
+
+  bring_wait_measured("flapping lane from reset", took);
+  if (took < 0) return;
+  check_flaps(flapping, "at bring-up");
+  check(u_model.episodes == 0, $sformatf("%0d episodes in bring-up", u_model.episodes));
+  check(u_model.cold_fences == 1, $sformatf("%0d cold fences", u_model.cold_fences));
+  check_bring_maps(dark, '0, "flapping lane");
+  check_lane_status(never_locked, '0, 1'b0, "flapping lane");
+  check_irq_status(IrqLaneLost | IrqLanesShort | IrqLinkUp, IrqLaneLost | IrqLinkUp,
+                   "flapping lane");
+  apb_read(RegCountRecovery, recoveries);
+  check(recoveries == 1, $sformatf("%0d recovery remaps counted", recoveries));
+  bring_traffic("flapping lane");
+
+  if (bring_flap_markers > 0) begin
+    waited = 0;
+    while ((flapping & ~bring_dead_rx) != 0 && waited < FlapSettleWait) begin
+      for (int lane = 0; lane < NUM_LANES; lane++)
+        if (flapping[lane] && !u_to_module.flapping[lane]) flapping[lane] = 1'b0;
+      tick();
+      waited++;
+    end
+    check(flapping == 0, $sformatf("lanes %b still flapping", flapping));
+    wait_locked(bring_flap_rx, "flapping ended");
+    check_lane_status(bring_dead_rx, '0, 1'b0, "flapping ended");
+    bring_traffic("flapping ended");
+  end
+  bring_release_all(dark, '0, "flapping lane");
   bring_traffic("back at x8");
   check(u_model.episodes == 0, $sformatf("%0d episodes", u_model.episodes));
 endtask
@@ -743,34 +917,43 @@ task automatic test_marker_pair();
 endtask
 
 // Every other reset of the random mix keeps a receive lane of the host's map
-// dead until the link is up again. The lane is picked without a draw, so
-// that the random streams of the seeds do not move.
+// dead until the link is up again, and every fourth, between those, lets one
+// drop its block lock for 3 words after every second marker. The lane is
+// picked without a draw, so that the random streams of the seeds do not move.
+localparam int MixFlapEvery = 2;
+localparam int MixFlapOffset = 1;
+localparam int MixFlapWords = 3;
+
 task automatic mix_dead_lane_begin(output int lane);
+  bit flap;
   lane = -1;
-  if (NUM_LANES < 8 || mix_resets % 2 == 0) return;
+  if (NUM_LANES < 8 || mix_resets % 4 == 0) return;
+  flap = mix_resets % 2 == 0;
   lane = physical_lane(u_host.tx_map, mix_resets / 2 % $countones(u_host.tx_map));
-  u_to_module.kill_lane(lane);
+  if (flap) u_to_module.flap_lane(lane, 0, MixFlapEvery, MixFlapOffset, MixFlapWords);
+  else u_to_module.kill_lane(lane);
   mix_disturb(u_timing.cycle + BringActiveBound);
-  $display("mix: cycle %0d, lane %0d dead from this reset, host sends on %b", u_timing.cycle, lane,
-           u_host.tx_map);
+  $display("mix: cycle %0d, lane %0d %s from this reset, host sends on %b", u_timing.cycle, lane,
+           flap ? "flapping" : "dead", u_host.tx_map);
 endtask
 
-// The lane stays dead until the link is up, so a bring-up that hangs on it
+// The lane stays dark until the link is up, so a bring-up that hangs on it
 // is caught by the mix's bound on the host being down.
 task automatic mix_dead_lane_end(int lane);
   if (lane < 0) return;
   while (!(host_active() && rst_n && !viral)) tick();
-  $display("mix: cycle %0d, link up with lane %0d dead, host sends on %b", u_timing.cycle, lane,
+  $display("mix: cycle %0d, link up with lane %0d dark, host sends on %b", u_timing.cycle, lane,
            u_host.tx_map);
   u_to_module.release_lane(lane);
   mix_disturb(u_timing.cycle + MixLaneFaultReach);
 endtask
 
-// Reset of the block alone while the host sends on an x4 map, with a lane of
-// that map dead toward the block from the reset. The host keeps its map, so
-// the block locks on x4 markers, counts the lane lost after the lock bound
-// and asks the host for a map without it. The reset ends at the data word of
-// the host's marker period given by +reset_phase.
+// Reset of the block alone while the host sends on an x4 map, or on the map
+// given by +host_map, with a lane of that map dead toward the block from the
+// reset. The host keeps its map, so the block locks on its markers, counts
+// the lane lost after the lock bound and asks the host for a map without it.
+// The reset ends at the data word of the host's marker period given by
+// +reset_phase.
 localparam logic [7:0] BlockResetHostMap = 8'h0F;
 localparam int BlockResetDeadLane = 2;
 localparam int BlockResetWait = 2 * BringActiveBound;
@@ -791,23 +974,27 @@ endfunction
 
 task automatic test_bring_block_reset();
   logic [7:0] dark;
+  logic [7:0] host_map;
+  string what;
   int phase;
   int period;
   int cold_before;
   longint took;
   logic [31:0] recoveries;
   dark = 8'(1 << BlockResetDeadLane);
-  period = 1 +
-      fer_tb_pkg::FlitsPerMarker * fer_tb_pkg::FlitBytes / (8 * $countones(BlockResetHostMap));
+  if ($value$plusargs("host_map=%h", host_map)) host_map &= FullMap;
+  else host_map = BlockResetHostMap;
+  what = $sformatf("block reset with the host on %b", host_map);
+  period = 1 + fer_tb_pkg::FlitsPerMarker * fer_tb_pkg::FlitBytes / (8 * $countones(host_map));
   if (!$value$plusargs("reset_phase=%d", phase)) phase = -1;
   if (phase < 0 || phase >= period - 1) begin
     fail($sformatf("+reset_phase=%0d is not a data word of the host's marker period", phase));
     return;
   end
-  wait_link_up("block reset on x4");
+  wait_link_up(what);
   full_load();
   cycles(1000);
-  switch_untimed(BlockResetHostMap);
+  if (host_map != FullMap) switch_untimed(host_map);
   cycles(1000);
 
   // The block's reset darkens every lane toward the host. A recovery request
@@ -821,7 +1008,7 @@ task automatic test_bring_block_reset();
   u_to_module.kill_lane(BlockResetDeadLane);
   cycles(4);
   while (host_marker_phase() != phase) tick();
-  check(u_host.tx_map == BlockResetHostMap, $sformatf(
+  check(u_host.tx_map == host_map, $sformatf(
         "host sends on %b at the block's reset", u_host.tx_map));
   rst_n <= 1'b1;
   bring_release_cycle = u_timing.cycle;
@@ -847,13 +1034,13 @@ task automatic test_bring_block_reset();
         ));
   check(u_model.cold_fences == cold_before + 1, $sformatf(
         "%0d cold fences at the block's reset", u_model.cold_fences - cold_before));
-  check_bring_maps(dark, '0, "block reset on x4");
-  check_lane_status(dark, '0, 1'b0, "block reset on x4");
+  check_bring_maps(dark, '0, what);
+  check_lane_status(dark, '0, 1'b0, what);
   check_irq_status(IrqLaneLost | IrqLanesShort | IrqLinkUp, IrqLaneLost | IrqLinkUp,
-                   "block reset on x4");
+                   what);
   apb_read(RegCountRecovery, recoveries);
   check(recoveries == 1, $sformatf("%0d recovery remaps counted since the reset", recoveries));
-  bring_traffic("block reset on x4");
-  bring_release_all(dark, '0, "block reset on x4");
-  bring_traffic("block reset on x4, back at x8");
+  bring_traffic(what);
+  bring_release_all(dark, '0, what);
+  bring_traffic({what, ", back at x8"});
 endtask

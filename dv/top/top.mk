@@ -99,6 +99,37 @@ top_bring_slip_rx4.args += +slip_rx=10
 $(eval $(call top_test,top_bring_slip_dead,bring_slip,1,8,128))
 top_bring_slip_dead.args += +dead_rx=08 +slip_rx=10
 $(eval $(call top_test,top_slip_active,slip_active,1,8,128))
+# Lanes toward the block that lose block lock for 3 words right after every
+# second marker, so that they lock between drops, for good or for 10 markers.
+FLAP_AFTER_LOCK := +flap_every=2 +flap_offset=1 +flap_words=3
+$(eval $(call top_test,top_bring_flap_rx0,bring_flap,1,8,128))
+top_bring_flap_rx0.args += +flap_rx=01 $(FLAP_AFTER_LOCK)
+$(eval $(call top_test,top_bring_flap_rx5,bring_flap,1,8,128))
+top_bring_flap_rx5.args += +flap_rx=20 $(FLAP_AFTER_LOCK)
+$(eval $(call top_test,top_bring_flap_x4,bring_flap,1,4,128))
+top_bring_flap_x4.args += +flap_rx=04 $(FLAP_AFTER_LOCK)
+$(eval $(call top_test,top_bring_flap_dead,bring_flap,1,8,128))
+top_bring_flap_dead.args += +dead_rx=08 +flap_rx=02 $(FLAP_AFTER_LOCK)
+$(eval $(call top_test,top_bring_flap_settle,bring_flap,1,8,128))
+top_bring_flap_settle.args += +flap_rx=10 +flap_markers=10 $(FLAP_AFTER_LOCK)
+# the same lane dropping lock before every marker, which it never holds
+$(eval $(call top_test,top_bring_flap_before_rx3,bring_flap,1,8,128))
+top_bring_flap_before_rx3.args += +flap_rx=08
+# An active lane toward the block that starts to flap under traffic, with the
+# lock drop after every second marker or before every marker. The first needs
+# a recovery delay above the 548 cycles a relock takes at x8.
+$(eval $(call top_test,top_flap_active,flap_active,1,8,128))
+top_flap_active.args += $(FLAP_AFTER_LOCK) +recovery_delay=1000
+$(eval $(call top_test,top_flap_active_each,flap_active,1,8,128))
+# the drop after every third marker, so that the lane is read for a period
+# between drops and the link comes back on x8 before the remap
+$(eval $(call top_test,top_flap_active_third,flap_active,1,8,128))
+top_flap_active_third.args += +flap_every=3 +flap_offset=1 +flap_words=3
+$(eval $(call top_test,top_bring_slip_tx5,bring_dead,1,8,128))
+top_bring_slip_tx5.args += +slip_tx=20
+$(eval $(call top_test,top_slip_active_tx,slip_active_tx,1,8,128))
+$(eval $(call top_test,top_sync_short,sync_short,1,8,128))
+$(eval $(call top_test,top_lost_announced,lost_announced,1,8,128))
 $(eval $(call top_test,top_bring_no_recovery,bring_no_recovery,1,8,128))
 top_bring_no_recovery.args += +dead_rx=08
 $(eval $(call top_test,top_bring_die_drain,bring_die_drain,1,8,128))
@@ -115,6 +146,10 @@ top_bring_short_tx.args += +dead_tx=76
 BLOCK_RESET_PHASES := 0 2 64 128 192 256 320 384 448
 $(foreach p,$(BLOCK_RESET_PHASES),$(eval $(call top_test,top_bring_block_reset_$(p),bring_block_reset,1,8,128)))
 $(foreach p,$(BLOCK_RESET_PHASES),$(eval top_bring_block_reset_$(p).args += +reset_phase=$(p)))
+# the same with the host on x8
+BLOCK_RESET_X8_PHASES := 0 2 64 128 192
+$(foreach p,$(BLOCK_RESET_X8_PHASES),$(eval $(call top_test,top_bring_block_reset_x8_$(p),bring_block_reset,1,8,128)))
+$(foreach p,$(BLOCK_RESET_X8_PHASES),$(eval top_bring_block_reset_x8_$(p).args += +reset_phase=$(p) +host_map=ff))
 $(eval $(call top_test,top_switch_dropped,switch_dropped,1,8,128))
 $(eval $(call top_test,top_marker_pair,marker_pair,1 2,8,128))
 $(eval $(call top_test,top_random_mix,random_mix,3 4 6 7 8 9,8,128))
@@ -144,6 +179,10 @@ $(eval $(call top_test,top_random_unplaced,random_mix,58,8,128))
 $(eval $(call top_test,top_random_cold_poison,random_mix,244,8,128))
 # a seed of make regress SIM=verilator whose block reader waited on a lane of a new map
 $(eval $(call top_test,top_random_reader_wait,random_mix,343,8,128))
+# seeds of make regress REGRESS_BUILD=8x64 whose model held flits past the
+# transmit history, and whose block kept a grant the host had dropped
+$(eval $(call top_test,top_random_hold_reach_d64,random_mix,30,8,64))
+$(eval $(call top_test,top_random_grant_recovery_d64,random_mix,97,8,64))
 
 # The random mix over many seeds, outside CI, lists every failing seed:
 # make regress REGRESS_FIRST=1 REGRESS_SEEDS=200 REGRESS_BUILD=8x128
