@@ -153,9 +153,15 @@ one seed, and the simulator's figures are given.
 | end of a reset of the block alone to the link active, host on 0x0F, lane 2 toward the block dead from the reset, nine host marker phases | at most 3,600 cycles | 2,311 to 3,334 | `make test` (`top_bring_block_reset_0` to `top_bring_block_reset_448`) |
 | end of reset to the link active, lane 4 toward the block 14 words behind the others, alone and beside dead lane 3 | at most 3,600 cycles | 2,268 (alone, on 0x0F), 2,268 (beside lane 3, on 0x27) | `make test` (`top_bring_slip_rx4`, `top_bring_slip_dead`) |
 | active lane 4 slipping 14 words under traffic at x8 to the host on four lanes | | 1,281 cycles, one episode | `make test` (`top_slip_active`) |
+| end of reset to the link active, one lane toward the block dropping its lock after every second marker (lanes 0 and 5, beside dead lane 3, for 10 markers only) or before every marker | at most 3,600 cycles | 2,239 in each | `make test` (`top_bring_flap_rx0`, `top_bring_flap_rx5`, `top_bring_flap_dead`, `top_bring_flap_settle`, `top_bring_flap_before_rx3`) |
+| end of reset to the link active, lane 5 toward the host 14 words behind the others | at most 3,600 cycles | 2,235 | `make test` (`top_bring_slip_tx5`) |
+| end of a reset of the block alone to the link active, host on x8, lane 2 dead, five host marker phases | at most 3,600 cycles | 2,041 to 2,518 | `make test` (`top_bring_block_reset_x8_0` to `top_bring_block_reset_x8_192`) |
+| the same with the host on 0x0F, all 65 phases of the marker period | at most 3,600 cycles | 2,259 to 3,334, 65 of 65 | `make test` with `BLOCK_RESET_PHASES` set to every phase |
+| first loss of lock of a flapping active lane to `LOST`, recovery delay 1,000 and 512 cycles | the delay plus one marker period | 1,004 and 516 | `make test` (`top_flap_active`, `top_flap_active_each`) |
 | new map adopted after two bad markers on one of its lanes, from the switch marker on the last lane | the specification's bound, 1,110 cycles | 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) | `make test` (`top_marker_pair`) |
 | random mixed-event test in the simulator, with bursts on alignment markers, final RTL | every seed passes | 200 of 200 (default build, seeds 1 to 200) | `make regress` |
 | the same in Verilator, final RTL | every seed passes | 200 of 200 (default build, seeds 1 to 200) | `make regress SIM=verilator` |
+| random mix on the 64-slot and 4-lane builds, 100 seeds each, RTL with both lock fixes | every seed passes | simulator: 98 of 100 on 8x64 (seed 30 a testbench fault since fixed, seed 97 a fault of the block, see the known issues) and 100 of 100 on 4x128; Verilator: 100 of 100 on each | `make regress REGRESS_BUILD=8x64 REGRESS_SEEDS=100`, `REGRESS_BUILD=4x128`, with and without `SIM=verilator` |
 | the same on the RTL before the late-lane fix and the lock bound of 1,536 | every seed passes | simulator: 200 of 200 and 299 of 300 (default build, seeds 1 to 200 and 201 to 500, seed 244 a testbench fault since fixed), 100 of 100 and 100 of 100 (64 slots, seeds 1 to 100 and 101 to 200), 100 of 100 and 100 of 100 (4 lanes, the same seeds); Verilator: 200 of 200 (default build, seeds 1 to 200, after the model's placement fix), 299 of 300 (seeds 201 to 500, seed 343 a testbench fault since fixed), 100 of 100 (64 slots and 4 lanes, seeds 1 to 100) | `make regress` with `REGRESS_FIRST`, `REGRESS_SEEDS` and `REGRESS_BUILD`, and `SIM=verilator` |
 | worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +259.8 ps (default build), +225.9 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
 | cells and area before placement, default build | | 133,545 cells and 10 register-file macros, 21,923 um2 | `make synth` |
@@ -240,17 +246,23 @@ otherwise, in the simulator.
 
 ## Release status
 
-This is release 1.0. Every feature is in, and no test, random seed or review
-case shows data corruption or a hang. On the final RTL the default build
+The link is release 1.0 with two fixes: a lane that relocks no longer
+restarts the lock bound before the first adoption, nor the recovery delay
+after it (*Design review*, B6 and B7). On the final RTL the default build
 routes with no violation and meets setup and hold at WC and BC, the routed
 netlist is proved equal to the RTL, both builds meet the clock in synthesis,
-the synthesized netlist passes its gate-level runs, the protocol models find
-no error within their limit, and every unit and top-level test passes in
-both simulators (`make synth`, `make pnr`, `make gls`, `make model`, `make
-test`, `make coverage`). The known issues below are weaknesses and figures,
-and one case found by reasoning, a lane that drops its lock again before
-every adoption boundary, could hold bring-up if a channel fault were timed
-to the markers.
+the synthesized netlist passes its gate-level runs, and the protocol models
+find no error within their limit (`make synth`, `make pnr`, `make gls`,
+`make model`). The 64-slot sweep of this work found one fault of the block:
+a grant of a host request that the host ended by taking the block's recovery
+request leaves the lane switch in progress, so every later switch request
+is refused while traffic goes on (`top_random_grant_recovery_d64`, known
+failing). No test, seed or review case shows data lost or corrupted, and
+the other known issues are weaknesses and figures.
+
+The persistence-domain controller is new and not yet released. Every unit
+is in RTL and wired into `fer_pdc`, the default build meets the clock in
+synthesis, and its known issues below list the tests that still fail.
 
 ## Known issues
 
@@ -356,17 +368,6 @@ Each line is a weakness that is known and not yet fixed.
   containment episode at every drop and is not remapped, and if the readable
   window is shorter than the resync it could stay in sync. This was found by
   reasoning and no test makes it (*Design review*, B7).
-- No test or model slips a lane toward the host, so only the block's own
-  handling of a late lane is tested. A late lane left on standby relocks and
-  is dropped again by the skew window check about once every two markers,
-  raising `SKEW_ERROR` each time.
-- No test sets `LANE_STATUS.SHORT` while the link waits in sync after an
-  episode, or reads `LOST` for a lane of a map that is announced and not yet
-  adopted (*Design review*, B3 and B4). Both were worked by the rules only.
-- The 65-phase sweep of a reset of the block alone with the host on x4 ran
-  with the earlier lock bound of 2,048 cycles. With 1,536 only the nine
-  phases of `top_bring_block_reset_N` ran. No directed test resets the block
-  alone with the host on x8.
 - The model's credit-return check stops for the rest of an activation at a
   block flit that the host cannot read and at a flit that follows a lost one.
   Each run prints how many flits it left unchecked and why (11 in seeds 1 to
@@ -379,6 +380,31 @@ Each line is a weakness that is known and not yet fixed.
 - The model's 12-cycle window, in which a response slot taken before a reset
   of the block may be lost, is stated in the verification chapter only and
   has not been traced to a rule of *Interface specification*.
+- Seed 97 of the random mix on the 64-slot build (`top_random_grant_recovery_d64`,
+  known failing) leaves a lane switch in progress for good. The host asks
+  for a map and, in the same cycle, takes the block's recovery request,
+  which ends its own request. The block grants the host's map after its
+  receive map is already the recovery map, `LINK_STATUS.SWITCH` stays set
+  and every later switch request is rejected. Traffic goes on. The rules do
+  not say what a granter does when the request it granted was ended by a
+  recovery, and the block was not changed.
+- A lane that drops its lock after every third marker
+  (`top_flap_active_third`, known failing) is counted lost and the block
+  adopts the recovery map that the host switched to, but `CNT_RECOVERY`
+  stays at 0, because the block's request ends before its receive map
+  equals the requested map.
+- A lane that drops its lock before every second marker is read for a
+  period between drops, so the recovery delay restarts at each loss, as the
+  rules allow. A run showed 20 containment episodes with no remap. Nothing
+  bounds the number of episodes, and no test asserts one.
+- On the 4-lane build a flapping lane never sets `LANE_STATUS.SHORT`,
+  because it is usable for a few cycles at each relock, although the link
+  cannot come up. `LOST` and the `LANE_LOST` interrupt report it.
+- The random mix starts a flapping lane at every fourth reset on the 8-lane
+  build only.
+
+### Persistence-domain controller
+
 - The controller's flush proof (`pdc_flush`, listed as known failing) finds
   a nine-cycle case: a flush taken in the cycle after a loss window of a
   retried write, or during it, stays exempt until the next reported loss,
