@@ -560,8 +560,8 @@ several writes, all of one line. ``CNT_SUPERSEDED`` counts every write that
 becomes superseded. The cycle that decides a loss is the cycle of the
 acknowledge that makes the write, or its successor, lost.
 
-A younger write counts as issued from the cycle in which the drain selects
-it, which is at most two cycles before its command is first offered. Seen
+A younger write counts as issued from the cycle before its command is first
+offered. Seen
 from the ports, a failed write whose younger write to the line was offered on
 ``mc_*`` in or before the cycle of the error acknowledge is superseded, one
 whose younger write is first offered three or more cycles after that
@@ -713,9 +713,11 @@ The sequence runs as follows.
    later one waits until every write issued before it is durable or lost,
    so that the retry reserve is spent on the promised writes first. Retries
    count against the reserve when they are issued, from the first cycle of
-   the stop step, a retry decided earlier included. Once ``PF_RETRIES``
-   retries have been issued in the sequence, a write that fails and is not
-   superseded is lost at once. ``RETRY_LIMIT`` still applies
+   the stop step, a retry decided earlier included. A retry decided and not
+   yet issued counts as well, so that the sequence never issues more than
+   ``PF_RETRIES`` retries. A write whose failing acknowledge comes in the
+   sequence and finds the reserve used up in this way is lost at once unless
+   it is superseded. ``RETRY_LIMIT`` still applies
    to each write. Read misses that wait are issued as usual, and reads
    already issued complete.
 5. Responses owed are still offered, and flushes still complete by their
@@ -819,7 +821,7 @@ cycle of its stop step.
      - writes that became durable in the sequence, superseded ones included
    * - 12 to 15
      - lines failed
-     - writes that were lost in the sequence
+     - writes whose loss was decided by an acknowledge in the sequence
    * - 16 to 19
      - lines dropped
      - unreleased writes dropped in the sequence, by a discard in the stop

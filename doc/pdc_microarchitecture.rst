@@ -130,17 +130,31 @@ Drain
 
 The drain selects the entry at the issue pointer while it is below the
 commit pointer and below the oldest waiting miss's mark, reads its line from
-the data RAM and loads the command register. Retries wait in a queue of
-failed entries and are loaded ahead of new selections.
+the data RAM and loads the command register, with a two-line skid in
+between. Entries waiting for a retry are read ahead of new selections,
+lowest index first, and nothing new is selected while one waits.
 
-On an acknowledge with error, an entry whose newer link names an entry that
-the issue pointer has passed is superseded. It stores that entry, or that
-entry's own successor if it is superseded, as its successor. When an entry
-becomes durable or lost, or is superseded, every entry whose successor it is
-takes the outcome or the new successor in one parallel compare across the
-entries. Otherwise the entry is retried while its count is below
-``RETRY_LIMIT`` and, during a power failure, the sequence's retry count is
-below ``PF_RETRIES``, and it is lost when not.
+Every acknowledge is decided in the cycle after it, so that an outcome
+follows its acknowledge by a fixed two cycles (durable) or three (lost, to
+the loss event). In that cycle nothing is selected or loaded. A failed entry
+whose newer link names an entry already loaded for the port is superseded.
+It stores that entry, or that entry's own successor if it is superseded, as
+its successor. When an entry becomes durable or lost, or is superseded,
+every entry whose successor it is takes the outcome or the new successor in
+one parallel compare across the entries. Otherwise the entry is retried
+while its count is below ``RETRY_LIMIT`` and, for a failure during a power
+failure, the retries taken in the sequence plus those still waiting are
+below ``PF_RETRIES``, and it is lost when not. A retry empties the skid and
+moves the issue pointer back over the new lines in it, so that it reaches
+the port ahead of any younger write to its line.
+
+A loss clears the newest flags of the failed entry at the end of its
+deciding cycle, so a read accepted after the acknowledge misses. The flush
+unit receives the loss event two cycles later and fails only the flushes
+that had been waiting for at least that long, which are those accepted in
+or before the cycle of the acknowledge. The power-fail sequencer counts
+outcomes for the record from two and three cycles into the sequence for the
+same reason.
 
 A read miss is never passed by a write accepted after it. The read unit
 presents the mark of its oldest waiting miss, and the drain selects nothing

@@ -156,6 +156,7 @@ module fer_pdc
   // drain outcomes
   logic [ DEPTH-1:0] finished;
   logic [ DEPTH-1:0] lost;
+  logic [ DEPTH-1:0] loss_decided;
   logic              loss_valid;
   logic [IndexW-1:0] loss_entry;
   logic              loss_pending;
@@ -310,7 +311,7 @@ module fer_pdc
       .newer_valid_o     (newer_valid),
       .newer_entry_o     (newer_entry),
       .finished_i        (finished),
-      .lost_i            (lost),
+      .lost_i            (loss_decided),
       .retire_valid_o    (retire_valid),
       .retire_entry_o    (retire_entry),
       .retire_lost_o     (retire_lost)
@@ -349,6 +350,7 @@ module fer_pdc
       .ram_addr_i         (ram_addr),
       .finished_o         (finished),
       .lost_o             (lost),
+      .loss_decided_o     (loss_decided),
       .loss_valid_o       (loss_valid),
       .loss_entry_o       (loss_entry),
       .loss_pending_o     (loss_pending),

@@ -51,6 +51,7 @@ module fer_pdc_drain
     // outcomes
     output logic [ DEPTH-1:0] finished_o,
     output logic [ DEPTH-1:0] lost_o,
+    output logic [ DEPTH-1:0] loss_decided_o,
     output logic              loss_valid_o,
     output logic [IndexW-1:0] loss_entry_o,
     output logic              loss_pending_o,
@@ -93,6 +94,7 @@ module fer_pdc_drain
   localparam int unsigned SkidCountW = 2;
 
   typedef struct packed {
+    logic              retry;
     logic [IndexW-1:0] entry;
     logic [ADDR_W-1:0] addr;
     line_t             line;
@@ -111,6 +113,13 @@ module fer_pdc_drain
       return {~ptr[IndexW], IndexW'(0)};
     end
     return {ptr[IndexW], ptr[IndexW-1:0] + IndexW'(1)};
+  endfunction
+
+  function automatic logic [PtrW-1:0] ptr_prev(input logic [PtrW-1:0] ptr);
+    if (ptr[IndexW-1:0] == '0) begin
+      return {~ptr[IndexW], IndexW'(DEPTH - 1)};
+    end
+    return {ptr[IndexW], ptr[IndexW-1:0] - IndexW'(1)};
   endfunction
 
   // entries from one pointer up to a later one
@@ -141,6 +150,8 @@ module fer_pdc_drain
   logic                  ack_valid_q;
   logic                  ack_error_q;
   logic     [IndexW-1:0] ack_entry_q;
+  logic                  ack_sequence_q;
+  logic                  ack_halt_q;
   logic                  ack_durable;
   logic                  ack_failed;
 
@@ -153,12 +164,16 @@ module fer_pdc_drain
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ack_valid_q <= 1'b0;
-      ack_error_q <= 1'b0;
-      ack_entry_q <= '0;
+      ack_valid_q    <= 1'b0;
+      ack_error_q    <= 1'b0;
+      ack_entry_q    <= '0;
+      ack_sequence_q <= 1'b0;
+      ack_halt_q     <= 1'b0;
     end else begin
-      ack_valid_q <= ack_write;
-      ack_error_q <= ack_write && ma_error_i;
+      ack_valid_q    <= ack_write;
+      ack_error_q    <= ack_write && ma_error_i;
+      ack_sequence_q <= pf_drain_i;
+      ack_halt_q     <= pf_halt_i;
       if (ack_write) begin
         ack_entry_q <= ma_id_i[IndexW-1:0];
       end
@@ -170,18 +185,20 @@ module fer_pdc_drain
 
   // per-entry drain state
   logic [DEPTH-1:0]             issued_q;
+  logic [DEPTH-1:0]             offered_q;
   logic [DEPTH-1:0]             in_flight_q;
   logic [DEPTH-1:0]             durable_q;
   logic [DEPTH-1:0]             lost_q;
-  logic [DEPTH-1:0]             error_wait_q;
+  logic [DEPTH-1:0]             retry_wait_q;
   logic [DEPTH-1:0]             superseded_q;
   logic [DEPTH-1:0][IndexW-1:0] successor_q;
   logic [DEPTH-1:0][RetryW-1:0] retries_q;
   logic [DEPTH-1:0]             issued_d;
+  logic [DEPTH-1:0]             offered_d;
   logic [DEPTH-1:0]             in_flight_d;
   logic [DEPTH-1:0]             durable_d;
   logic [DEPTH-1:0]             lost_d;
-  logic [DEPTH-1:0]             error_wait_d;
+  logic [DEPTH-1:0]             retry_wait_d;
   logic [DEPTH-1:0]             superseded_d;
   logic [DEPTH-1:0][IndexW-1:0] successor_d;
   logic [DEPTH-1:0][RetryW-1:0] retries_d;
@@ -190,71 +207,37 @@ module fer_pdc_drain
 
   assign finished_now = durable_q | lost_q;
 
-  // failed entry selection, lowest index first
-  logic              select_fire;
-  logic [IndexW-1:0] select_entry;
-  logic              select_found;
-  logic              decide_valid_q;
-  logic [IndexW-1:0] decide_entry_q;
-  logic              decide_newer_valid_q;
-  logic [IndexW-1:0] decide_newer_q;
-  logic [RetryW-1:0] decide_retries_q;
-  logic              decide_fire;
-  logic              retry_valid_q;
-  logic [IndexW-1:0] retry_entry_q;
-
-  always_comb begin
-    select_found = 1'b0;
-    select_entry = '0;
-    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
-      if (error_wait_q[entry]) begin
-        select_found = 1'b1;
-        select_entry = IndexW'(entry);
-      end
-    end
-  end
-
-  // A decision waits while an earlier retry still waits for its read, so that
-  // at most one retry is pending and the issued flags it reads stay put.
-  assign decide_fire = decide_valid_q && !retry_valid_q;
-  assign select_fire = select_found && (!decide_valid_q || decide_fire);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      decide_valid_q       <= 1'b0;
-      decide_entry_q       <= '0;
-      decide_newer_valid_q <= 1'b0;
-      decide_newer_q       <= '0;
-      decide_retries_q     <= '0;
-    end else begin
-      if (select_fire) begin
-        decide_valid_q       <= 1'b1;
-        decide_entry_q       <= select_entry;
-        decide_newer_valid_q <= newer_valid_i[select_entry];
-        decide_newer_q       <= newer_entry_i[select_entry];
-        decide_retries_q     <= retries_q[select_entry];
-      end else if (decide_fire) begin
-        decide_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // decision on a failed write
+  // The failed write is decided in the cycle after its acknowledge, so that
+  // every outcome follows its acknowledge at a fixed latency. A younger write
+  // supersedes it once its command has been loaded for the port. Nothing is
+  // selected or loaded in the deciding cycle, and a retry sends the lines
+  // selected but not yet loaded back to the issue pointer, so the retry goes
+  // ahead of them.
+  logic                 newer_valid;
+  logic    [IndexW-1:0] newer;
   logic                 newer_issued;
   logic    [IndexW-1:0] target;
   logic                 target_durable;
   logic                 target_lost;
   logic    [       7:0] pf_retries_used_q;
+  logic    [CountW-1:0] retries_pending_q;
+  logic    [  CountW:0] pf_retries_spent;
   logic                 retry_allowed;
+  logic                 decide_fire;
   decide_e              decide;
 
-  assign newer_issued = decide_newer_valid_q && issued_q[decide_newer_q];
-  assign target = superseded_q[decide_newer_q] && !finished_now[decide_newer_q]
-      ? successor_q[decide_newer_q] : decide_newer_q;
-  assign target_durable = durable_q[target] || (ack_durable && ack_entry_q == target);
+  assign decide_fire = ack_failed;
+  assign newer_valid = newer_valid_i[ack_entry_q];
+  assign newer = newer_entry_i[ack_entry_q];
+  assign newer_issued = newer_valid && offered_q[newer];
+  assign target = superseded_q[newer] && !finished_now[newer] ? successor_q[newer] : newer;
+  assign target_durable = durable_q[target];
   assign target_lost = lost_q[target];
-  assign retry_allowed = decide_retries_q < retry_limit_i
-      && !(pf_drain_i && pf_retries_used_q >= pf_retries_i);
+  // Retries decided and not yet taken count against the reserve too, so that
+  // several failures close together cannot overrun it.
+  assign pf_retries_spent = (CountW + 1)'(pf_retries_used_q) + (CountW + 1)'(retries_pending_q);
+  assign retry_allowed = retries_q[ack_entry_q] < retry_limit_i && !ack_halt_q
+      && !(ack_sequence_q && pf_retries_spent >= (CountW + 1)'(pf_retries_i));
 
   always_comb begin
     if (newer_issued) begin
@@ -272,11 +255,35 @@ module fer_pdc_drain
     end
   end
 
+  // lines selected and not yet loaded, sent back by a retry
+  logic             rewind;
+  logic [      1:0] rewind_count;
+  logic [DEPTH-1:0] rewind_issued;
+  logic [DEPTH-1:0] rewind_retry;
+
+  assign rewind = decide_fire && decide == DECIDE_RETRY;
+
+  // pending retries, lowest index first
+  logic              retry_valid;
+  logic [IndexW-1:0] retry_entry;
+
+  always_comb begin
+    retry_valid = 1'b0;
+    retry_entry = '0;
+    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
+      if (retry_wait_q[entry]) begin
+        retry_valid = 1'b1;
+        retry_entry = IndexW'(entry);
+      end
+    end
+  end
+
   // issue and retry reads of the data ram
   logic [      PtrW-1:0] issue_q;
   logic                  read_pending_q;
   logic [    IndexW-1:0] read_entry_q;
   logic [SkidCountW-1:0] skid_count_q;
+  logic                  read_retry_q;
   logic                  blocked;
   logic                  issue_open;
   logic                  room;
@@ -284,7 +291,7 @@ module fer_pdc_drain
   logic                  issue_grant;
   logic                  retry_grant;
 
-  assign blocked = ack_failed || |error_wait_q || decide_valid_q || retry_valid_q;
+  assign blocked = ack_failed || retry_valid;
   // In a power failure only the first capacity lines go out at once. Each
   // line after them waits until every line issued before it is durable or
   // lost, so that the retry reserve is never spent on lines beyond the
@@ -301,6 +308,8 @@ module fer_pdc_drain
       pf_issued_q <= '0;
     end else if (!pf_drain_i) begin
       pf_issued_q <= '0;
+    end else if (rewind) begin
+      pf_issued_q <= pf_issued_q > CountW'(rewind_count) ? pf_issued_q - CountW'(rewind_count) : '0;
     end else if (issue_grant && pf_issued_q != '1) begin
       pf_issued_q <= pf_issued_q + 1'b1;
     end
@@ -311,41 +320,49 @@ module fer_pdc_drain
       && !pf_wait && !blocked;
   assign room = skid_count_q == '0 || (skid_count_q == SkidCountW'(1) && !read_pending_q);
 
-  assign drain_read_valid_o = idle_seen_q && !pf_halt_i && room && (retry_valid_q || issue_open);
-  assign drain_read_entry_o = retry_valid_q ? retry_entry_q : issue_q[IndexW-1:0];
+  assign drain_read_valid_o = idle_seen_q && !pf_halt_i && room && (retry_valid || issue_open);
+  assign drain_read_entry_o = retry_valid ? retry_entry : issue_q[IndexW-1:0];
   assign read_grant = drain_read_valid_o && drain_read_ready_i;
-  assign retry_grant = read_grant && retry_valid_q;
-  assign issue_grant = read_grant && !retry_valid_q;
+  assign retry_grant = read_grant && retry_valid;
+  assign issue_grant = read_grant && !retry_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q        <= '0;
       read_pending_q <= 1'b0;
       read_entry_q   <= '0;
-      retry_valid_q  <= 1'b0;
-      retry_entry_q  <= '0;
+      read_retry_q   <= 1'b0;
     end else begin
-      if (issue_grant) begin
+      if (rewind) begin
+        case (rewind_count)
+          2'd1: issue_q <= ptr_prev(issue_q);
+          2'd2: issue_q <= ptr_prev(ptr_prev(issue_q));
+          default: ;
+        endcase
+      end else if (issue_grant) begin
         issue_q <= ptr_next(issue_q);
       end
       read_pending_q <= read_grant;
       if (read_grant) begin
         read_entry_q <= drain_read_entry_o;
-      end
-      if (decide_fire && decide == DECIDE_RETRY) begin
-        retry_valid_q <= 1'b1;
-        retry_entry_q <= decide_entry_q;
-      end else if (retry_grant) begin
-        retry_valid_q <= 1'b0;
+        read_retry_q <= retry_grant;
       end
     end
   end
 
+  // retries taken in the sequence
+  logic sent_retry;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_retries_used_q <= '0;
-    end else if (retry_grant && pf_drain_i && pf_retries_used_q != '1) begin
-      pf_retries_used_q <= pf_retries_used_q + 8'd1;
+      retries_pending_q <= '0;
+    end else begin
+      if (sent_retry && pf_drain_i && pf_retries_used_q != '1) begin
+        pf_retries_used_q <= pf_retries_used_q + 8'd1;
+      end
+      retries_pending_q <= retries_pending_q + CountW'(decide_fire && decide == DECIDE_RETRY)
+          - CountW'(sent_retry);
     end
   end
 
@@ -364,12 +381,13 @@ module fer_pdc_drain
   logic                        skid_push;
   logic                        skid_pop;
 
+  assign arriving.retry = read_retry_q;
   assign arriving.entry = read_entry_q;
   assign arriving.addr = ram_addr_i;
   assign arriving.line = ram_data_i;
   assign arriving_valid = read_pending_q && !pf_halt_i;
 
-  assign drain_ready = skid_count_q != '0 || arriving_valid;
+  assign drain_ready = (skid_count_q != '0 || arriving_valid) && !ack_failed;
   assign drain_line = skid_count_q != '0 ? skid_q[0] : arriving;
 
   // media command arbitration
@@ -388,10 +406,34 @@ module fer_pdc_drain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skid_count_q <= '0;
-    end else if (pf_halt_i) begin
+    end else if (pf_halt_i || rewind) begin
       skid_count_q <= '0;
     end else begin
       skid_count_q <= skid_count_q + SkidCountW'(skid_push) - SkidCountW'(skid_pop);
+    end
+  end
+
+  always_comb begin
+    rewind_count  = '0;
+    rewind_issued = '0;
+    rewind_retry  = '0;
+    for (int slot = 0; slot < SkidDepth; slot++) begin
+      if (32'(skid_count_q) > slot) begin
+        if (skid_q[slot].retry) begin
+          rewind_retry[skid_q[slot].entry] = 1'b1;
+        end else begin
+          rewind_issued[skid_q[slot].entry] = 1'b1;
+          rewind_count += 2'd1;
+        end
+      end
+    end
+    if (arriving_valid) begin
+      if (arriving.retry) begin
+        rewind_retry[arriving.entry] = 1'b1;
+      end else begin
+        rewind_issued[arriving.entry] = 1'b1;
+        rewind_count += 2'd1;
+      end
     end
   end
 
@@ -417,6 +459,7 @@ module fer_pdc_drain
   // command register
   logic [IdIndexW-1:0] write_index;
   logic [IdIndexW-1:0] miss_index;
+  logic                mc_retry_q;
 
   always_comb begin
     write_index = '0;
@@ -438,6 +481,7 @@ module fer_pdc_drain
   always_ff @(posedge clk_i) begin
     if (pick_record) begin
       mc_write_o  <= 1'b1;
+      mc_retry_q  <= 1'b0;
       mc_id_o     <= {ID_RECORD, IdIndexW'(0)};
       mc_addr_o   <= record_addr_i;
       mc_data_o   <= record_line_i.data;
@@ -445,6 +489,7 @@ module fer_pdc_drain
       mc_poison_o <= record_line_i.poison;
     end else if (pick_drain) begin
       mc_write_o  <= 1'b1;
+      mc_retry_q  <= drain_line.retry;
       mc_id_o     <= {ID_WRITE, write_index};
       mc_addr_o   <= drain_line.addr;
       mc_data_o   <= drain_line.line.data;
@@ -452,6 +497,7 @@ module fer_pdc_drain
       mc_poison_o <= drain_line.line.poison;
     end else if (pick_miss) begin
       mc_write_o  <= 1'b0;
+      mc_retry_q  <= 1'b0;
       mc_id_o     <= {ID_READ, miss_index};
       mc_addr_o   <= miss_addr_i;
       mc_data_o   <= '0;
@@ -481,13 +527,15 @@ module fer_pdc_drain
 
   assign sent_write = mc_valid_o && mc_ready_i && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_WRITE;
   assign sent_entry = mc_id_o[IndexW-1:0];
+  assign sent_retry = sent_write && mc_retry_q;
 
   always_comb begin
     issued_d     = issued_q;
+    offered_d    = offered_q;
     in_flight_d  = in_flight_q;
     durable_d    = durable_q;
     lost_d       = lost_q;
-    error_wait_d = error_wait_q;
+    retry_wait_d = retry_wait_q;
     superseded_d = superseded_q;
     successor_d  = successor_q;
     retries_d    = retries_q;
@@ -498,7 +546,7 @@ module fer_pdc_drain
         if (ack_durable && successor_q[entry] == ack_entry_q) begin
           durable_d[entry] = 1'b1;
         end
-        if (decide_fire && successor_q[entry] == decide_entry_q) begin
+        if (decide_fire && successor_q[entry] == ack_entry_q) begin
           case (decide)
             DECIDE_LOST, DECIDE_SUPERSEDED_LOST: lost_d[entry] = 1'b1;
             DECIDE_DURABLE: durable_d[entry] = 1'b1;
@@ -512,46 +560,54 @@ module fer_pdc_drain
     if (issue_grant) begin
       issued_d[issue_q[IndexW-1:0]] = 1'b1;
     end
+    if (pick_drain) begin
+      offered_d[drain_line.entry] = 1'b1;
+    end
     if (sent_write) begin
       in_flight_d[sent_entry] = 1'b1;
     end
-    if (ack_valid_q) begin
-      in_flight_d[ack_entry_q] = 1'b0;
-      if (ack_error_q) begin
-        error_wait_d[ack_entry_q] = 1'b1;
-      end else begin
-        durable_d[ack_entry_q] = 1'b1;
-      end
+    if (retry_grant) begin
+      retry_wait_d[retry_entry] = 1'b0;
     end
-    if (select_fire) begin
-      error_wait_d[select_entry] = 1'b0;
+    if (ack_durable) begin
+      in_flight_d[ack_entry_q] = 1'b0;
+      durable_d[ack_entry_q]   = 1'b1;
     end
 
     if (decide_fire) begin
+      in_flight_d[ack_entry_q] = 1'b0;
       case (decide)
-        DECIDE_RETRY: retries_d[decide_entry_q] = retries_q[decide_entry_q] + RetryW'(1);
-        DECIDE_LOST:  lost_d[decide_entry_q] = 1'b1;
+        DECIDE_RETRY: begin
+          retry_wait_d[ack_entry_q] = 1'b1;
+          retries_d[ack_entry_q]    = retries_q[ack_entry_q] + RetryW'(1);
+        end
+        DECIDE_LOST: lost_d[ack_entry_q] = 1'b1;
         DECIDE_DURABLE: begin
-          superseded_d[decide_entry_q] = 1'b1;
-          durable_d[decide_entry_q]    = 1'b1;
+          superseded_d[ack_entry_q] = 1'b1;
+          durable_d[ack_entry_q]    = 1'b1;
         end
         DECIDE_SUPERSEDED_LOST: begin
-          superseded_d[decide_entry_q] = 1'b1;
-          lost_d[decide_entry_q]       = 1'b1;
+          superseded_d[ack_entry_q] = 1'b1;
+          lost_d[ack_entry_q]       = 1'b1;
         end
         default: begin
-          superseded_d[decide_entry_q] = 1'b1;
-          successor_d[decide_entry_q]  = target;
+          superseded_d[ack_entry_q] = 1'b1;
+          successor_d[ack_entry_q]  = target;
         end
       endcase
+    end
+    if (rewind) begin
+      issued_d     = issued_d & ~rewind_issued;
+      retry_wait_d = retry_wait_d | rewind_retry;
     end
 
     if (retire_valid_i) begin
       issued_d[retire_entry_i]     = 1'b0;
+      offered_d[retire_entry_i]    = 1'b0;
       in_flight_d[retire_entry_i]  = 1'b0;
       durable_d[retire_entry_i]    = 1'b0;
       lost_d[retire_entry_i]       = 1'b0;
-      error_wait_d[retire_entry_i] = 1'b0;
+      retry_wait_d[retire_entry_i] = 1'b0;
       superseded_d[retire_entry_i] = 1'b0;
       retries_d[retire_entry_i]    = '0;
     end
@@ -560,19 +616,21 @@ module fer_pdc_drain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_q     <= '0;
+      offered_q    <= '0;
       in_flight_q  <= '0;
       durable_q    <= '0;
       lost_q       <= '0;
-      error_wait_q <= '0;
+      retry_wait_q <= '0;
       superseded_q <= '0;
       retries_q    <= '0;
       lost_new_q   <= '0;
     end else begin
       issued_q     <= issued_d;
+      offered_q    <= offered_d;
       in_flight_q  <= in_flight_d;
       durable_q    <= durable_d;
       lost_q       <= lost_d;
-      error_wait_q <= error_wait_d;
+      retry_wait_q <= retry_wait_d;
       superseded_q <= superseded_d;
       retries_q    <= retries_d;
       lost_new_q   <= lost_d & ~lost_q;
@@ -588,6 +646,19 @@ module fer_pdc_drain
   // cannot pass it before the flush unit has compared its barriers with it.
   assign finished_o = durable_q | (lost_q & ~lost_new_q);
   assign lost_o = lost_q & ~lost_new_q;
+
+  // A loss stops reads from hitting the write from the cycle after its
+  // acknowledge, ahead of the loss event.
+  logic loss_decided;
+
+  assign loss_decided = decide_fire && (decide == DECIDE_LOST || decide == DECIDE_SUPERSEDED_LOST);
+
+  always_comb begin
+    loss_decided_o = lost_q;
+    if (loss_decided) begin
+      loss_decided_o[ack_entry_q] = 1'b1;
+    end
+  end
 
   // oldest entry of a loss event, searched a cycle after the loss
   logic [ DEPTH-1:0] lost_upper;
@@ -629,7 +700,7 @@ module fer_pdc_drain
   end
 
   assign loss_pending_o = (ma_valid_i && ma_error_i && ma_kind == ID_WRITE && idle_seen_q)
-      || ack_failed || |error_wait_q || decide_valid_q || |lost_new_q;
+      || loss_decided || |lost_new_q;
 
   // address of each issued entry, read back for the error log
   logic              report_q;
@@ -657,10 +728,10 @@ module fer_pdc_drain
   end
 
   always_comb begin
-    write_error_o                   = '0;
-    write_error_o.valid             = report_q;
-    write_error_o.kind              = ERROR_WRITE_LOST;
-    write_error_o.addr[ADDR_W-1:0]  = report_addr;
+    write_error_o                  = '0;
+    write_error_o.valid            = report_q;
+    write_error_o.kind             = ERROR_WRITE_LOST;
+    write_error_o.addr[ADDR_W-1:0] = report_addr;
   end
 
   assign event_write_error_o = ack_failed;
@@ -682,7 +753,13 @@ module fer_pdc_drain
   `FER_ASSERT_IMPLY(issue_before_mark_a, issue_grant && miss_mark_valid_i, ptr_distance(
                     head_i, issue_q) < ptr_distance(head_i, miss_mark_i))
   `FER_ASSERT_IMPLY(retry_no_younger_issued_a, retry_grant,
-                    !(newer_valid_i[retry_entry_q] && issued_q[newer_entry_i[retry_entry_q]]))
+                    !(newer_valid_i[retry_entry] && offered_q[newer_entry_i[retry_entry]]))
+  `FER_ASSERT_IMPLY(no_issue_while_deciding_a, ack_failed, !issue_grant && !pick_drain)
+  `FER_ASSERT(offered_were_issued_a, (offered_q & ~issued_q) == '0)
+  `FER_ASSERT_IMPLY(no_issue_while_retry_a, retry_valid, !issue_grant)
+  `FER_ASSERT_IMPLY(retry_pending_counted_a, retry_valid, retries_pending_q != '0)
+  `FER_ASSERT_IMPLY(retry_sent_was_pending_a, sent_retry, retries_pending_q != '0)
+  `FER_ASSERT_IMPLY(loss_event_latency_a, loss_decided, ##2 loss_valid_o)
   `FER_ASSERT_IMPLY(ack_in_flight_a, ack_write, in_flight_q[ma_id_i[IndexW-1:0]])
   `FER_ASSERT_IMPLY(skid_no_overflow_a, skid_push && !skid_pop, 32'(skid_count_q) < SkidDepth)
   `FER_ASSERT_IMPLY(skid_no_underflow_a, skid_pop, skid_count_q != '0)
@@ -694,7 +771,8 @@ module fer_pdc_drain
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry_checks
     `FER_ASSERT_IMPLY(successor_final_a, superseded_q[entry] && !finished_now[entry],
                       !superseded_q[successor_q[entry]] || finished_now[successor_q[entry]])
-    `FER_ASSERT_IMPLY(failed_not_in_flight_a, error_wait_q[entry], !in_flight_q[entry])
+    `FER_ASSERT_IMPLY(retry_not_in_flight_a, retry_wait_q[entry], !in_flight_q[entry])
+    `FER_ASSERT_IMPLY(retry_not_finished_a, retry_wait_q[entry], !finished_now[entry])
   end
 
 endmodule

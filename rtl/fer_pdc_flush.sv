@@ -39,6 +39,10 @@ module fer_pdc_flush
   localparam int unsigned SlotIndexW = FLUSHES > 1 ? $clog2(FLUSHES) : 1;
   localparam int unsigned SlotPtrW = SlotIndexW + 1;
   localparam int unsigned SlotCountW = $clog2(FLUSHES + 1);
+  // A loss decided by an acknowledge in cycle L is reported in L + 3, and
+  // fails only the flushes taken in L or earlier.
+  localparam int unsigned LossAge = 2;
+  localparam int unsigned AgeW = 2;
   // signed distance between two buffer pointers, -2*DEPTH to 2*DEPTH
   localparam int unsigned DistW = PtrW + 2;
 
@@ -87,8 +91,8 @@ module fer_pdc_flush
   logic        [   FLUSHES-1:0]            failed_d;
   logic        [   FLUSHES-1:0]            sent_q;
   logic        [   FLUSHES-1:0]            sent_d;
-  logic        [   FLUSHES-1:0]            exempt_q;
-  logic        [   FLUSHES-1:0]            exempt_d;
+  logic        [   FLUSHES-1:0][ AgeW-1:0] age_q;
+  logic        [   FLUSHES-1:0][ AgeW-1:0] age_d;
   logic        [   FLUSHES-1:0][TAG_W-1:0] tag_q;
   ptr_t        [   FLUSHES-1:0]            barrier_q;
   logic                                    push;
@@ -96,8 +100,6 @@ module fer_pdc_flush
   logic                                    pop;
 
   // completion rules
-  ptr_t                                    loss_base_q;
-  logic                                    loss_pending_q;
   dist_t                                   commit_distance;
   dist_t                                   loss_distance;
   logic        [   FLUSHES-1:0]            complete_ok;
@@ -130,37 +132,18 @@ module fer_pdc_flush
   assign push_slot = last_q[SlotIndexW-1:0];
   assign pop = valid_q[first_q[SlotIndexW-1:0]] && sent_q[first_q[SlotIndexW-1:0]];
 
-  // A lost entry may retire before its loss is reported, so losses are
-  // placed against the head seen before the loss began.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loss_base_q <= '0;
-    end else if (!loss_pending_i && !loss_valid_i) begin
-      loss_base_q <= head_i;
-    end
-  end
-
-  // A flush taken after the acknowledge of a pending loss is exempt from that
-  // loss, which is reported only some cycles later.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loss_pending_q <= 1'b0;
-    end else begin
-      loss_pending_q <= loss_pending_i;
-    end
-  end
-
   assign commit_distance = distance(commit_ptr_i, head_i);
 
+  // a lost entry is not retired before its loss is reported
   always_comb begin
     logic [IndexW:0] loss_index;
-    logic [IndexW:0] base_index;
+    logic [IndexW:0] head_index;
     loss_index = (IndexW + 1)'(loss_entry_i);
-    base_index = (IndexW + 1)'(loss_base_q[IndexW-1:0]);
-    if (loss_index >= base_index) begin
-      loss_distance = dist_t'(loss_index) - dist_t'(base_index);
+    head_index = (IndexW + 1)'(head_i[IndexW-1:0]);
+    if (loss_index >= head_index) begin
+      loss_distance = dist_t'(loss_index) - dist_t'(head_index);
     end else begin
-      loss_distance = dist_t'(DEPTH) - dist_t'(base_index) + dist_t'(loss_index);
+      loss_distance = dist_t'(DEPTH) - dist_t'(head_index) + dist_t'(loss_index);
     end
   end
 
@@ -175,16 +158,15 @@ module fer_pdc_flush
       waiting = valid_q[slot] && !done_q[slot];
       complete_failed[slot] = waiting &&
           ((drop_valid_i && barrier_distance > commit_distance) ||
-           (loss_valid_i && !exempt_q[slot] &&
-            distance(barrier_q[slot], loss_base_q) > loss_distance));
+           (loss_valid_i && 32'(age_q[slot]) >= LossAge && barrier_distance > loss_distance));
       complete_ok[slot] = waiting && settle &&
           ((protected_i && barrier_distance <= commit_distance) || barrier_distance <= 0);
     end
   end
 
-  // the barrier of a flush taken now lies past every entry in the buffer
-  assign push_failed = push &&
-      ((drop_valid_i && flush_barrier_i != commit_ptr_i) || (loss_valid_i && !loss_pending_q));
+  // A flush taken with a drop fails if its barrier holds unreleased writes.
+  // One taken with a loss event came after the deciding acknowledge.
+  assign push_failed = push && drop_valid_i && flush_barrier_i != commit_ptr_i;
 
   // response offer, oldest completion first, held until taken
   always_comb begin
@@ -226,7 +208,9 @@ module fer_pdc_flush
     done_d   = done_q | complete_ok | complete_failed;
     failed_d = failed_q | complete_failed;
     sent_d   = sent_q;
-    exempt_d = loss_valid_i ? '0 : exempt_q;
+    for (int slot = 0; slot < FLUSHES; slot++) begin
+      age_d[slot] = 32'(age_q[slot]) >= LossAge ? age_q[slot] : age_q[slot] + AgeW'(1);
+    end
     if (offer_take) begin
       sent_d[offer_slot] = 1'b1;
     end
@@ -235,14 +219,14 @@ module fer_pdc_flush
       done_d[first_q[SlotIndexW-1:0]]   = 1'b0;
       failed_d[first_q[SlotIndexW-1:0]] = 1'b0;
       sent_d[first_q[SlotIndexW-1:0]]   = 1'b0;
-      exempt_d[first_q[SlotIndexW-1:0]] = 1'b0;
+      age_d[first_q[SlotIndexW-1:0]]    = '0;
     end
     if (push) begin
       valid_d[push_slot]  = 1'b1;
       done_d[push_slot]   = push_failed;
       failed_d[push_slot] = push_failed;
       sent_d[push_slot]   = 1'b0;
-      exempt_d[push_slot] = loss_pending_q && !loss_valid_i;
+      age_d[push_slot]    = '0;
     end
   end
 
@@ -259,7 +243,7 @@ module fer_pdc_flush
       done_q   <= '0;
       failed_q <= '0;
       sent_q   <= '0;
-      exempt_q <= '0;
+      age_q    <= '0;
     end else begin
       first_q  <= first_d;
       last_q   <= last_d;
@@ -267,7 +251,7 @@ module fer_pdc_flush
       done_q   <= done_d;
       failed_q <= failed_d;
       sent_q   <= sent_d;
-      exempt_q <= exempt_d;
+      age_q    <= age_d;
     end
   end
 
@@ -289,13 +273,14 @@ module fer_pdc_flush
   `FER_ASSERT_IMPLY(push_into_free_a, flush_push_i, flush_free_o)
   `FER_ASSERT(count_within_queue_a, count <= SlotCountW'(FLUSHES))
   `FER_ASSERT_IMPLY(push_into_empty_slot_a, flush_push_i, !valid_q[push_slot])
-  `FER_ASSERT(flags_on_valid_a, ((done_q | failed_q | sent_q | exempt_q) & ~valid_q) == '0)
+  `FER_ASSERT(flags_on_valid_a, ((done_q | failed_q | sent_q) & ~valid_q) == '0)
   `FER_ASSERT(sent_only_done_a, (sent_q & ~done_q) == '0)
   `FER_ASSERT(failed_is_done_a, (failed_q & ~done_q) == '0)
   `FER_ASSERT(one_outcome_a, (complete_ok & complete_failed) == '0)
   `FER_ASSERT_IMPLY(offer_is_ready_a, offer_valid, ready_mask[offer_slot])
   `FER_ASSERT_HOLD(response_hold_a, flush_rsp_valid_o, flush_rsp_ready_i, {flush_rsp_tag_o,
                                                                            flush_rsp_status_o})
+  `FER_ASSERT_IMPLY(loss_entry_released_a, loss_valid_i, loss_distance < commit_distance)
   `FER_ASSERT_IMPLY(no_ok_during_loss_a, loss_pending_i || loss_valid_i || drop_valid_i,
                     complete_ok == '0)
   `FER_ASSERT_KNOWN(control_known_a, {flush_free_o, flush_rsp_valid_o})

@@ -249,23 +249,27 @@ module fer_pdc_pfail
   assign step_o = step_q;
 
   // record counts
-  // The drain reports a write durable two cycles after its acknowledge, so
-  // the count of written lines starts two cycles into the sequence and takes
-  // only acknowledges from its first cycle on.
+  // The drain reports a write durable two cycles after the acknowledge that
+  // decides it and lost three cycles after, so each count starts that many
+  // cycles into the sequence and takes only acknowledges from its first cycle
+  // on.
   localparam int unsigned DurableLatency = 2;
+  localparam int unsigned LostLatency = 3;
 
   logic       counting_durable;
+  logic       counting_lost;
   logic [1:0] sequence_age_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sequence_age_q <= '0;
-    end else if (sequence_on && sequence_age_q != 2'(DurableLatency)) begin
+    end else if (sequence_on && sequence_age_q != 2'(LostLatency)) begin
       sequence_age_q <= sequence_age_q + 1'b1;
     end
   end
 
-  assign counting_durable = sequence_on && sequence_age_q == 2'(DurableLatency);
+  assign counting_durable = sequence_on && sequence_age_q >= 2'(DurableLatency);
+  assign counting_lost = sequence_on && sequence_age_q == 2'(LostLatency);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,7 +280,9 @@ module fer_pdc_pfail
       if (counting_durable) begin
         written_q <= written_q + LineCountW'(durable_count_i);
       end
-      failed_q  <= failed_q + LineCountW'(lost_count_i);
+      if (counting_lost) begin
+        failed_q <= failed_q + LineCountW'(lost_count_i);
+      end
       if (drop_valid_i) begin
         dropped_lines_q <= dropped_lines_q + LineCountW'(drop_count_i);
       end

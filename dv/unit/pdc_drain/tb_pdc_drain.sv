@@ -47,6 +47,7 @@ module tb_pdc_drain;
   logic          [      ADDR_W-1:0]             ram_addr;
   logic          [       DEPTH-1:0]             finished;
   logic          [       DEPTH-1:0]             lost;
+  logic          [       DEPTH-1:0]             loss_decided;
   logic                                         loss_valid;
   logic          [      IndexW-1:0]             loss_entry;
   logic                                         loss_pending;
@@ -108,6 +109,7 @@ module tb_pdc_drain;
       .ram_addr_i         (ram_addr),
       .finished_o         (finished),
       .lost_o             (lost),
+      .loss_decided_o     (loss_decided),
       .loss_valid_o       (loss_valid),
       .loss_entry_o       (loss_entry),
       .loss_pending_o     (loss_pending),
@@ -275,6 +277,7 @@ module tb_pdc_drain;
   int unsigned failures        [int unsigned];
   logic        last_ok         [int unsigned];
   int unsigned first_sent_cycle[int unsigned];
+  int unsigned fail_cycle      [int unsigned];
   int unsigned next_first_seq;
   logic        dropped         [int unsigned];
   int unsigned resends;
@@ -439,7 +442,12 @@ module tb_pdc_drain;
       if (lost[entry]) fail($sformatf("entry %0d lost after a clean acknowledge", entry));
       return;
     end
-    if (newer_valid[entry] && sends.exists(entry_seq[newer_entry[entry]])) begin
+    // A younger write sent in the cycle after the failure or earlier had been
+    // loaded for the port by the failure and supersedes it. One sent later may
+    // have waited on the port or not, so either outcome is accepted.
+    if (newer_valid[entry] && sends.exists(entry_seq[newer_entry[entry]]) &&
+        (first_sent_cycle[entry_seq[newer_entry[entry]]] <= fail_cycle[seq] + 1 ||
+         finished[newer_entry[entry]] && lost[entry] == lost[newer_entry[entry]])) begin
       newer = newer_entry[entry];
       superseded_seen++;
       if (!finished[newer])
@@ -533,6 +541,7 @@ module tb_pdc_drain;
         last_ok[seq] = !ma_error;
         if (ma_error) begin
           failures[seq]++;
+          fail_cycle[seq] = cycle;
           error_acks++;
         end
       end
@@ -540,6 +549,7 @@ module tb_pdc_drain;
       if (record_ack) record_acked++;
 
       // outcomes
+      if ((lost & ~loss_decided) != '0) fail("a lost entry no longer marked as decided");
       for (int entry = 0; entry < DEPTH; entry++) begin
         if (finished[entry] && !finished_q[entry] && entry_valid[entry])
           entry_finished(IndexW'(entry));
