@@ -1007,7 +1007,12 @@ the command and about 12 from the read data to the response being taken at
 most). The read unit therefore has ``READS + 20`` response slots, while at
 most ``READS`` reads are at the media at once. A read whose data arrives in a
 cycle frees its place at the media in that cycle, so ``READS`` reads in flight
-carry one read per cycle at a media latency of ``READS`` cycles.
+carry one read per cycle at a media latency of ``READS`` cycles. A read
+miss loaded for the command port while ``READS`` reads are at the media is
+first offered in a cycle in which read data arrives, so ``mc_valid_o`` can
+rise in the same cycle as ``md_valid_i``. The path from ``md_valid_i`` and
+the kind bits of ``md_id_i`` to ``mc_valid_o`` is combinational and a few
+gates deep.
 
 During a power failure the drain shares the buffer's read port with the
 read hits accepted before the request port closed, alternating with them,

@@ -171,6 +171,14 @@ goes first while more than ``DRAIN_HIGH`` released entries wait, the usage is
 above the capacity, or a power-fail sequence runs. Nothing is offered before
 ``mc_idle_i`` is seen after reset.
 
+The read unit loads a miss while at most ``READS`` reads are at the media or
+waiting in the command register. It counts the reads the media has taken,
+and a loaded miss is first offered only while that count is below
+``READS`` or read data arrives in the same cycle. The check is made at the
+offer because the load comes a cycle before the arrival that makes room,
+and a check at the load would cost one read in every ``READS + 1`` cycles at
+a media latency of ``READS``.
+
 Data RAM and response buffer
 ----------------------------
 

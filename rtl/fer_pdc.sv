@@ -167,6 +167,8 @@ module fer_pdc
   logic [ADDR_W-1:0] miss_addr;
   logic [ SlotW-1:0] miss_slot;
   logic              miss_ready;
+  logic              miss_room;
+  logic              miss_sent;
   logic              miss_mark_valid;
   logic [  PtrW-1:0] miss_mark;
 
@@ -358,6 +360,8 @@ module fer_pdc
       .miss_addr_i        (miss_addr),
       .miss_slot_i        (miss_slot),
       .miss_ready_o       (miss_ready),
+      .miss_room_i        (miss_room),
+      .miss_sent_o        (miss_sent),
       .miss_mark_valid_i  (miss_mark_valid),
       .miss_mark_i        (miss_mark),
       .record_valid_i     (record_valid),
@@ -409,6 +413,8 @@ module fer_pdc
       .miss_addr_o       (miss_addr),
       .miss_slot_o       (miss_slot),
       .miss_ready_i      (miss_ready),
+      .miss_room_o       (miss_room),
+      .miss_sent_i       (miss_sent),
       .miss_mark_valid_o (miss_mark_valid),
       .miss_mark_o       (miss_mark),
       .md_valid_i        (md_valid_i),

@@ -61,6 +61,8 @@ module fer_pdc_drain
     input  logic [ADDR_W-1:0] miss_addr_i,
     input  logic [ SlotW-1:0] miss_slot_i,
     output logic              miss_ready_o,
+    input  logic              miss_room_i,
+    output logic              miss_sent_o,
     input  logic              miss_mark_valid_i,
     input  logic [  PtrW-1:0] miss_mark_i,
 
@@ -377,6 +379,8 @@ module fer_pdc_drain
   logic                        pick_drain;
   logic                        pick_miss;
   logic                        miss_turn_q;
+  logic                        command_valid_q;
+  logic                        command_gated_q;
   logic                        drain_priority_q;
   logic                        skid_push;
   logic                        skid_pop;
@@ -391,7 +395,7 @@ module fer_pdc_drain
   assign drain_line = skid_count_q != '0 ? skid_q[0] : arriving;
 
   // media command arbitration
-  assign out_free = !mc_valid_o || mc_ready_i;
+  assign out_free = !command_valid_q || (mc_valid_o && mc_ready_i);
   assign pick_record = out_free && idle_seen_q && record_valid_i;
   assign pick_drain = out_free && idle_seen_q && !record_valid_i && drain_ready
       && (!miss_valid_i || drain_priority_q || !miss_turn_q);
@@ -468,15 +472,31 @@ module fer_pdc_drain
     miss_index[SlotW-1:0] = miss_slot_i;
   end
 
+  // A read is first offered only in a cycle in which the media holds fewer
+  // than READS reads, counting one whose data arrives in that cycle as gone.
+  // The check is made at the offer rather than at the load, because the load
+  // comes a cycle ahead of the arrival that makes room. Once offered, the
+  // read stays offered.
+  assign mc_valid_o = command_valid_q && (!command_gated_q || miss_room_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mc_valid_o <= 1'b0;
+      command_valid_q <= 1'b0;
+      command_gated_q <= 1'b0;
     end else if (pick_record || pick_drain || pick_miss) begin
-      mc_valid_o <= 1'b1;
-    end else if (mc_ready_i) begin
-      mc_valid_o <= 1'b0;
+      command_valid_q <= 1'b1;
+      command_gated_q <= pick_miss;
+    end else begin
+      if (mc_valid_o && mc_ready_i) begin
+        command_valid_q <= 1'b0;
+      end
+      if (mc_valid_o) begin
+        command_gated_q <= 1'b0;
+      end
     end
   end
+
+  assign miss_sent_o = mc_valid_o && mc_ready_i && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_READ;
 
   always_ff @(posedge clk_i) begin
     if (pick_record) begin

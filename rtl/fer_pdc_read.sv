@@ -45,6 +45,8 @@ module fer_pdc_read
     output logic [ADDR_W-1:0] miss_addr_o,
     output logic [ SlotW-1:0] miss_slot_o,
     input  logic              miss_ready_i,
+    output logic              miss_room_o,
+    input  logic              miss_sent_i,
     output logic              miss_mark_valid_o,
     output logic [  PtrW-1:0] miss_mark_o,
 
@@ -260,13 +262,32 @@ module fer_pdc_read
   assign md_take = md_valid_i && idle_seen_i && md_kind == ID_READ && md_in_range
       && media_busy_q[md_id_i[SlotW-1:0]];
 
-  // At most READS media reads in flight. A read whose data arrives in this
-  // cycle leaves room for the next.
-  logic [InFlightW-1:0] in_flight_q;
-  logic [InFlightW-1:0] in_flight;
+  // At most READS reads at the media, and one more waiting for the port, for
+  // which the drain checks the room again when it first offers it. A read
+  // whose data arrives in a cycle leaves room in that cycle.
+  localparam int unsigned LoadedW = $clog2(READS + 2);
 
-  assign in_flight = in_flight_q - InFlightW'(md_take);
-  assign miss_valid_o = miss_count_q != '0 && 32'(in_flight) < READS;
+  logic [  LoadedW-1:0] in_flight_q;
+  logic [  LoadedW-1:0] in_flight;
+  logic [InFlightW-1:0] at_media_q;
+  logic                 md_read;
+
+  assign in_flight = in_flight_q - LoadedW'(md_take);
+  assign miss_valid_o = miss_count_q != '0 && 32'(in_flight) <= READS;
+
+  // Only the id kind is decoded here, to keep the path from the read data
+  // to the offer short. Read data for an id not in flight breaks the media
+  // contract and is reported by an assertion.
+  assign md_read = md_valid_i && idle_seen_i && md_kind == ID_READ;
+  assign miss_room_o = 32'(at_media_q) < READS || md_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_media_q <= '0;
+    end else begin
+      at_media_q <= at_media_q + InFlightW'(miss_sent_i) - InFlightW'(md_take);
+    end
+  end
   assign miss_slot_o = miss_head.slot;
   assign miss_addr_o = addr_q[miss_head.slot];
 
@@ -333,7 +354,7 @@ module fer_pdc_read
     if (!rst_ni) begin
       in_flight_q <= '0;
     end else begin
-      in_flight_q <= in_flight + InFlightW'(miss_ready_i);
+      in_flight_q <= in_flight + LoadedW'(miss_ready_i);
     end
   end
 
@@ -556,7 +577,10 @@ module fer_pdc_read
   `FER_ASSERT_IMPLY(done_queue_no_overflow_a, store_valid && !pick_read, 32'(done_count_q) < Slots)
   `FER_ASSERT_IMPLY(skid_no_overflow_a, skid_push && !skid_pop, 32'(skid_count_q) < SkidDepth)
   `FER_ASSERT_IMPLY(media_slot_in_flight_a, md_take, media_busy_q[md_id_i[SlotW-1:0]])
-  `FER_ASSERT(in_flight_within_reads_a, 32'(in_flight_q) <= READS)
+  `FER_ASSERT(loaded_within_reads_a, 32'(in_flight_q) <= READS + 1)
+  `FER_ASSERT(at_media_within_reads_a, 32'(at_media_q) <= READS)
+  `FER_ASSERT_IMPLY(sent_with_room_a, miss_sent_i, 32'(at_media_q - InFlightW'(md_take)) < READS)
+  `FER_ASSERT(at_media_loaded_a, 32'(at_media_q) <= 32'(in_flight_q))
   `FER_ASSERT_IMPLY(media_slot_in_range_a, md_take, 32'(md_id_i[IdIndexW-1:0]) < Slots)
   `FER_ASSERT_IMPLY(miss_slot_idle_a, miss_ready_i, !media_busy_q[miss_head.slot])
   `FER_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)

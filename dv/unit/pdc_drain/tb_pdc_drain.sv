@@ -55,6 +55,9 @@ module tb_pdc_drain;
   logic          [      ADDR_W-1:0]             miss_addr;
   logic          [       SlotW-1:0]             miss_slot;
   logic                                         miss_ready;
+  logic                                         miss_room;
+  logic                                         miss_sent;
+  logic                                         room_bit;
   logic                                         miss_mark_valid;
   logic          [        PtrW-1:0]             miss_mark;
   logic                                         record_valid;
@@ -117,6 +120,8 @@ module tb_pdc_drain;
       .miss_addr_i        (miss_addr),
       .miss_slot_i        (miss_slot),
       .miss_ready_o       (miss_ready),
+      .miss_room_i        (miss_room),
+      .miss_sent_o        (miss_sent),
       .miss_mark_valid_i  (miss_mark_valid),
       .miss_mark_i        (miss_mark),
       .record_valid_i     (record_valid),
@@ -487,6 +492,9 @@ module tb_pdc_drain;
         if (!mc_valid || mc_id != mc_id_q || mc_addr != mc_addr_q || mc_data != mc_data_q)
           fail("command changed while stalled");
       end
+      if (mc_valid && !(mc_valid_q && !mc_ready_q) && id_kind_e'(mc_id[IdW-1-:2]) == ID_READ
+          && !miss_room)
+        fail("read offered without room at the media");
 
       if (trace) begin
         $display(
@@ -699,6 +707,10 @@ module tb_pdc_drain;
     miss_percent = miss;
     writes_on = 1'b1;
   endtask
+
+  // the read unit's room for a read at the media, full now and then
+  always @(posedge clk) room_bit <= $urandom_range(0, 3) != 0;
+  assign miss_room = checking_rate || room_bit;
 
   initial begin : watchdog
     repeat (WatchdogCycles) @(posedge clk);

@@ -89,6 +89,8 @@ module tb_pdc_read;
       .miss_addr_o       (miss_addr),
       .miss_slot_o       (miss_slot),
       .miss_ready_i      (miss_ready),
+      .miss_room_o       (miss_room),
+      .miss_sent_i       (miss_sent),
       .miss_mark_valid_o (miss_mark_valid),
       .miss_mark_o       (miss_mark),
       .md_valid_i        (md_valid),
@@ -175,6 +177,12 @@ module tb_pdc_read;
   logic        [IndexW-1:0] hit_entry_seen;
   logic                     miss_seen;
   logic        [ SlotW-1:0] miss_slot_seen;
+  logic                     miss_room;
+  logic                     miss_sent;
+  logic                     port_valid;
+  logic        [ SlotW-1:0] port_slot;
+  logic                     sent_seen;
+  logic        [ SlotW-1:0] sent_slot_seen;
   logic                     rsp_seen;
   logic                     flush_seen;
   logic                     take_seen;
@@ -197,6 +205,15 @@ module tb_pdc_read;
       hit_entry_seen = hit_read_entry;
       miss_seen = miss_valid && miss_ready;
       miss_slot_seen = miss_slot;
+      sent_seen = miss_sent;
+      sent_slot_seen = port_slot;
+      // the command register in front of the media, offered only with room
+      if (miss_seen) begin
+        port_valid = 1'b1;
+        port_slot  = miss_slot;
+      end else if (sent_seen) begin
+        port_valid = 1'b0;
+      end
       flush_seen = flush_rsp_valid && flush_rsp_ready;
       rsp_seen = rsp_valid && rsp_ready;
       take_seen = slot_take;
@@ -247,8 +264,8 @@ module tb_pdc_read;
         requests++;
       end
       if (stage2.valid && !stage2.hit) slot_key[stage2.slot] = stage2.tag;
-      if (miss_seen) begin
-        media.push_back('{miss_slot_seen, cycle + $urandom_range(1, 3 * READS / 2)});
+      if (sent_seen) begin
+        media.push_back('{sent_slot_seen, cycle + $urandom_range(1, 3 * READS / 2)});
       end
       md_valid = 1'b0;
       foreach (media[index]) begin
@@ -282,7 +299,8 @@ module tb_pdc_read;
     end
   end
 
-  assign miss_ready = miss_valid && cycle[0];
+  assign miss_sent  = port_valid && miss_room;
+  assign miss_ready = miss_valid && cycle[0] && (!port_valid || miss_sent);
 
   initial begin : watchdog
     repeat (WatchdogCycles) @(posedge clk);
@@ -314,6 +332,10 @@ module tb_pdc_read;
     hit_entry_seen = '0;
     miss_seen = 1'b0;
     miss_slot_seen = '0;
+    port_valid = 1'b0;
+    port_slot = '0;
+    sent_seen = 1'b0;
+    sent_slot_seen = '0;
     rsp_seen = 1'b0;
     flush_seen = 1'b0;
     take_seen = 1'b0;
