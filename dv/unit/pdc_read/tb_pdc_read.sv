@@ -345,7 +345,10 @@ module tb_pdc_read;
     request_percent = 80;
     ready_percent = 70;
     grant_percent = 60;
-    rst_n = 1'b0;
+    // a falling edge applies the reset before the first clock edge, whatever
+    // the start state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     wait (requests >= Requests);
