@@ -560,17 +560,13 @@ several writes, all of one line. ``CNT_SUPERSEDED`` counts every write that
 becomes superseded. The cycle that decides a loss is the cycle of the
 acknowledge that makes the write, or its successor, lost.
 
-A younger write counts as issued from the cycle in which the drain selects it.
-While the command port is not stalled, the selected write is first offered at
-most two cycles later. While it is stalled (``mc_valid_o`` high and
-``mc_ready_i`` low), a selected write waits in order behind the command on the
-port, so it can be first offered much later. Seen from the ports, a failed
-write whose younger write to the line was offered on ``mc_*`` in or before the
-cycle of the error acknowledge is superseded. One whose younger write is first
-offered three or more cycles after that acknowledge, with no stall of the port
-in the three cycles before it is offered, is retried or lost. In every other
-case either outcome is correct. A retry is always offered before any younger
-write to its line, so a retry never reorders two writes to one line.
+A younger write counts as issued from the cycle before its command is first
+offered. Seen from the ports, a failed write whose younger write to the line
+was offered on ``mc_*`` in or before the cycle of the error acknowledge is
+superseded, one whose younger write is first offered three or more cycles
+after that acknowledge is retried or lost, and in between either outcome is
+correct. A retry is always offered before any younger write to its line, so a
+retry never reorders two writes to one line.
 
 The media command port is shared by the drain (retries first, then new
 writes), the read misses and the shutdown record. The record goes first.
@@ -716,9 +712,11 @@ The sequence runs as follows.
    later one waits until every write issued before it is durable or lost,
    so that the retry reserve is spent on the promised writes first. Retries
    count against the reserve when they are issued, from the first cycle of
-   the stop step, a retry decided earlier included. Once ``PF_RETRIES``
-   retries have been issued in the sequence, a write that fails and is not
-   superseded is lost at once. ``RETRY_LIMIT`` still applies
+   the stop step, a retry decided earlier included. A retry decided and not
+   yet issued counts as well, so that the sequence never issues more than
+   ``PF_RETRIES`` retries. A write whose failing acknowledge comes in the
+   sequence and finds the reserve used up in this way is lost at once unless
+   it is superseded. ``RETRY_LIMIT`` still applies
    to each write. Read misses that wait are issued as usual, and reads
    already issued complete.
 5. Responses owed are still offered, and flushes still complete by their
@@ -822,7 +820,7 @@ cycle of its stop step.
      - writes that became durable in the sequence, superseded ones included
    * - 12 to 15
      - lines failed
-     - writes that were lost in the sequence
+     - writes whose loss was decided by an acknowledge in the sequence
    * - 16 to 19
      - lines dropped
      - unreleased writes dropped in the sequence, by a discard in the stop
@@ -1008,7 +1006,12 @@ the command and about 12 from the read data to the response being taken at
 most). The read unit therefore has ``READS + 20`` response slots, while at
 most ``READS`` reads are at the media at once. A read whose data arrives in a
 cycle frees its place at the media in that cycle, so ``READS`` reads in flight
-carry one read per cycle at a media latency of ``READS`` cycles.
+carry one read per cycle at a media latency of ``READS`` cycles. A read
+miss loaded for the command port while ``READS`` reads are at the media is
+first offered in a cycle in which read data arrives, so ``mc_valid_o`` can
+rise in the same cycle as ``md_valid_i``. The path from ``md_valid_i`` and
+the kind bits of ``md_id_i`` to ``mc_valid_o`` is combinational and a few
+gates deep.
 
 During a power failure the drain shares the buffer's read port with the
 read hits accepted before the request port closed, alternating with them,

@@ -131,17 +131,31 @@ Drain
 
 The drain selects the entry at the issue pointer while it is below the
 commit pointer and below the oldest waiting miss's mark, reads its line from
-the data RAM and loads the command register. Retries wait in a queue of
-failed entries and are loaded ahead of new selections.
+the data RAM and loads the command register, with a two-line skid in
+between. Entries waiting for a retry are read ahead of new selections,
+lowest index first, and nothing new is selected while one waits.
 
-On an acknowledge with error, an entry whose newer link names an entry that
-the issue pointer has passed is superseded. It stores that entry, or that
-entry's own successor if it is superseded, as its successor. When an entry
-becomes durable or lost, or is superseded, every entry whose successor it is
-takes the outcome or the new successor in one parallel compare across the
-entries. Otherwise the entry is retried while its count is below
-``RETRY_LIMIT`` and, during a power failure, the sequence's retry count is
-below ``PF_RETRIES``, and it is lost when not.
+Every acknowledge is decided in the cycle after it, so that an outcome
+follows its acknowledge by a fixed two cycles (durable) or three (lost, to
+the loss event). In that cycle nothing is selected or loaded. A failed entry
+whose newer link names an entry already loaded for the port is superseded.
+It stores that entry, or that entry's own successor if it is superseded, as
+its successor. When an entry becomes durable or lost, or is superseded,
+every entry whose successor it is takes the outcome or the new successor in
+one parallel compare across the entries. Otherwise the entry is retried
+while its count is below ``RETRY_LIMIT`` and, for a failure during a power
+failure, the retries taken in the sequence plus those still waiting are
+below ``PF_RETRIES``, and it is lost when not. A retry empties the skid and
+moves the issue pointer back over the new lines in it, so that it reaches
+the port ahead of any younger write to its line.
+
+A loss clears the newest flags of the failed entry at the end of its
+deciding cycle, so a read accepted after the acknowledge misses. The flush
+unit receives the loss event two cycles later and fails only the flushes
+that had been waiting for at least that long, which are those accepted in
+or before the cycle of the acknowledge. The power-fail sequencer counts
+outcomes for the record from two and three cycles into the sequence for the
+same reason.
 
 A read miss is never passed by a write accepted after it. The read unit
 presents the mark of its oldest waiting miss, and the drain selects nothing
@@ -159,6 +173,14 @@ above the capacity, or a power-fail sequence runs. Nothing is offered before
 ``mc_idle_i`` is seen after reset. In a power-fail sequence the first
 ``CAPACITY`` lines go out without waiting, and each later line waits until
 every line issued before it is durable or lost.
+
+The read unit loads a miss while at most ``READS`` reads are at the media or
+waiting in the command register. It counts the reads the media has taken,
+and a loaded miss is first offered only while that count is below
+``READS`` or read data arrives in the same cycle. The check is made at the
+offer because the load comes a cycle before the arrival that makes room,
+and a check at the load would cost one read in every ``READS + 1`` cycles at
+a media latency of ``READS``.
 
 Data RAM and response buffer
 ----------------------------

@@ -156,6 +156,7 @@ module fer_pdc
   // drain outcomes
   logic [ DEPTH-1:0] finished;
   logic [ DEPTH-1:0] lost;
+  logic [ DEPTH-1:0] loss_decided;
   logic              loss_valid;
   logic [IndexW-1:0] loss_entry;
   logic              loss_pending;
@@ -166,6 +167,8 @@ module fer_pdc
   logic [ADDR_W-1:0] miss_addr;
   logic [ SlotW-1:0] miss_slot;
   logic              miss_ready;
+  logic              miss_room;
+  logic              miss_sent;
   logic              miss_mark_valid;
   logic [  PtrW-1:0] miss_mark;
 
@@ -310,7 +313,7 @@ module fer_pdc
       .newer_valid_o     (newer_valid),
       .newer_entry_o     (newer_entry),
       .finished_i        (finished),
-      .lost_i            (lost),
+      .lost_i            (loss_decided),
       .retire_valid_o    (retire_valid),
       .retire_entry_o    (retire_entry),
       .retire_lost_o     (retire_lost)
@@ -349,6 +352,7 @@ module fer_pdc
       .ram_addr_i         (ram_addr),
       .finished_o         (finished),
       .lost_o             (lost),
+      .loss_decided_o     (loss_decided),
       .loss_valid_o       (loss_valid),
       .loss_entry_o       (loss_entry),
       .loss_pending_o     (loss_pending),
@@ -356,6 +360,8 @@ module fer_pdc
       .miss_addr_i        (miss_addr),
       .miss_slot_i        (miss_slot),
       .miss_ready_o       (miss_ready),
+      .miss_room_i        (miss_room),
+      .miss_sent_o        (miss_sent),
       .miss_mark_valid_i  (miss_mark_valid),
       .miss_mark_i        (miss_mark),
       .record_valid_i     (record_valid),
@@ -407,6 +413,8 @@ module fer_pdc
       .miss_addr_o       (miss_addr),
       .miss_slot_o       (miss_slot),
       .miss_ready_i      (miss_ready),
+      .miss_room_o       (miss_room),
+      .miss_sent_i       (miss_sent),
       .miss_mark_valid_o (miss_mark_valid),
       .miss_mark_o       (miss_mark),
       .md_valid_i        (md_valid_i),

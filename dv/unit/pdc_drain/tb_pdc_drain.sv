@@ -47,6 +47,7 @@ module tb_pdc_drain;
   logic          [      ADDR_W-1:0]             ram_addr;
   logic          [       DEPTH-1:0]             finished;
   logic          [       DEPTH-1:0]             lost;
+  logic          [       DEPTH-1:0]             loss_decided;
   logic                                         loss_valid;
   logic          [      IndexW-1:0]             loss_entry;
   logic                                         loss_pending;
@@ -54,6 +55,9 @@ module tb_pdc_drain;
   logic          [      ADDR_W-1:0]             miss_addr;
   logic          [       SlotW-1:0]             miss_slot;
   logic                                         miss_ready;
+  logic                                         miss_room;
+  logic                                         miss_sent;
+  logic                                         room_bit;
   logic                                         miss_mark_valid;
   logic          [        PtrW-1:0]             miss_mark;
   logic                                         record_valid;
@@ -108,6 +112,7 @@ module tb_pdc_drain;
       .ram_addr_i         (ram_addr),
       .finished_o         (finished),
       .lost_o             (lost),
+      .loss_decided_o     (loss_decided),
       .loss_valid_o       (loss_valid),
       .loss_entry_o       (loss_entry),
       .loss_pending_o     (loss_pending),
@@ -115,6 +120,8 @@ module tb_pdc_drain;
       .miss_addr_i        (miss_addr),
       .miss_slot_i        (miss_slot),
       .miss_ready_o       (miss_ready),
+      .miss_room_i        (miss_room),
+      .miss_sent_o        (miss_sent),
       .miss_mark_valid_i  (miss_mark_valid),
       .miss_mark_i        (miss_mark),
       .record_valid_i     (record_valid),
@@ -275,6 +282,7 @@ module tb_pdc_drain;
   int unsigned failures        [int unsigned];
   logic        last_ok         [int unsigned];
   int unsigned first_sent_cycle[int unsigned];
+  int unsigned fail_cycle      [int unsigned];
   int unsigned next_first_seq;
   logic        dropped         [int unsigned];
   int unsigned resends;
@@ -439,7 +447,12 @@ module tb_pdc_drain;
       if (lost[entry]) fail($sformatf("entry %0d lost after a clean acknowledge", entry));
       return;
     end
-    if (newer_valid[entry] && sends.exists(entry_seq[newer_entry[entry]])) begin
+    // A younger write sent in the cycle after the failure or earlier had been
+    // loaded for the port by the failure and supersedes it. One sent later may
+    // have waited on the port or not, so either outcome is accepted.
+    if (newer_valid[entry] && sends.exists(entry_seq[newer_entry[entry]]) &&
+        (first_sent_cycle[entry_seq[newer_entry[entry]]] <= fail_cycle[seq] + 1 ||
+         finished[newer_entry[entry]] && lost[entry] == lost[newer_entry[entry]])) begin
       newer = newer_entry[entry];
       superseded_seen++;
       if (!finished[newer])
@@ -479,6 +492,9 @@ module tb_pdc_drain;
         if (!mc_valid || mc_id != mc_id_q || mc_addr != mc_addr_q || mc_data != mc_data_q)
           fail("command changed while stalled");
       end
+      if (mc_valid && !(mc_valid_q && !mc_ready_q) && id_kind_e'(mc_id[IdW-1-:2]) == ID_READ
+          && !miss_room)
+        fail("read offered without room at the media");
 
       if (trace) begin
         $display(
@@ -533,6 +549,7 @@ module tb_pdc_drain;
         last_ok[seq] = !ma_error;
         if (ma_error) begin
           failures[seq]++;
+          fail_cycle[seq] = cycle;
           error_acks++;
         end
       end
@@ -540,6 +557,7 @@ module tb_pdc_drain;
       if (record_ack) record_acked++;
 
       // outcomes
+      if ((lost & ~loss_decided) != '0) fail("a lost entry no longer marked as decided");
       for (int entry = 0; entry < DEPTH; entry++) begin
         if (finished[entry] && !finished_q[entry] && entry_valid[entry])
           entry_finished(IndexW'(entry));
@@ -689,6 +707,10 @@ module tb_pdc_drain;
     miss_percent = miss;
     writes_on = 1'b1;
   endtask
+
+  // the read unit's room for a read at the media, full now and then
+  always @(posedge clk) room_bit <= $urandom_range(0, 3) != 0;
+  assign miss_room = checking_rate || room_bit;
 
   initial begin : watchdog
     repeat (WatchdogCycles) @(posedge clk);
