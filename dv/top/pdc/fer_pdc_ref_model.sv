@@ -95,6 +95,7 @@ module fer_pdc_ref_model
     longint            loss_cycle;
     bit                out_of_usage;
     longint            first_offer;
+    bit                stall_before_offer;
     longint            fail_cycle;
   } write_t;
 
@@ -129,6 +130,10 @@ module fer_pdc_ref_model
   int retry_q[$];
   int loss_q[$];
   int superseded_q[$];
+  // superseded writes whose loss was also allowed
+  int either_loss_q[$];
+  // command port stalled in the last three cycles, newest in bit 0
+  bit [2:0] stall_recent;
   int write_of_id[logic [ID_W-1:0]];
   bit record_id_valid;
   logic [ID_W-1:0] record_id;
@@ -261,6 +266,7 @@ module fer_pdc_ref_model
     usage = 0;
     sync_wanted = 1'b0;
     media_wait = 1'b1;
+    stall_recent = '0;
     reads_checked = 0;
     reads_error = 0;
     flushes_checked = 0;
@@ -403,8 +409,6 @@ module fer_pdc_ref_model
       writes[serial].retry_wait = 1'b1;
       retry_q.push_back(serial);
     end else begin
-      // a younger write the drain has already selected is offered up to two
-      // cycles later, and then the write is superseded instead
       // the usage follows the likelier loss, which the block decides at once
       writes[serial].loss_cycle = cycle;
       writes[serial].out_of_usage = 1'b1;
@@ -418,7 +422,33 @@ module fer_pdc_ref_model
     foreach (loss_q[i])
     if (loss_q[i] < barrier && accept_cycle <= writes[loss_q[i]].loss_cycle)
       return writes[loss_q[i]].loss_cycle;
+    foreach (either_loss_q[i])
+    if (either_loss_q[i] < barrier && accept_cycle <= writes[either_loss_q[i]].loss_cycle)
+      return writes[either_loss_q[i]].loss_cycle;
     return -1;
+  endfunction
+
+  // A younger write first offered within two cycles of the failing
+  // acknowledge, or behind a stall of the command port in the three cycles
+  // before its offer, may have been selected by then.
+  function automatic bit may_supersede(int younger, longint failed_at);
+    return writes[younger].first_offer <= failed_at + 2 || writes[younger].stall_before_offer;
+  endfunction
+
+  function automatic bit port_stalled();
+    return mc_valid === 1'b1 && mc_ready !== 1'b1;
+  endfunction
+
+  // a younger live write to the line that has not been offered yet
+  function automatic bit younger_waiting(int serial);
+    for (int i = 0; i < writes_of[writes[serial].addr].size(); i++) begin
+      int other;
+      other = writes_of[writes[serial].addr][i];
+      if (other > serial && (writes[other].state == WriteUnreleased
+                             || writes[other].state == WriteReleased))
+        return !(writes[other].issued || writes[other].offered);
+    end
+    return 1'b0;
   endfunction
 
   function automatic void settle_losses(bit now = 1'b0);
@@ -427,12 +457,14 @@ module fer_pdc_ref_model
       int younger;
       serial = loss_q[i];
       younger = youngest_issued(serial);
-      if (younger >= 0) begin
+      if (younger >= 0 && may_supersede(younger, writes[serial].loss_cycle)) begin
         loss_q.delete(i);
         writes[serial].out_of_usage = 1'b0;
         usage++;
         supersede(serial, younger);
-      end else if (now || cycle > writes[serial].loss_cycle + 2) begin
+        either_loss_q.push_back(serial);
+      end else if (now || younger >= 0 || cycle >= writes[serial].loss_cycle + 2
+                   && !((port_stalled() || stall_recent[1:0] != '0) && younger_waiting(serial))) begin
         loss_q.delete(i);
         finish(serial, WriteLost, writes[serial].loss_cycle);
       end
@@ -482,6 +514,7 @@ module fer_pdc_ref_model
         write.loss_cycle = -1;
         write.out_of_usage = 1'b0;
         write.first_offer = -1;
+        write.stall_before_offer = 1'b0;
         write.fail_cycle = -1;
         write.either_mode = cycle <= mode_change_cycle + ModeWindow;
         writes.push_back(write);
@@ -569,7 +602,10 @@ module fer_pdc_ref_model
           else fail($sformatf("unreleased write %0d to %0h reached the media", serial, mc_addr));
         end
         writes[serial].issued = 1'b1;
-        if (writes[serial].first_offer < 0) writes[serial].first_offer = cycle;
+        if (writes[serial].first_offer < 0) begin
+          writes[serial].first_offer = cycle;
+          writes[serial].stall_before_offer = stall_recent != '0;
+        end
 
         // Past the capacity a power failure drains one line at a time. The lines
         // are counted from their first offer, and up to SelectAhead of them may
@@ -582,15 +618,15 @@ module fer_pdc_ref_model
                  serial, pf_new_issued, pf_capacity(), pending_from));
         end
 
-        // a younger write the drain had selected by the failure supersedes it,
-        // one selected later must follow its retry
+        // A younger write the drain may have selected by the failure
+        // supersedes it. One offered later on a free port must follow its retry.
         for (int i = 0; i < writes_of[mc_addr].size(); i++) begin
           int older;
           older = writes_of[mc_addr][i];
           if (older < serial && writes[older].retry_wait) begin
-            if (writes[serial].first_offer > writes[older].fail_cycle + 2)
+            if (!may_supersede(serial, writes[older].fail_cycle))
               fail($sformatf(
-                   "write %0d to %0h first offered at cycle %0d, ahead of the retry of write %0d, which failed at cycle %0d",
+                   "write %0d to %0h first offered at cycle %0d with no stall of the port in the three cycles before, ahead of the retry of write %0d, which failed at cycle %0d",
                    serial, mc_addr, writes[serial].first_offer, older, writes[older].fail_cycle));
             supersede(older, serial);
           end
@@ -623,7 +659,10 @@ module fer_pdc_ref_model
       next++;
     if (next < writes.size() && same_line(next)) begin
       writes[next].offered = 1'b1;
-      if (writes[next].first_offer < 0) writes[next].first_offer = cycle;
+      if (writes[next].first_offer < 0) begin
+        writes[next].first_offer = cycle;
+        writes[next].stall_before_offer = stall_recent != '0;
+      end
     end
   endfunction
 
@@ -800,7 +839,7 @@ module fer_pdc_ref_model
       expected = write.line;
       may_error = write.state == WriteLost && write.final_cycle <= read.accept_cycle
           || write.loss_cycle >= 0 && write.loss_cycle <= read.accept_cycle
-             && write.state == WriteReleased;
+             && (write.state == WriteReleased || write.superseded);
       must_error = write.state == WriteLost && write.final_cycle < read.accept_cycle;
     end else begin
       cell_t state;
@@ -879,6 +918,8 @@ module fer_pdc_ref_model
     retry_q.delete();
     loss_q.delete();
     superseded_q.delete();
+    either_loss_q.delete();
+    stall_recent = '0;
     write_of_id.delete();
     reads.delete();
     flushes.delete();
@@ -977,6 +1018,7 @@ module fer_pdc_ref_model
         drop_unreleased();
       watch_triggers();
       usage_history[cycle % 16] = usage;
+      stall_recent = {stall_recent[1:0], port_stalled()};
       if (trace && cycle >= trace_from && cycle <= trace_to)
         $display("model: cycle %0d usage %0d, capacity %0d, first unreleased %0d, first pending %0d, protect %b, in power failure %b",
                  cycle, usage, effective_capacity(), unreleased_from, pending_from, protect, in_pf);

@@ -140,9 +140,13 @@ endtask
 // Capacity 2, PF_RETRIES 1, W1 and W2 to X promised by F1. In the power
 // failure W1 fails and is retried, then W2 fails and is lost at once. Misses
 // of other lines ahead of each write hold the drain, so that nothing is
-// issued before the failure and W2 is not selected before W1 fails.
+// issued before the failure. The second miss stalls the port when W1 fails,
+// so W2 may already be selected and supersede W1 instead.
 task automatic test_cex_pf_retry_cap();
   logic [ADDR_W-1:0] x;
+  logic [ADDR_W-1:0] y;
+  int retries;
+  int flushes;
   needs = NeedWrites | NeedErrors | NeedRecord | NeedFlushes;
   apb_write(RegCommitWait, 8);
   apb_write(RegRecordWait, 64);
@@ -174,9 +178,53 @@ task automatic test_cex_pf_retry_cap();
   wait_done("retry reserve of one");
   cycles(20);
   check_ledger("two failures, a reserve of one");
-  check(u_model.retries_seen == 1 && u_model.record_expected.failed == 1,
-        $sformatf("%0d retries and %0d lines failed in the record, expected one of each",
-                  u_model.retries_seen, u_model.record_expected.failed));
+  check(u_model.retries_seen == 1 && u_model.record_expected.failed == 1
+        || u_model.retries_seen == 0 && u_model.superseded_seen == 1
+           && u_model.record_expected.failed == 0,
+        $sformatf("%0d retries, %0d superseded and %0d lines failed in the record, expected a retry and a line failed, or W1 superseded and none failed",
+                  u_model.retries_seen, u_model.superseded_seen, u_model.record_expected.failed));
+  wait_pending_responses();
+
+  // A write of another line stuck on the port keeps a miss waiting, so
+  // nothing of X is selected before the failure. With a capacity of 3, W1,
+  // W0 to Y and W5 to Z are the capacity's lines of the sequence, and W2,
+  // past it, waits for their outcomes. W2 is then first offered after the
+  // retry of W1 is acknowledged on a free port, so the retry and the loss of
+  // W2 are both required.
+  u_supply.restore();
+  reset_block();
+  apb_write(RegRecordAddrLo, 32'(64'(RecordLine)));
+  apb_write(RegCommitWait, 8);
+  apb_write(RegRecordWait, 64);
+  set_rule_energy(3, 1, 1);
+  retries = u_model.retries_seen;
+  flushes = u_model.flushes_checked;
+  y = line_at(LineY);
+  u_media.set_ready_pace(PaceNever);
+  write(line_at(32));
+  commit();
+  read(line_at(22));
+  write(x);
+  write(y);
+  flush();
+  commit();
+  wait_requests("promised writes behind a miss");
+  while (u_model.flushes_checked == flushes) tick();
+  write(line_at(33));
+  commit();
+  write(x);
+  commit();
+  wait_requests("writes past the capacity");
+  u_media.fail_plan[x] = '{1'b1, 1'b0, 1'b1};
+  charge_supply();
+  power_fail();
+  while (!pf_active) tick();
+  u_media.set_ready_pace(PaceAlways);
+  wait_done("retry reserve of one, port free");
+  cycles(20);
+  check(u_model.retries_seen == retries + 1 && u_model.record_expected.failed == 1,
+        $sformatf("%0d retries and %0d lines failed in the record with the port free, expected one of each",
+                  u_model.retries_seen - retries, u_model.record_expected.failed));
   wait_pending_responses();
 endtask
 
@@ -353,10 +401,16 @@ task automatic test_cex_clamp_intake_marks();
   end
 endtask
 
-// W1 to X fails while W2 to X, released, is held behind a waiting miss and so
-// not yet selected: W1 is retried ahead of W2
+// W1 to X fails while W2 to X, released, is held behind a miss stuck on the
+// stalled port. W2 may count as selected, so W1 is retried ahead of W2 or
+// superseded by it. Then the same with W2 released only after the failing
+// acknowledge on a free port, where W1 must be retried first.
 task automatic test_retry_before_held_write();
   logic [ADDR_W-1:0] x;
+  logic [ADDR_W-1:0] y;
+  int retries;
+  int superseded;
+  int acks;
   needs = NeedWrites | NeedErrors | NeedFlushes | NeedReads;
   set_capacity(2);
   apb_write(RegRetryLimit, 1);
@@ -378,9 +432,29 @@ task automatic test_retry_before_held_write();
   cycles(4);
   u_media.set_ready_pace(PaceAlways);
   wait_settled("retry ahead of the younger write");
-  check(u_model.retries_seen == 1 && u_model.superseded_seen == 0,
-        $sformatf("%0d retried and %0d superseded, expected one retry", u_model.retries_seen,
+  check(u_model.retries_seen + u_model.superseded_seen == 1,
+        $sformatf("%0d retried and %0d superseded, expected one of them", u_model.retries_seen,
                   u_model.superseded_seen));
   read(x);
   wait_settled("read");
+
+  // W2 released after the failure
+  retries = u_model.retries_seen;
+  superseded = u_model.superseded_seen;
+  y = line_at(LineX + 2);
+  u_media.fail_writes(y, 1);
+  acks = u_model.acks_checked;
+  write(y);
+  commit();
+  write(y);
+  wait_requests("first write and an unreleased second");
+  while (u_model.acks_checked == acks) tick();
+  commit();
+  flush();
+  wait_settled("retry ahead of a write released after the failure");
+  check(u_model.retries_seen == retries + 1 && u_model.superseded_seen == superseded,
+        $sformatf("%0d retried and %0d superseded with the port free, expected one retry",
+                  u_model.retries_seen - retries, u_model.superseded_seen - superseded));
+  read(y);
+  wait_settled("read after the retry");
 endtask
