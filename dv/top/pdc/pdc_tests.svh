@@ -317,6 +317,7 @@ initial begin
     "irq_clear": test_irq_clear();
     "budget_exact": test_budget_exact();
     "pf_abort_stop": test_pf_abort_stop();
+    "pf_holdup_timing": test_pf_holdup_timing();
     "pf_during": test_pf_during();
     "pf_abort": test_pf_abort();
     "pf_fall": test_pf_fall();

@@ -72,3 +72,63 @@ task automatic test_pf_abort_stop();
   wait_done("abort in the stop step");
   cycles(20);
 endtask
+
+// Hold-up low while the stop step waits for a commit, at several filter
+// lengths. The synchronized level is high from the second cycle after the
+// first edge that samples holdup_low_i, the filtered level rises once it has
+// held for PF_FILTER whole cycles, and the stop step ends in that cycle, so
+// commit_ready_o is first low in the cycle after. A pulse one cycle shorter
+// than the filter must not abort.
+task automatic test_pf_holdup_timing();
+  int filters[4] = '{0, 1, 4, 9};
+  needs = NeedWrites | NeedRecord;
+  foreach (filters[round]) begin
+    longint changed;
+    longint expected;
+    longint seen;
+    apb_write(RegPfFilter, filters[round]);
+    apb_write(RegCommitWait, 400);
+    set_rule_energy(16, 2, 1);
+    for (int i = 0; i < 8; i++) write(line_at(64 * round + i));
+    commit();
+    wait_settled("released writes");
+    for (int i = 0; i < 4; i++) write(line_at(64 * round + 20 + i));
+    wait_requests("unreleased writes");
+    charge_supply();
+    power_fail();
+    while (!pf_active) tick();
+    cycles(10);
+
+    // a pulse shorter than the filter
+    if (filters[round] >= 2) begin
+      u_supply.set_holdup_low(1'b1);
+      repeat (filters[round] - 2) @(posedge clk);
+      u_supply.set_holdup_low(1'b0);
+      cycles(filters[round] + 8);
+      check(commit_ready === 1'b1,
+            $sformatf("filter %0d: a hold-up low pulse of %0d cycles ended the stop step",
+                      filters[round], filters[round] - 1));
+    end
+
+    u_supply.set_holdup_low(1'b1);
+    changed = cycle;
+    u_model.holdup_low_at(filtered_at(changed));
+    expected = filtered_at(changed) + 1;
+    seen = -1;
+    while (seen < 0 && cycle < changed + 40) begin
+      tick();
+      if (commit_ready !== 1'b1) seen = cycle;
+    end
+    check(seen == expected,
+          $sformatf("filter %0d: holdup_low_i changed in cycle %0d, stop step ended with commit_ready_o first low in cycle %0d, expected %0d",
+                    filters[round], changed, seen, expected));
+    wait_done($sformatf("abort with filter %0d", filters[round]));
+    cycles(20);
+    check(u_model.record_expected.status == RecordHoldupLow && u_model.record_expected.dropped == 4,
+          $sformatf("filter %0d: record status %0d with %0d lines dropped", filters[round],
+                    u_model.record_expected.status, u_model.record_expected.dropped));
+    u_supply.restore();
+    reset_block();
+    apb_write(RegRecordAddrLo, 32'(64'(RecordLine)));
+  end
+endtask
