@@ -463,7 +463,7 @@ module fer_pdc_ref_model
         usage++;
         supersede(serial, younger);
         either_loss_q.push_back(serial);
-      end else if (now || younger >= 0 || cycle >= writes[serial].loss_cycle + 2
+      end else if (now || younger >= 0 || cycle > writes[serial].loss_cycle + 2
                    && !((port_stalled() || stall_recent[1:0] != '0) && younger_waiting(serial))) begin
         loss_q.delete(i);
         finish(serial, WriteLost, writes[serial].loss_cycle);
