@@ -246,7 +246,7 @@ list with a reason and an eqy job in ``dv/mutants/equivalent``.
      - killed by ``pdc_pf_abort_stop``
    * - 16
      - power fail
-     - survived ``pdc_pf_abort_stop``
+     - killed by ``pdc_pf_holdup_timing``
 
 The table was committed before the first run. All 30 rows were then run with
 every unit enabled for the run (``make mutants MUTANTS_ONLY=pdc
@@ -254,7 +254,7 @@ MUTANT_UNITS=<list of all eight>``). Rows 15, 16, 18, 20 and 29 survived the
 tests first named for them (``pdc_registers``, ``pdc_pf_holdup_low`` and
 ``pdc_p15_budget_short``). The tests ``pdc_counter_clear``, ``pdc_irq_clear``,
 ``pdc_budget_exact`` and ``pdc_pf_abort_stop`` were added for them, and all
-but row 16 are killed. Rows 17 and 27 are killed on seeds that pass without
+but row 16 were killed. Row 16 then survived ``pdc_pf_abort_stop`` too. Rows 17 and 27 are killed on seeds that pass without
 the fault, because ``pdc_random`` also fails on two of its four seeds without
 any fault. Rows 3, 23 and 26 fall in the buffer's own assertion scan and are
 killed by those assertions.
@@ -266,14 +266,16 @@ the scan register, and proves the ports unchanged at ``DEPTH`` 8, in about
 five minutes. The check it narrows is made over every entry by the proofs
 ``pdc_buffer`` and ``pdc_buffer_d6``.
 
-Row 16 makes the filtered ``holdup_low_i`` rise one cycle late. The abort
-then comes a cycle later, which lets one more write be issued, and no test
-checks the cycle of the abort, so the row survives and needs a test that
-does.
+Row 16 makes the filtered ``holdup_low_i`` rise one cycle late, so the
+abort comes a cycle later. ``pdc_pf_holdup_timing`` checks the cycle in
+which ``commit_ready_o`` falls at a hold-up low abort in the stop step, at
+four filter lengths, and kills the row at each of them
+(``make build/mutants/pdc-16/result`` with the power-fail unit listed).
+Rows 1 and 29 were run again in the same way and are still killed.
 
-``dv/mutants/enabled_units.txt`` lists the buffer, drain, read, energy and
-register units, whose own tests pass and whose rows are all killed or
-waived. The intake and the flush queue stay out while ``pdc_random`` fails on
-some seeds and the flush proof has an open counterexample, and the power-fail
-sequencer stays out while row 16 survives, so ``make mutants`` reports their
-rows 1, 16, 17, 27 and 29 as not run.
+``dv/mutants/enabled_units.txt`` lists the buffer, drain, read, energy,
+register and power-fail units, whose own tests pass and whose rows are all
+killed or waived. The intake and the flush queue stay out while
+``pdc_random`` fails on some seeds and the flush proof has an open
+counterexample, so ``make mutants`` reports their rows 17 and 27 as not
+run.

@@ -104,8 +104,13 @@ one and no other:
 * a flush that could have completed before a loss can report either status,
   because completion is not visible until the response;
 * a read error is accepted where the media injected one;
-* a write offered but not yet taken already counts as issued for the
-  supersede rule, as the interface allows;
+* a failed write is superseded when a younger write to its line was offered
+  in or before the cycle of the error acknowledge. A younger write first
+  offered one or two cycles after it, or after a stall of the command port
+  in any of the three cycles before its offer, may supersede it or follow its
+  retry, and the order of the commands on the port shows which. Otherwise the
+  write must be retried or lost, and a younger write offered ahead of its
+  retry is an error;
 * at an abort, the record may count an acknowledge of the trigger cycle or
   the one before it either way;
 * around a change of ``CTRL.AUTO_COMMIT`` a write accepted within three
@@ -223,6 +228,13 @@ idle, unless it ends in a power failure.
    * - ``pdc_pf_deadline``, ``pdc_pf_holdup_low``, ``pdc_pf_abort_both``
      - The deadline and hold-up low aborts with the drain held at the media,
        alone and together.
+   * - ``pdc_pf_holdup_timing``
+     - Hold-up low in the stop step with ``PF_FILTER`` 0, 1, 4 and 9, after a
+       pulse one cycle shorter than the filter. ``commit_ready_o`` must stay
+       high through the pulse and fall exactly ``PF_FILTER + 3`` cycles
+       (``PF_FILTER`` taken as at least 1) after the cycle in which
+       ``holdup_low_i`` rose. That is two flops, the filter's whole cycles, and
+       the stop step ending in the cycle the filtered level rises.
    * - ``pdc_pf_fall``, ``pdc_pf_software``
      - Glitches shorter than the filter, ``pf_i`` falling and rising again in
        the sequence, and a sequence started by ``COMMAND.PF_START``.
@@ -231,14 +243,20 @@ idle, unless it ends in a power failure.
    * - ``pdc_mode_live``
      - ``CTRL.PROTECT`` and ``CTRL.AUTO_COMMIT`` changed under traffic.
    * - ``pdc_retry_before_held_write``
-     - W1(X) fails while W2(X) is released but held behind a waiting miss, so
-       that W1 must be retried ahead of W2.
+     - W1(X) fails while W2(X) is released and held behind a miss stuck on the
+       stalled port, where either outcome is allowed. Then W1(X) fails with
+       W2(X) released only after the error acknowledge on a free port, where
+       W1 must be retried ahead of W2.
    * - ``pdc_cex_*``
      - One test for each counterexample in *Persistence-domain controller
        models*, named there, repeating its trace. Where the trace needs the
        drain to hold a write back, a miss of another line waits ahead of it,
        and where it needs nothing issued before a power failure, a write of
        another line is stuck on the stalled command port ahead of that miss.
+       In ``pdc_cex_pf_retry_cap`` the port is stalled when W1 fails, so W1
+       may also be superseded. The test then repeats the case after a reset
+       with W2 past the capacity and the port free, where the retry of W1 and
+       the loss of W2 are both required.
    * - ``pdc_budget_*``, ``pdc_energy_ledger``
      - The budgets below.
    * - ``pdc_random``
@@ -350,8 +368,8 @@ Results
 
 The tests were run on the default build and the builds with ``DEPTH`` 64
 and 256, in the simulator with ``make pdc-test`` and in Verilator with
-``make pdc-test SIM=verilator``, against the controller as it stood at the
-last merge of the branch.
+``make pdc-test SIM=verilator``, with the model of the superseding rule
+described above.
 
 .. list-table::
    :header-rows: 1
@@ -361,18 +379,20 @@ last merge of the branch.
      - passed
      - failed
    * - simulator
-     - 78
-     - 72
-     - 6
-   * - Verilator
-     - 78
-     - 73
+     - 84
+     - 79
      - 5
+   * - Verilator
+     - 84
+     - 83
+     - 1
 
-The random test was also swept with ``make pdc-regress`` in the simulator:
-seeds 1 to 40 of the default build (4 failed), and seeds 1 to 20 of the
-builds with ``DEPTH`` 64 (3 failed) and 256 (3 failed). The sweep was not
-run in Verilator.
+The failures in the simulator are ``pdc_budget_read_rate``, ``pdc_random``
+seeds 2 and 4, ``pdc_random_d64`` seed 3 and ``pdc_random_d256`` seed 2, and
+in Verilator ``pdc_budget_read_rate``. The random test was also swept with ``make
+pdc-regress`` in the simulator: seeds 1 to 40 of the default build (2, 4 and
+34 failed), and seeds 1 to 20 of the builds with ``DEPTH`` 64 (3 and 16
+failed) and 256 (2, 10 and 16 failed). The sweep was not run in Verilator.
 
 Every failing run is a case in which the controller disagrees with *Persistence-domain
 controller interface*. They are listed in ``dv/known_failing.txt`` with the
@@ -385,12 +405,12 @@ case each shows, and the table gives one example of each.
      - example
      - expected
      - seen
-   * - A write fails while a younger write to its line waits behind a
-       stalled port or a waiting miss. The younger write is first offered
-       three or more cycles after the error acknowledge, and the failed write
-       is superseded instead of retried.
-     - ``pdc_retry_before_held_write``, acknowledge in cycle 62, younger
-       write first offered in cycle 69
+   * - A write fails with no stall of the command port, and a younger write
+       to its line first offered three cycles after the error acknowledge
+       supersedes it.
+     - ``pdc_random_d64`` seed 3 (simulator), acknowledge in cycle 3319,
+       younger write first offered in cycle 3322, no stall in cycles 3319 to
+       3321
      - a retry of the failed write before the younger write
      - the younger write, and no retry
    * - A flush accepted after the cycle of a loss is failed by it.
@@ -420,9 +440,6 @@ case each shows, and the table gives one example of each.
      - one read per cycle, no stall
      - 0.994 per cycle, 3 stalls
 
-``pdc_cex_pf_retry_cap`` fails on the first case, before the trace of its
-model can play out.
-
 Limits of the testbench
 -----------------------
 
@@ -441,6 +458,20 @@ the ports do not show which of two outcomes the controller chose:
   selected before its failure.
 * A pending retry that the power-fail reserve leaves unissued is taken as
   lost.
+* A failed write that cannot be retried and whose younger write is first
+  offered behind a stalled port may be lost or superseded. The model takes it
+  as superseded, and then accepts the failed flushes and read errors that the
+  loss would give, but its counters and record follow the supersede. A loss
+  still open in this way when the record is formed is counted as failed.
+* The model settles such a loss once the port has gone three cycles without
+  a stall. A younger write first offered after a later stall could still
+  supersede it by the letter of the rule, though the drain could not have
+  selected it by the acknowledge.
+* ``pdc_budget_pf_stop`` takes the filtered ``pf_i`` one cycle earlier than
+  ``pdc_pf_holdup_timing`` takes the filtered ``holdup_low_i``, although both
+  pass the same synchronizer and filter. By the reading of the filter that
+  ``pdc_pf_holdup_timing`` checks, the measured stop latency is one cycle, and
+  the budget test would fail a controller that took the two cycles allowed.
 * The invariant monitor checks read ordering only for reads of lines with
   no write since reset, which cannot hit.
 

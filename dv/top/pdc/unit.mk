@@ -84,7 +84,7 @@ $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued
   hit_hold clamp_intake_marks,\
   $(call pdc_add,pdc_cex_$(c),cex_$(c),1,128))
 $(call pdc_add,pdc_random,random,1 2 3 4,128)
-$(call pdc_add,pdc_random_d64,random,1 2,64)
+$(call pdc_add,pdc_random_d64,random,1 2 3,64)
 $(call pdc_add,pdc_random_d256,random,1 2,256)
 
 # The random test over many seeds, outside CI, lists every failing seed:
