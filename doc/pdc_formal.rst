@@ -254,9 +254,9 @@ MUTANT_UNITS=<list of all eight>``). Rows 15, 16, 18, 20 and 29 survived the
 tests first named for them (``pdc_registers``, ``pdc_pf_holdup_low`` and
 ``pdc_p15_budget_short``). The tests ``pdc_counter_clear``, ``pdc_irq_clear``,
 ``pdc_budget_exact`` and ``pdc_pf_abort_stop`` were added for them, and all
-but row 16 were killed. Row 16 then survived ``pdc_pf_abort_stop`` too. Rows 17 and 27 are killed on seeds that pass without
-the fault, because ``pdc_random`` also fails on two of its four seeds without
-any fault. Rows 3, 23 and 26 fall in the buffer's own assertion scan and are
+but row 16 were killed. Row 16 then survived ``pdc_pf_abort_stop`` too. Rows
+17 and 27 are killed on seeds that pass without the fault, because
+``pdc_random`` also fails on two of its four seeds without any fault. Rows 3, 23 and 26 fall in the buffer's own assertion scan and are
 killed by those assertions.
 
 Row 2 changes the wrap of ``scan_q``, which only picks the entry that the
