@@ -20,6 +20,7 @@ $(call pdc_add,pdc_counter_clear,counter_clear,1,128)
 $(call pdc_add,pdc_irq_clear,irq_clear,1,128)
 $(call pdc_add,pdc_budget_exact,budget_exact,1,128)
 $(call pdc_add,pdc_pf_abort_stop,pf_abort_stop,1,128)
+$(call pdc_add,pdc_pf_holdup_timing,pf_holdup_timing,1,128)
 $(call pdc_add,pdc_p1_unreleased_burst,p1_unreleased_burst,1,128)
 $(call pdc_add,pdc_p1_unreleased_burst_d64,p1_unreleased_burst,1,64)
 $(call pdc_add,pdc_p1_unreleased_burst_d256,p1_unreleased_burst,1,256)
@@ -83,7 +84,7 @@ $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued
   hit_hold clamp_intake_marks,\
   $(call pdc_add,pdc_cex_$(c),cex_$(c),1,128))
 $(call pdc_add,pdc_random,random,1 2 3 4,128)
-$(call pdc_add,pdc_random_d64,random,1 2,64)
+$(call pdc_add,pdc_random_d64,random,1 2 3,64)
 $(call pdc_add,pdc_random_d256,random,1 2,256)
 
 # The random test over many seeds, outside CI, lists every failing seed:
