@@ -227,7 +227,7 @@ otherwise, in the simulator.
 | figure | target | measured | make target |
 |---|---|---|---|
 | writes only, media always ready, commits after every burst | one write per cycle, no stall | 1.000 writes per cycle, 0 stall cycles | `make test` (`pdc_budget_write_rate`) |
-| reads only, response port ready, hits, and misses with a media latency of `READS` cycles | one read per cycle, no stall | hits 1.000, misses PDC_READ_RATE | `make test` (`pdc_budget_read_rate`) |
+| reads only, response port ready, hits, and misses with a media latency of `READS` cycles | one read per cycle, no stall | hits 1.000, misses 1.000, no stall | `make test` (`pdc_budget_read_rate`) |
 | read hit, accept to `rsp_valid_o` | at most 6 cycles | 6 | `make test` (`pdc_budget_hit_latency`) |
 | read miss, accept to `mc_valid_o` | at most 4 cycles | 4 | `make test` (`pdc_budget_miss_latency`) |
 | released write, commit to `mc_valid_o` | at most 4 cycles | 3 | `make test` (`pdc_budget_commit_latency`) |
@@ -235,9 +235,9 @@ otherwise, in the simulator.
 | filtered power fail to `req_ready_o` low | at most 2 cycles | 2 | `make test` (`pdc_budget_pf_stop`) |
 | drain issue rate in a power failure, media always ready, first `CAPACITY` lines | one line per cycle | 1.000 | `make test` (`pdc_budget_pf_drain_rate`) |
 | last drain acknowledge to the record command | at most 4 cycles | 4 | `make test` (`pdc_budget_record_latency`) |
-| energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | PDC_LEDGER | `make test` (`pdc_energy_ledger`) |
-| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | PDC_SLACK | `make synth SYNTH_BLOCK=pdc` |
-| cells and area before placement | | PDC_CELLS | `make synth SYNTH_BLOCK=pdc` |
+| energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | 279 of 681 units left, never below zero | `make test` (`pdc_energy_ledger`) |
+| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +129.0 ps | `make synth SYNTH_BLOCK=pdc` |
+| cells and area before placement | | 88,572 cells and 21 register-file macros, 18,584 um2 | `make synth SYNTH_BLOCK=pdc` |
 | line and branch coverage of the controller's RTL, its runs in Verilator | 90% | 96.6% of lines (1,182 of 1,223), 95.6% of branches (6,088 of 6,371) | `make coverage` (controller tests only, before the last fixes) |
 | proofs by k-induction at small sizes | all proved | PDC_PROOFS | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
