@@ -405,6 +405,34 @@ Each line is a weakness that is known and not yet fixed.
 
 ### Persistence-domain controller
 
+- The reference model takes a write whose loss could equally have been a
+  supersede as superseded, counts a loss still open when the record is
+  written as failed, accepts any flush completed on the protected rule from
+  the cycle after a shadow commit, and does not check a flush that reaches
+  the port before the model settles a loss, two cycles after its
+  acknowledge. The invariant monitor checks the read-miss order only for
+  lines with no write since reset (*Persistence-domain controller
+  verification*, Limits).
+- The read-miss path has a combinational path from `md_valid_i` and the kind
+  bits of `md_id_i` to `mc_valid_o`, so that a read offered in the cycle its
+  predecessor's data arrives keeps one read per cycle at the media. It is
+  timed with the ports' 30% budgets on each side (`make synth
+  SYNTH_BLOCK=pdc`). A miss waiting in the command register for room at the
+  media also holds drain writes behind it for up to one media latency.
+- *Persistence-domain controller interface* states the power-fail filter as
+  a level held for `PF_FILTER` consecutive cycles. The testbench reads this
+  as completed cycles and the controller matches it, but
+  `pdc_budget_pf_stop` measures with the other reading, one cycle earlier,
+  so it would pass a controller one cycle later than its own reading allows.
+- An acknowledge in the abort cycle or the two cycles before it may count
+  as failed or as left unwritten in the record. The specification states
+  one cycle.
+- The controller's models leave out `AUTO_COMMIT`, the capacity computation,
+  `DRAIN_HIGH` and the arbitration priority, the deadline and
+  `RECORD_WAIT`, a failed record, a reset and `mc_idle_i`, poison and the
+  registers (*Persistence-domain controller models*).
+- The hit hold is a count of up to `READS + 20` per entry, 256 counts of
+  seven bits in the largest build.
 - The controller's flush proof (`pdc_flush`, listed as known failing) finds
   a nine-cycle case: a flush taken in the cycle after a loss window of a
   retried write, or during it, stays exempt until the next reported loss,
@@ -414,7 +442,4 @@ Each line is a weakness that is known and not yet fixed.
   until head comes round again (*Persistence-domain controller proofs and
   mutants*, Cases found by the proofs).
 - The controller's proofs run at 4 to 8 entries, below the shipped 64 to
-  256. Controller mutant 16, a hold-up filter that rises a cycle late,
-  survives, because no test checks the cycle of a hold-up abort, so the
-  power-fail sequencer's rows are not yet run by `make mutants`, nor are the
-  intake's and the flush queue's while `pdc_random` fails on some seeds.
+  256, and the read, energy, power-fail and register units have none.
