@@ -127,7 +127,7 @@ Checks
 ------
 
 The invariant monitor keeps its own account of the writes from the ports and
-checks the rules of the plan:
+checks these rules:
 
 * no unreleased write reaches the media;
 * writes to one line reach the media in acceptance order, retries included;
