@@ -25,6 +25,7 @@ module fer_pdc_drain_fv
     input logic              mc_idle_i,
     input logic              drain_read_ready_i,
     input logic              miss_arrive_i,
+    input logic              miss_room_i,
     input logic [ SlotW-1:0] miss_slot_i,
     input logic              record_valid_i,
     input logic              over_capacity_i,
@@ -68,6 +69,7 @@ module fer_pdc_drain_fv
   logic          [      IndexW-1:0]             drain_read_entry;
   logic          [       DEPTH-1:0]             finished;
   logic          [       DEPTH-1:0]             lost;
+  logic          [       DEPTH-1:0]             loss_decided;
   logic                                         loss_valid;
   logic          [      IndexW-1:0]             loss_entry;
   logic                                         loss_pending;
@@ -153,6 +155,7 @@ module fer_pdc_drain_fv
       .ram_addr_i         (read_entry_q),
       .finished_o         (finished),
       .lost_o             (lost),
+      .loss_decided_o     (loss_decided),
       .loss_valid_o       (loss_valid),
       .loss_entry_o       (loss_entry),
       .loss_pending_o     (loss_pending),
@@ -160,6 +163,7 @@ module fer_pdc_drain_fv
       .miss_addr_i        ('0),
       .miss_slot_i        (miss_slot_i),
       .miss_ready_o       (miss_ready),
+      .miss_room_i        (miss_room_i),
       .miss_mark_valid_i  (miss_valid),
       .miss_mark_i        (mark_q[0]),
       .record_valid_i     (record_valid_i),
