@@ -19,8 +19,7 @@ module fer_pdc_flush_fv
     input logic              protected_i,
     input logic              loss_start_i,
     input logic [IndexW-1:0] loss_pick_i,
-    input logic              loss_report_i,
-    input logic              loss_cancel_i,
+    input logic              loss_keep_i,
     input logic              flush_rsp_ready_i
 );
 
@@ -55,26 +54,28 @@ module fer_pdc_flush_fv
   ptr_t                      head_q;
   ptr_t                      commit_q;
   ptr_t                      tail_q;
-  logic                      loss_active_q;
-  logic    [     IndexW-1:0] loss_entry_q;
+  logic    [            2:0] loss_stage_q;
+  logic    [2:0][IndexW-1:0] loss_entry_q;
   logic                      loss_valid;
   logic                      loss_start;
   logic                      loss_pending;
-  logic                      loss_end_q;
+  logic                      loss_holds_head;
   logic                      alloc;
   logic                      retire;
 
   assign flush_push = flush_valid_i && flush_free;
-  // A failing acknowledge opens a window that ends in a retry or in a loss,
-  // reported in the first cycle after the window. Windows are a cycle apart,
-  // so the unit can tell them apart.
-  assign loss_start = !loss_active_q && !loss_end_q && loss_start_i;
-  assign loss_pending = loss_start || (loss_active_q && !loss_report_i);
-  assign loss_valid = loss_active_q && loss_report_i;
+  // A failing acknowledge raises the pending flag in its own cycle. A loss
+  // that it decides keeps the flag up for two more cycles and is reported in
+  // the third, so acknowledges may fail in every cycle and their losses
+  // overlap.
+  assign loss_start = loss_start_i;
+  assign loss_pending = loss_start || loss_stage_q[0] || loss_stage_q[1];
+  assign loss_valid = loss_stage_q[2];
+  assign loss_holds_head = (loss_start && head_q[IndexW-1:0] == loss_pick_i)
+      || (loss_stage_q[0] && head_q[IndexW-1:0] == loss_entry_q[0])
+      || (loss_stage_q[1] && head_q[IndexW-1:0] == loss_entry_q[1]);
   assign alloc = alloc_i && span(tail_q, head_q) < count_t'(DEPTH) && !drop_i;
-  assign retire = retire_i && head_q != commit_q
-      && !(loss_active_q && !loss_valid && head_q[IndexW-1:0] == loss_entry_q)
-      && !(loss_start && head_q[IndexW-1:0] == loss_pick_i);
+  assign retire = retire_i && head_q != commit_q && !loss_holds_head;
 
   fer_pdc_flush #(
       .DEPTH  (DEPTH),
@@ -92,7 +93,7 @@ module fer_pdc_flush_fv
       .protected_i           (protected_i),
       .drop_valid_i          (drop_i),
       .loss_valid_i          (loss_valid),
-      .loss_entry_i          (loss_entry_q),
+      .loss_entry_i          (loss_entry_q[2]),
       .loss_pending_i        (loss_pending),
       .flush_rsp_valid_o     (flush_rsp_valid),
       .flush_rsp_ready_i     (flush_rsp_ready_i),
@@ -109,21 +110,15 @@ module fer_pdc_flush_fv
       head_q        <= '0;
       commit_q      <= '0;
       tail_q        <= '0;
-      loss_active_q <= 1'b0;
+      loss_stage_q  <= '0;
       loss_entry_q  <= '0;
-      loss_end_q    <= 1'b0;
     end else begin
       if (retire) head_q <= ptr_next(head_q);
       if (commit_i && !drop_i) commit_q <= tail_q;
       if (drop_i) tail_q <= commit_q;
       else if (alloc) tail_q <= ptr_next(tail_q);
-      loss_end_q <= loss_active_q && (loss_report_i || loss_cancel_i);
-      if (loss_active_q && (loss_report_i || loss_cancel_i)) begin
-        loss_active_q <= 1'b0;
-      end else if (loss_start) begin
-        loss_active_q <= 1'b1;
-        loss_entry_q  <= loss_pick_i;
-      end
+      loss_stage_q  <= {loss_stage_q[1:0], loss_start && loss_keep_i};
+      loss_entry_q  <= {loss_entry_q[1:0], loss_pick_i};
     end
   end
 
@@ -141,6 +136,16 @@ module fer_pdc_flush_fv
   end
 
   // the environment's own pointers, proof helpers
+  logic loss_wrong;
+
+  always_comb begin
+    loss_wrong = 1'b0;
+    for (int stage = 0; stage < 3; stage++) begin
+      loss_wrong |= loss_stage_q[stage] && (32'(loss_entry_q[stage]) >= DEPTH
+          || age(loss_entry_q[stage], head_q) >= span(commit_q, head_q));
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       environment_order :
@@ -152,21 +157,13 @@ module fer_pdc_flush_fv
           tail_q, head_q
       ) <= count_t'(DEPTH) && 32'(head_q[IndexW-1:0]) < DEPTH &&
           32'(commit_q[IndexW-1:0]) < DEPTH && 32'(tail_q[IndexW-1:0]) < DEPTH);
-      environment_loss :
-      assert (!loss_active_q || (32'(loss_entry_q) < DEPTH && age(
-          loss_entry_q, head_q
-      ) < span(
-          commit_q, head_q
-      )));
-      loss_base_behind_head :
-      assert (loss_active_q ? span(
-          head_q, u_flush.loss_base_q
-      ) <= age(
-          loss_entry_q, u_flush.loss_base_q
-      ) : span(
-          head_q, u_flush.loss_base_q
-      ) <= count_t'(DEPTH));
-      loss_base_in_range : assert (32'(u_flush.loss_base_q[IndexW-1:0]) < DEPTH);
+      environment_loss : assert (!loss_wrong);
+      loss_age_in_range :
+      assert (32'(u_flush.age_q[0]) <= 2 && 32'(u_flush.age_q[1]) <= 2 && 32'(u_flush.age_q[2]) <= 2);
+      loss_age_of_followed :
+      assert (!u_flush.u_flush_props.tracking_q || (u_flush.u_flush_props.since_push_q != 2'd0
+          && u_flush.age_q[u_flush.u_flush_props.slot_q] == (u_flush.u_flush_props.since_push_q == 2'd3 ?
+          2'd2 : u_flush.u_flush_props.since_push_q - 2'd1)));
     end
   end
 

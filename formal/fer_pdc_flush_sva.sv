@@ -100,9 +100,7 @@ module fer_pdc_flush_sva
   logic                  doomed_q;
   logic                  ok_allowed_q;
   logic                  waiting_q;
-  logic                  pending_q;
-  logic                  window_start;
-  logic                  window_after_push_q;
+  logic [           1:0] since_push_q;
   logic                  due_q;
   logic [    QueueW-1:0] waited_q;
   logic                  start;
@@ -113,9 +111,8 @@ module fer_pdc_flush_sva
   logic                  taken;
 
 
-  // A loss fails the flushes taken in or before the cycle of the acknowledge
-  // that opened its pending window.
-  assign window_start = loss_pending_i && !pending_q;
+  // A loss is reported in the third cycle after the acknowledge that decides
+  // it, and fails the flushes taken in or before the cycle of that acknowledge.
   assign start = pick_i && flush_push_i && !tracking_q;
   assign waiting = tracking_q && !done_q[slot_q];
   assign passed = passed_q || head_i == tracked_barrier_q;
@@ -125,10 +122,10 @@ module fer_pdc_flush_sva
   always_comb begin
     doom = 1'b0;
     if (start) begin
-      doom = (drop_valid_i && flush_barrier_i != commit_ptr_i) || (loss_valid_i && window_start);
+      doom = drop_valid_i && flush_barrier_i != commit_ptr_i;
     end else if (waiting && !passed) begin
       doom = (drop_valid_i && span(commit_ptr_i, head_i) < span(tracked_barrier_q, head_i)) ||
-          (loss_valid_i && window_after_push_q &&
+          (loss_valid_i && since_push_q == 2'd3 &&
            age(loss_entry_i, head_i) < span(tracked_barrier_q, head_i));
     end
   end
@@ -167,22 +164,19 @@ module fer_pdc_flush_sva
       doomed_q            <= 1'b0;
       ok_allowed_q        <= 1'b0;
       waiting_q           <= 1'b0;
-      pending_q           <= 1'b0;
-      window_after_push_q <= 1'b0;
+      since_push_q        <= '0;
       due_q               <= 1'b0;
       waited_q            <= '0;
     end else begin
       waiting_q <= waiting && !taken;
-      pending_q <= loss_pending_i;
-      if (!loss_pending_i) window_after_push_q <= 1'b0;
-      else if (window_start) window_after_push_q <= 1'b1;
+      if (since_push_q != 2'd3) since_push_q <= since_push_q + 1'b1;
       due_q <= waiting && !doom && ok_rule && !loss_pending_i && !loss_valid_i && !drop_valid_i;
       if (start) begin
         tracking_q          <= 1'b1;
         slot_q              <= push_slot;
         tracked_tag_q       <= flush_tag_i;
         tracked_barrier_q   <= flush_barrier_i;
-        window_after_push_q <= window_start;
+        since_push_q        <= 2'd1;
         passed_q            <= flush_barrier_i == head_i;
         doomed_q            <= doom;
         ok_allowed_q        <= 1'b0;

@@ -1,8 +1,8 @@
 [options]
-# A loss reported after the buffer has filled past the head of its start
-# takes nine cycles to reach, so the base case runs ten.
+# head passing a waiting flush's barrier by the whole buffer takes ten
+# cycles after reset to reach, so the base case runs eleven
 mode prove
-depth 10
+depth 11
 
 [engines]
 smtbmc bitwuzla
