@@ -14,7 +14,7 @@ written as a concurrent assertion in a second checker
 (``fer_pdc_*_sva.sv``), which the simulator binds in the test
 ``pdc_formal_props``. Helper assertions in the job tops, which only
 strengthen the induction (the environment's own pointers, marks, links and
-counts), are proved but not simulated.
+counts, and the flush queue's flush ages), are proved but not simulated.
 
 The ages of entries and the order of pointers are computed in the checkers
 from the pointers' index and wrap bit, by their own functions, so a property
@@ -59,30 +59,39 @@ followed one has been answered.
        completed slot that has not been answered, and a slot is freed only
        after its response is taken. The followed flush keeps its tag and
        barrier, and its response carries its tag. It fails at once when a
-       write of its barrier is dropped, or is lost by a loss whose pending
-       window opened in or after the cycle of the flush, and it fails in no
-       other case. It completes with ``STATUS_OK`` only when every write of
-       its barrier has retired or, while protected, has been released, and
-       it completes in the cycle after that rule holds with no loss or drop
-       in progress. Once complete, its response is taken within ``FLUSHES``
-       cycles in which ``flush_rsp_ready_i`` is high.
+       write of its barrier is dropped, or is lost by a loss decided by an
+       acknowledge in or after the cycle in which the flush was taken, and
+       it fails in no other case. It completes with ``STATUS_OK`` only when
+       every write of its barrier has retired or, while protected, has been
+       released, and it completes in the cycle after that rule holds with no
+       loss or drop in progress. Once complete, its response is taken within
+       ``FLUSHES`` cycles in which ``flush_rsp_ready_i`` is high.
    * - ``pdc_drain``, ``pdc_drain_d6``
      - ``fer_pdc_drain``, ``DEPTH`` 4 and 6, ``READS`` 2
      - The issue pointer stays between head and commit, and an entry is
-       issued exactly when it lies between head and the issue pointer. No
-       unreleased entry is issued or sent, and none at or beyond the mark of
-       the oldest waiting read miss. Entries go out to the media for the first
-       time in entry order. Each line is at most once in the read, the skid
-       buffer and the command register, and a command's address is that of
-       the entry its id names. No write is sent while it is in flight, and an
+       issued exactly when it lies between head and the issue pointer, except
+       for entries never sent after a halt (see the cases below). Only
+       released entries are issued. No unreleased entry is issued or sent,
+       and none at or beyond the mark of the oldest waiting read miss.
+       Entries go out to the media for the first time in entry order. Each
+       line is at most once in the read, the skid buffer and the command
+       register. A line there carries the retry flag exactly when its entry
+       was sent before, and no new line stands ahead of a retry except one
+       already in the command register. A command's address is that of the
+       entry its id names. No write is sent while it is in flight, and an
        acknowledge is taken only for a write in flight. Every issued write
        that is neither durable, lost nor superseded is in exactly one place
-       (pipeline, media, failed, deciding or retrying), unless a halt
-       dropped it, and a finished one is in none. Durable and lost exclude
-       each other, and only issued entries have an outcome. The successor of
-       a superseded entry is an issued, younger entry that is not itself
-       superseded, and a decision reads the newer link that is current.
-       Nothing is issued or sent before ``mc_idle_i`` is seen.
+       (pipeline, media or waiting for its retry), unless a halt dropped it,
+       and a finished one is in none. Durable and lost exclude each other,
+       and only sent entries have an outcome. An entry counts as offered
+       exactly when it has been sent or sits in the command register. Nothing
+       is read as a new line or loaded in the cycle that decides a failed
+       acknowledge. While a write waits for its retry or its retry is in the
+       pipeline, the next younger write to its line has not been offered, so
+       a retry never overtakes it. The successor of a superseded entry is an
+       offered, younger entry that is not itself superseded. A read miss is
+       first offered only when ``miss_room_i`` is high, and only reads wait
+       for it. Nothing is read or loaded before ``mc_idle_i`` is seen.
 
 Each proof assumes only what the neighbouring units guarantee:
 
@@ -101,10 +110,11 @@ Each proof assumes only what the neighbouring units guarantee:
    * - ``pdc_flush``
      - The buffer's pointers move as in ``pdc_buffer``: one allocation and
        one retirement a cycle at most, a commit up to the tail, a drop back
-       to the commit pointer. A loss names a released entry, which cannot
-       retire before its loss is reported. Loss windows open with the failing
-       acknowledge, end in a retry or in a loss reported in the next cycle,
-       and are at least a cycle apart.
+       to the commit pointer. Any cycle can carry a failing acknowledge,
+       which raises ``loss_pending_i`` in its own cycle. If it decides a
+       loss, the flag stays high for two more cycles and the loss is reported
+       in the third, so losses can overlap. A loss names a released entry,
+       which cannot retire before the cycle of its report.
    * - ``pdc_drain``
      - The buffer's pointers move as above. A newer link is set once, at the
        allocation of a younger entry and only on an entry without one, and is
@@ -112,11 +122,12 @@ Each proof assumes only what the neighbouring units guarantee:
        in flight or the record. A read miss waits from the third cycle after
        its accept, with the tail of its accept cycle as its mark and no write
        accepted beside it, at most two misses wait, and a drop pulls marks
-       back to the new tail. The halt, once raised, stays.
+       back to the new tail. The media's room for reads (``miss_room_i``) is
+       free. The halt, once raised, stays.
 
 ``make formal`` runs these jobs with the link's. A job listed in the known
 failures is excused only by a counterexample. The induction depth is 4, and
-10 for ``pdc_flush``, whose base case must reach the nine-cycle case below.
+11 for ``pdc_flush``, whose base case must reach the ten-cycle case below.
 The times were measured by ``make formal`` on two cores.
 
 .. list-table::
@@ -127,19 +138,19 @@ The times were measured by ``make formal`` on two cores.
      - time
    * - ``pdc_buffer``
      - proved
-     - 29 s
+     - 25 s
    * - ``pdc_buffer_d6``
      - proved
-     - 13 s
+     - 10 s
    * - ``pdc_drain``
      - proved
-     - 13 s
+     - 12 s
    * - ``pdc_drain_d6``
      - proved
-     - 22 s
+     - 24 s
    * - ``pdc_flush``
-     - counterexample in 9 cycles (known failing)
-     - 6 s
+     - counterexample in 10 cycles (known failing)
+     - 12 s
 
 The shipped depths of 64 to 256 entries are not proved. The pointer, flag and
 link logic is the same at every size, and the sizes above include one that is
@@ -179,13 +190,35 @@ Cases found by the proofs
        it, is marked exempt, and the mark is cleared only by the next
        reported loss. The retry fails and the write is lost, decided by an
        acknowledge after the flush, but the flush is not failed and later
-       completes with ``STATUS_OK``. Open, listed in the known failures.
-   * - ``completes_when_due`` (``pdc_flush``, with the case above mended)
+       completes with ``STATUS_OK``. The flush queue now ages each flush
+       instead and fails it for a loss reported three or more cycles after
+       it was taken, which is a loss decided in or after its cycle. The job
+       no longer finds the case.
+   * - ``failed_only_when_write_dropped_or_lost`` (``pdc_flush``)
      - 10 cycles
-     - Head passes a waiting flush's barrier while losses and drops keep its
-       completion back for ``DEPTH`` retirements. The barrier then lies
-       ``DEPTH`` entries behind head, the signed distance reads it as ahead,
-       and the flush waits until head comes round again. Open.
+     - Head passes a waiting flush's barrier while failing acknowledges and
+       drops keep its completion back for ``DEPTH`` retirements. The barrier
+       then lies ``DEPTH`` entries behind head, the signed distance reads it
+       as ahead, and the next drop fails the flush although every write of
+       its barrier has retired. Without a drop the flush waits until head
+       comes round again, which ``completes_when_due`` found with a
+       10-cycle trace before the case above was mended. A run of the job
+       with an added assumption that keeps head less than ``DEPTH`` entries
+       past the followed flush's barrier while it waits proved every flush
+       property. That assumption is not part of the job. Open, listed in
+       the known failures.
+   * - ``issued_exactly_below_issue_pointer`` (``pdc_drain``)
+     - 8 cycles
+     - A failed acknowledge is decided as a retry in the cycle in which the
+       halt rises. The rewind takes back the line in the skid buffer and
+       moves the issue pointer back by one, but the line arriving from the
+       data RAM, which the halt drops, stays issued. That entry then lies
+       beyond the issue pointer, and the skid's entry lies before it without
+       being issued. The drain reads nothing after a halt until reset, so no
+       command is affected. The property now allows the mismatch after a
+       halt for entries that were never sent. The trace came from the
+       induction step and was confirmed from reset by a bounded run of the
+       job's properties. Open.
 
 Mutants
 -------

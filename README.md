@@ -239,7 +239,7 @@ otherwise, in the simulator.
 | worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | PDC_SLACK | `make synth SYNTH_BLOCK=pdc` |
 | cells and area before placement | | PDC_CELLS | `make synth SYNTH_BLOCK=pdc` |
 | line and branch coverage of the controller's RTL, its runs in Verilator | 90% | 96.6% of lines (1,182 of 1,223), 95.6% of branches (6,088 of 6,371) | `make coverage` (controller tests only, before the last fixes) |
-| proofs by k-induction at small sizes | all proved | PDC_PROOFS | `make formal` |
+| proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
 | rule choices of the controller's models set back | a counterexample each | 15 of 15 | `make model-variants` |
 | mutants of the controller killed | 30, at most two proved equivalent | PDC_MUTANTS | `make mutants` |
@@ -406,13 +406,16 @@ Each line is a weakness that is known and not yet fixed.
 ### Persistence-domain controller
 
 - The controller's flush proof (`pdc_flush`, listed as known failing) finds
-  a nine-cycle case: a flush taken in the cycle after a loss window of a
-  retried write, or during it, stays exempt until the next reported loss,
-  so the later loss of that write does not fail it and it can complete with
-  `STATUS_OK`. With that mended, a flush whose barrier head passed while
-  losses and drops held its completion back for `DEPTH` retirements waits
+  a ten-cycle case: when failing acknowledges and drops hold a flush's
+  completion back while head moves `DEPTH` entries past its barrier, the
+  signed distance reads the barrier as ahead, so a drop fails the flush
+  although its writes have retired, and without a drop the flush waits
   until head comes round again (*Persistence-domain controller proofs and
   mutants*, Cases found by the proofs).
+- After a retry decided in the cycle in which the halt rises, the drain's
+  issue pointer and issued flags disagree for the line that the halt drops
+  on its way from the data RAM. The drain reads nothing more until reset,
+  so no command is affected.
 - The controller's proofs run at 4 to 8 entries, below the shipped 64 to
   256. Controller mutant 16, a hold-up filter that rises a cycle late,
   survives, because no test checks the cycle of a hold-up abort, so the
