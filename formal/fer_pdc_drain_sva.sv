@@ -20,9 +20,14 @@ module fer_pdc_drain_sva
     input logic                          retry_grant,
     input logic                          read_pending_q,
     input logic [IndexW-1:0]             read_entry_q,
+    input logic                          read_retry_q,
     input logic [       1:0]             skid_count_q,
     input logic [IndexW-1:0]             skid_entry_0,
     input logic [IndexW-1:0]             skid_entry_1,
+    input logic                          skid_retry_0,
+    input logic                          skid_retry_1,
+    input logic                          mc_retry_q,
+    input logic                          command_valid_q,
     input logic                          mc_valid_o,
     input logic                          mc_ready_i,
     input logic [   IdW-1:0]             mc_id_o,
@@ -36,18 +41,18 @@ module fer_pdc_drain_sva
     input logic [ DEPTH-1:0]             durable_q,
     input logic [ DEPTH-1:0]             lost_q,
     input logic [ DEPTH-1:0]             finished_o,
-    input logic [ DEPTH-1:0]             error_wait_q,
+    input logic [ DEPTH-1:0]             retry_wait_q,
+    input logic [ DEPTH-1:0]             offered_q,
     input logic [ DEPTH-1:0]             superseded_q,
     input logic [ DEPTH-1:0][IndexW-1:0] successor_q,
     input logic                          ack_valid_q,
     input logic [IndexW-1:0]             ack_entry_q,
-    input logic                          decide_valid_q,
-    input logic [IndexW-1:0]             decide_entry_q,
-    input logic                          retry_valid_q,
-    input logic [IndexW-1:0]             retry_entry_q,
+    input logic                          ack_failed,
+    input logic                          pick_drain,
+    input logic                          retry_valid,
+    input logic [IndexW-1:0]             retry_entry,
     input logic                          idle_seen_q,
-    input logic                          decide_newer_valid_q,
-    input logic [IndexW-1:0]             decide_newer_q,
+    input logic                          miss_room_i,
     input logic [ DEPTH-1:0]             newer_valid_i,
     input logic [ DEPTH-1:0][IndexW-1:0] newer_entry_i
 );
@@ -73,11 +78,25 @@ module fer_pdc_drain_sva
   logic [ DEPTH-1:0] ever_sent_q;
   logic [ DEPTH-1:0] pipe_once;
   logic [ DEPTH-1:0] pipe_twice;
+  logic [ DEPTH-1:0] retry_held;
+  logic              retry_flag_wrong;
+  logic              retry_behind_new_line;
   logic              order_wrong;
 
   assign command_write = mc_valid_o && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_WRITE;
   assign command_entry = mc_id_o[IndexW-1:0];
   assign sent = command_write && mc_ready_i;
+
+  // a read miss first offered in this cycle
+  logic read_offered_q;
+  logic read_first_offer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_offered_q <= 1'b0;
+    else read_offered_q <= mc_valid_o && !mc_ready_i && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_READ;
+  end
+
+  assign read_first_offer = mc_valid_o && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_READ && !read_offered_q;
 
   int unsigned failures;
   int unsigned first_sends;
@@ -113,11 +132,27 @@ module fer_pdc_drain_sva
   always_comb begin
     logic [3:0]             held;
     logic [3:0][IndexW-1:0] held_entry;
+    logic [3:0]             held_retry;
     held = {read_pending_q, skid_count_q >= 2'd2, skid_count_q >= 2'd1, command_write};
     held_entry = {read_entry_q, skid_entry_1, skid_entry_0, command_entry};
+    held_retry = {read_retry_q, skid_retry_1, skid_retry_0, mc_retry_q};
+    retry_flag_wrong = (read_pending_q && read_retry_q != ever_sent_q[read_entry_q])
+        || (command_write && mc_retry_q != ever_sent_q[command_entry])
+        || (skid_count_q >= 2'd1 && skid_retry_0 != ever_sent_q[skid_entry_0])
+        || (skid_count_q >= 2'd2 && skid_retry_1 != ever_sent_q[skid_entry_1]);
     pipe_order_wrong = 1'b0;
+    retry_behind_new_line = 1'b0;
+    for (int held_index = 1; held_index < 4; held_index++) begin
+      if (held[held_index] && !held_retry[held_index] && retry_wait_q != '0) begin
+        retry_behind_new_line = 1'b1;
+      end
+    end
     for (int later = 0; later < 4; later++) begin
       for (int earlier = 0; earlier < later; earlier++) begin
+        // the command register may hold a new line loaded before the retry
+        if (earlier > 0 && held[later] && held[earlier] && held_retry[later] && !held_retry[earlier]) begin
+          retry_behind_new_line = 1'b1;
+        end
         if (held[later] && held[earlier] && !ever_sent_q[held_entry[later]] && !ever_sent_q[held_entry[earlier]]
             && age(
                 held_entry[later], head_i
@@ -130,9 +165,10 @@ module fer_pdc_drain_sva
     end
     sent_not_prefix = 1'b0;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      // lines dropped by a halt are younger than those still held
+      // lines dropped by a halt or taken back by a retry are younger than those
+      // still held
       for (int held_index = 0; held_index < 4; held_index++) begin
-        if (issued_q[entry] && !ever_sent_q[entry] && !pipe_once[entry] && held[held_index]
+        if ((issued_q[entry] || age(IndexW'(entry), head_i) < span(issue_q, head_i)) && !ever_sent_q[entry] && !pipe_once[entry] && held[held_index]
             && !ever_sent_q[held_entry[held_index]]
             && age(
                 IndexW'(entry), head_i
@@ -161,6 +197,10 @@ module fer_pdc_drain_sva
       copies = 3'(read_pending_q && read_entry_q == entry) + 3'(command_write && command_entry == entry)
           + 3'(skid_count_q >= 2'd1 && skid_entry_0 == entry) + 3'(skid_count_q >= 2'd2 && skid_entry_1 == entry);
       pipe_once[entry] = copies == 3'd1;
+      retry_held[entry] = (read_pending_q && read_retry_q && read_entry_q == entry)
+          || (command_write && mc_retry_q && command_entry == entry)
+          || (skid_count_q >= 2'd1 && skid_retry_0 && skid_entry_0 == entry)
+          || (skid_count_q >= 2'd2 && skid_retry_1 && skid_entry_1 == entry);
       pipe_twice[entry] = copies > 3'd1;
       // an entry goes out first only after every older one
       if (sent && command_entry == entry && !ever_sent_q[entry]) begin
@@ -179,12 +219,10 @@ module fer_pdc_drain_sva
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); head_issue_commit_order :
-  assert property (span(
-      issue_q, head_i
-  ) <= span(
-      commit_ptr_i, head_i
-  ) && 32'(issue_q[IndexW-1:0]) < DEPTH)
+  default disable iff (!rst_ni);
+
+  head_issue_commit_order :
+  assert property (span(issue_q, head_i) <= span(commit_ptr_i, head_i) && 32'(issue_q[IndexW-1:0]) < DEPTH)
   else begin
     failures++;
     $error("%m");
@@ -196,11 +234,7 @@ module fer_pdc_drain_sva
     $error("%m");
   end
   no_issue_at_or_after_miss_mark :
-  assert property (!(issue_grant && miss_mark_valid_i) || span(
-      issue_q, head_i
-  ) < span(
-      miss_mark_i, head_i
-  ))
+  assert property (!(issue_grant && miss_mark_valid_i) || span(issue_q, head_i) < span(miss_mark_i, head_i))
   else begin
     failures++;
     $error("%m");
@@ -235,6 +269,18 @@ module fer_pdc_drain_sva
     failures++;
     $error("%m");
   end
+  retry_only_of_sent_lines :
+  assert property (!retry_flag_wrong)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  retries_ahead_of_new_lines :
+  assert property (!retry_behind_new_line)
+  else begin
+    failures++;
+    $error("%m");
+  end
   write_not_sent_while_in_flight :
   assert property (!sent || !in_flight_q[command_entry])
   else begin
@@ -247,14 +293,32 @@ module fer_pdc_drain_sva
     failures++;
     $error("%m");
   end
-  decision_on_current_link :
-  assert property (!(decide_valid_q && decide_newer_valid_q) || !issued_q[decide_newer_q] || (newer_valid_i[decide_entry_q] && newer_entry_i[decide_entry_q] == decide_newer_q))
+  no_line_loaded_while_deciding :
+  assert property (!ack_failed || (!issue_grant && !pick_drain))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  retry_ahead_of_younger_write :
+  assert property (!retry_grant || !newer_valid_i[retry_entry] || !offered_q[newer_entry_i[retry_entry]])
+  else begin
+    failures++;
+    $error("%m");
+  end
+  read_offered_with_room :
+  assert property (!read_first_offer || miss_room_i)
+  else begin
+    failures++;
+    $error("%m");
+  end
+  only_reads_wait_for_room :
+  assert property (!command_valid_q || mc_valid_o || id_kind_e'(mc_id_o[IdW-1-:2]) == ID_READ)
   else begin
     failures++;
     $error("%m");
   end
   entries_in_range :
-  assert property ((!command_write || 32'(command_entry) < DEPTH) && (!read_pending_q || 32'(read_entry_q) < DEPTH) && (skid_count_q < 2'd1 || 32'(skid_entry_0) < DEPTH) && (skid_count_q < 2'd2 || 32'(skid_entry_1) < DEPTH) && (!ack_valid_q || 32'(ack_entry_q) < DEPTH) && (!decide_valid_q || 32'(decide_entry_q) < DEPTH) && (!retry_valid_q || 32'(retry_entry_q) < DEPTH) && (!(decide_valid_q && decide_newer_valid_q) || 32'(decide_newer_q) < DEPTH))
+  assert property ((!command_write || 32'(command_entry) < DEPTH) && (!read_pending_q || 32'(read_entry_q) < DEPTH) && (skid_count_q < 2'd1 || 32'(skid_entry_0) < DEPTH) && (skid_count_q < 2'd2 || 32'(skid_entry_1) < DEPTH) && (!ack_valid_q || 32'(ack_entry_q) < DEPTH) && (!retry_valid || 32'(retry_entry) < DEPTH))
   else begin
     failures++;
     $error("%m");
@@ -266,7 +330,7 @@ module fer_pdc_drain_sva
     $error("%m");
   end
   nothing_before_media_idle :
-  assert property (idle_seen_q || (issued_q == '0 && !mc_valid_o && !read_pending_q && skid_count_q == '0))
+  assert property (idle_seen_q || (issued_q == '0 && !command_valid_q && !read_pending_q && skid_count_q == '0))
   else begin
     failures++;
     $error("%m");
@@ -274,20 +338,22 @@ module fer_pdc_drain_sva
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
     logic acked;
-    logic deciding;
-    logic retrying;
     logic open;
     logic [2:0] places;
 
+    // a write stays in flight through the cycle that decides its acknowledge
     assign acked = ack_valid_q && ack_entry_q == entry;
-    assign deciding = decide_valid_q && decide_entry_q == entry;
-    assign retrying = retry_valid_q && retry_entry_q == entry;
     assign open = issued_q[entry] && !durable_q[entry] && !lost_q[entry] && !superseded_q[entry];
-    assign places = 3'(pipe_once[entry]) + 3'(in_flight_q[entry]) + 3'(error_wait_q[entry])
-        + 3'(deciding) + 3'(retrying);
+    assign places = 3'(pipe_once[entry]) + 3'(in_flight_q[entry]) + 3'(retry_wait_q[entry]);
 
     outcome_only_of_issued :
-    assert property (!(durable_q[entry] || lost_q[entry] || error_wait_q[entry] || superseded_q[entry]) || issued_q[entry])
+    assert property (!(durable_q[entry] || lost_q[entry] || retry_wait_q[entry] || superseded_q[entry]) || issued_q[entry])
+    else begin
+      failures++;
+      $error("%m");
+    end
+    outcome_only_of_sent :
+    assert property (!(in_flight_q[entry] || durable_q[entry] || lost_q[entry] || retry_wait_q[entry] || superseded_q[entry]) || ever_sent_q[entry])
     else begin
       failures++;
       $error("%m");
@@ -317,17 +383,23 @@ module fer_pdc_drain_sva
       $error("%m");
     end
     successor_open_and_younger :
-    assert property (!(superseded_q[entry] && !durable_q[entry] && !lost_q[entry]) || (32'(successor_q[entry]) < DEPTH && issued_q[successor_q[entry]] && !superseded_q[successor_q[entry]] && age(
-        successor_q[entry], head_i
-    ) > age(
-        entry, head_i
-    )))
+    assert property (!(superseded_q[entry] && !durable_q[entry] && !lost_q[entry]) || (32'(successor_q[entry]) < DEPTH && offered_q[successor_q[entry]] && !superseded_q[successor_q[entry]] && age(successor_q[entry], head_i) > age(entry, head_i)))
     else begin
       failures++;
       $error("%m");
     end
+    // A retry in the cycle of the halt takes the skid's lines back but not the
+    // line arriving from the data ram, which the halt drops. The drain reads
+    // nothing more until reset, so after a halt an entry may disagree with
+    // the issue pointer only if it was never sent.
     issued_exactly_below_issue_pointer :
-    assert property (issued_q[entry] == (age(entry, head_i) < span(issue_q, head_i)))
+    assert property (issued_q[entry] == (age(entry, head_i) < span(issue_q, head_i)) || (halted_q && !ever_sent_q[entry] && !pipe_once[entry] && !in_flight_q[entry]))
+    else begin
+      failures++;
+      $error("%m");
+    end
+    issued_only_released :
+    assert property (!issued_q[entry] || age(entry, head_i) < span(commit_ptr_i, head_i))
     else begin
       failures++;
       $error("%m");
@@ -344,6 +416,18 @@ module fer_pdc_drain_sva
       failures++;
       $error("%m");
     end
+    offered_exactly_loaded_or_sent :
+    assert property (offered_q[entry] == (ever_sent_q[entry] || (command_write && command_entry == entry)))
+    else begin
+      failures++;
+      $error("%m");
+    end
+    retry_behind_no_offered_younger :
+    assert property (!(retry_wait_q[entry] || retry_held[entry]) || !newer_valid_i[entry] || !offered_q[newer_entry_i[entry]])
+    else begin
+      failures++;
+      $error("%m");
+    end
   end
 
 endmodule
@@ -355,5 +439,7 @@ bind fer_pdc_drain fer_pdc_drain_sva #(
 ) u_drain_sva (
     .skid_entry_0(skid_q[0].entry),
     .skid_entry_1(skid_q[1].entry),
+    .skid_retry_0(skid_q[0].retry),
+    .skid_retry_1(skid_q[1].retry),
     .*
 );
