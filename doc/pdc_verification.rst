@@ -308,7 +308,7 @@ and ``req_ready_o`` low. The filtered power fail is taken two flops and
      - ``make test TESTS_ONLY=pdc_budget_read_rate``
    * - reads only, misses at a media latency of ``READS``
      - one per cycle, no stall
-     - 0.994 per cycle, 3 stalls (missed)
+     - 1.000 per cycle, 0 stalls
      - ``make test TESTS_ONLY=pdc_budget_read_rate``
    * - reads only, misses at a media latency of ``READS`` - 8
      - one per cycle, no stall
@@ -366,37 +366,22 @@ reports itself protected with a usage above the capacity.
 Results
 -------
 
-The tests were run on the default build and the builds with ``DEPTH`` 64
-and 256, in the simulator with ``make pdc-test`` and in Verilator with
-``make pdc-test SIM=verilator``, with the model of the superseding rule
-described above.
+On the final RTL every controller test and unit test was run on the default
+build and the builds with ``DEPTH`` 64 and 256, in the simulator with
+``make pdc-test`` and in Verilator with ``make pdc-test SIM=verilator``.
+All 111 runs passed in each simulator. The random test was swept with
+``make pdc-regress`` in the simulator: seeds 1 to 50 of the default build
+and 1 to 20 of the build with ``DEPTH`` 256 passed, and of seeds 1 to 20 of
+the build with ``DEPTH`` 64 seed 13 failed. It is kept as
+``pdc_random_seed13_d64`` and listed in ``dv/known_failing.txt``: write 186
+to line 10013 had an error acknowledge in cycle 619 and was neither retried
+nor followed by a younger write to its line, its entry was reused in cycle
+818, and the model still expected the retry in cycle 1728. Whether the
+controller or the model holds the wrong retry count or limit is not yet
+known. The sweep was not run in Verilator.
 
-.. list-table::
-   :header-rows: 1
-
-   * - simulator
-     - runs
-     - passed
-     - failed
-   * - simulator
-     - 84
-     - 79
-     - 5
-   * - Verilator
-     - 84
-     - 83
-     - 1
-
-The failures in the simulator are ``pdc_budget_read_rate``, ``pdc_random``
-seeds 2 and 4, ``pdc_random_d64`` seed 3 and ``pdc_random_d256`` seed 2, and
-in Verilator ``pdc_budget_read_rate``. The random test was also swept with ``make
-pdc-regress`` in the simulator: seeds 1 to 40 of the default build (2, 4 and
-34 failed), and seeds 1 to 20 of the builds with ``DEPTH`` 64 (3 and 16
-failed) and 256 (2, 10 and 16 failed). The sweep was not run in Verilator.
-
-Every failing run is a case in which the controller disagrees with *Persistence-domain
-controller interface*. They are listed in ``dv/known_failing.txt`` with the
-case each shows, and the table gives one example of each.
+The cases below were found by these tests on earlier RTL, and each was
+fixed in the controller. Every test that showed one passes now.
 
 .. list-table::
    :header-rows: 1
@@ -404,18 +389,17 @@ case each shows, and the table gives one example of each.
    * - case
      - example
      - expected
-     - seen
+     - seen on the earlier RTL
    * - A write fails with no stall of the command port, and a younger write
        to its line first offered three cycles after the error acknowledge
        supersedes it.
-     - ``pdc_random_d64`` seed 3 (simulator), acknowledge in cycle 3319,
-       younger write first offered in cycle 3322, no stall in cycles 3319 to
-       3321
+     - ``pdc_random_d64`` seed 3, acknowledge in cycle 3319, younger write
+       first offered in cycle 3322, no stall in cycles 3319 to 3321
      - a retry of the failed write before the younger write
      - the younger write, and no retry
    * - A flush accepted after the cycle of a loss is failed by it.
-     - ``pdc_random_d256`` seed 2 (simulator), loss decided in cycle 943,
-       flush accepted in cycle 947
+     - ``pdc_random_d256`` seed 2, loss decided in cycle 943, flush accepted
+       in cycle 947
      - ``STATUS_OK``
      - ``STATUS_FAILED``
    * - A commit and a loss in the same cycle: a flush waiting on the commit
@@ -426,13 +410,11 @@ case each shows, and the table gives one example of each.
      - ``STATUS_OK`` in cycle 2970
    * - A read accepted after the acknowledge that decides a loss hits the
        lost write.
-     - ``pdc_random`` seed 4 (simulator), loss in cycle 1368, read accepted
-       in cycle 1369
+     - ``pdc_random`` seed 4, loss in cycle 1368, read accepted in cycle 1369
      - ``STATUS_ERROR``
      - ``STATUS_OK`` with the lost write's data
    * - A write lost before the stop step is counted as failed in the record.
-     - ``pdc_random`` seed 2 (simulator), loss in cycle 1139, stop step from
-       cycle 1144
+     - ``pdc_random`` seed 2, loss in cycle 1139, stop step from cycle 1144
      - status clean, 0 lines failed
      - status media error, 1 line failed
    * - Misses at a media latency of ``READS``.
