@@ -175,7 +175,7 @@ one seed, and the simulator's figures are given.
 | protocol models, two verifier threads | no error, each run within five minutes | containment model 15,110,930 states in 185 s (safety and deadlock, full size) and 3,322,152 in 52 s (liveness, one class, no limit change), switch model 586,550 in 4 s, pipeline model 395,432 in 24 s, no error (machine shared with other builds, load average 11 to 28) | `make model` |
 | containment model liveness at full size | no error | 15,110,930 states in 436 s, no error | `make model-liveness-full` |
 | rule choices of the link's models set back to an earlier rule | a counterexample each | 10 of 10 | `make model-variants` |
-| mutants killed | 30, at most two proved equivalent | 28 killed, 2 proved equivalent at the ports | `make mutants` |
+| mutants of the link killed | 30, at most two proved equivalent | 28 killed, 2 proved equivalent at the ports | `make mutants` |
 
 The inputs are timed against a virtual clock whose 145 ps latency is a
 lower bound of the earliest flop arrival in the routed tree, and the outputs
@@ -242,7 +242,7 @@ otherwise, in the simulator.
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
 | rule choices of the controller's models set back | a counterexample each | 15 of 15 | `make model-variants` |
-| mutants of the controller killed | 30, at most two proved equivalent | PDC_MUTANTS | `make mutants` |
+| mutants of the controller killed | 30, at most two proved equivalent | 29 killed, 1 proved equivalent at the ports (row 2, which steers only the buffer's own assertion scan) | `make mutants` |
 
 ## Release status
 
