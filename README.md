@@ -159,8 +159,8 @@ one seed, and the simulator's figures are given.
 | the same with the host on 0x0F, all 65 phases of the marker period | at most 3,600 cycles | 2,259 to 3,334, 65 of 65 | `make test` with `BLOCK_RESET_PHASES` set to every phase |
 | first loss of lock of a flapping active lane to `LOST`, recovery delay 1,000 and 512 cycles | the delay plus one marker period | 1,004 and 516 | `make test` (`top_flap_active`, `top_flap_active_each`) |
 | new map adopted after two bad markers on one of its lanes, from the switch marker on the last lane | the specification's bound, 1,110 cycles | 1,099 (x8 to x4), 553 (x4 to x4), 825 (x4 to x8) | `make test` (`top_marker_pair`) |
-| random mixed-event test in the simulator, with bursts on alignment markers, final RTL | every seed passes | 200 of 200 (default build, seeds 1 to 200) | `make regress` |
-| the same in Verilator, final RTL | every seed passes | 200 of 200 (default build, seeds 1 to 200) | `make regress SIM=verilator` |
+| random mixed-event test in the simulator, with bursts on alignment markers, release RTL before the two lock fixes (not rerun on the default build since) | every seed passes | 200 of 200 (default build, seeds 1 to 200) | `make regress` |
+| the same in Verilator, release RTL before the two lock fixes | every seed passes | 200 of 200 (default build, seeds 1 to 200) | `make regress SIM=verilator` |
 | random mix on the 64-slot and 4-lane builds, 100 seeds each, RTL with both lock fixes | every seed passes | simulator: 98 of 100 on 8x64 (seed 30 a testbench fault since fixed, seed 97 a fault of the block, see the known issues) and 100 of 100 on 4x128; Verilator: 100 of 100 on each | `make regress REGRESS_BUILD=8x64 REGRESS_SEEDS=100`, `REGRESS_BUILD=4x128`, with and without `SIM=verilator` |
 | the same on the RTL before the late-lane fix and the lock bound of 1,536 | every seed passes | simulator: 200 of 200 and 299 of 300 (default build, seeds 1 to 200 and 201 to 500, seed 244 a testbench fault since fixed), 100 of 100 and 100 of 100 (64 slots, seeds 1 to 100 and 101 to 200), 100 of 100 and 100 of 100 (4 lanes, the same seeds); Verilator: 200 of 200 (default build, seeds 1 to 200, after the model's placement fix), 299 of 300 (seeds 201 to 500, seed 343 a testbench fault since fixed), 100 of 100 (64 slots and 4 lanes, seeds 1 to 100) | `make regress` with `REGRESS_FIRST`, `REGRESS_SEEDS` and `REGRESS_BUILD`, and `SIM=verilator` |
 | worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +259.8 ps (default build), +225.9 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
