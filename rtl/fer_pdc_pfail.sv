@@ -305,8 +305,6 @@ module fer_pdc_pfail
     end
   end
 
-  // The record is formed from the counts of the cycle before it is offered
-  // and then holds.
   function automatic logic [31:0] crc32_bytes(input logic [RecordBodyBytes*8-1:0] bytes);
     logic [31:0] crc;
     crc = 32'hffff_ffff;
