@@ -32,14 +32,14 @@ module fer_pdc
     input  logic commit_discard_i,
 
     // responses
-    output logic                    rsp_valid_o,
-    input  logic                    rsp_ready_i,
-    output rsp_op_e                 rsp_op_o,
-    output logic [       TAG_W-1:0] rsp_tag_o,
-    output logic [LineDataBits-1:0] rsp_data_o,
-    output logic [LineMetaBits-1:0] rsp_meta_o,
-    output logic                    rsp_poison_o,
-    output status_e                 rsp_status_o,
+    output logic                       rsp_valid_o,
+    input  logic                       rsp_ready_i,
+    output rsp_op_e                    rsp_op_o,
+    output logic    [       TAG_W-1:0] rsp_tag_o,
+    output logic    [LineDataBits-1:0] rsp_data_o,
+    output logic    [LineMetaBits-1:0] rsp_meta_o,
+    output logic                       rsp_poison_o,
+    output status_e                    rsp_status_o,
 
     // media commands
     output logic                    mc_valid_o,
@@ -90,132 +90,132 @@ module fer_pdc
   localparam int unsigned PtrW = IndexW + 1;
 
   // registers
-  config_t        config_q;
-  energy_config_t energy_shadow;
-  logic           shadow_commit;
-  logic           sw_pf_start;
+  config_t                                      config_q;
+  energy_config_t                               energy_shadow;
+  logic                                         shadow_commit;
+  logic                                         sw_pf_start;
 
   // intake to buffer, flush and read
-  logic              entry_free;
-  logic              alloc;
-  line_t             alloc_line;
-  logic [ADDR_W-1:0] alloc_addr;
-  logic              lookup_valid;
-  logic              lookup_write;
-  logic [ADDR_W-1:0] lookup_addr;
-  logic [IndexW-1:0] lookup_entry;
-  logic [ TAG_W-1:0] lookup_tag;
-  logic [ SlotW-1:0] lookup_slot;
-  logic [  PtrW-1:0] lookup_mark;
-  logic              slot_free;
-  logic [ SlotW-1:0] slot_index;
-  logic              slot_take;
-  logic              flush_free;
-  logic              flush_push;
-  logic [ TAG_W-1:0] flush_tag;
-  logic [  PtrW-1:0] flush_barrier;
-  logic              event_write;
-  logic              event_read;
-  logic              event_flush;
+  logic                                         entry_free;
+  logic                                         alloc;
+  line_t                                        alloc_line;
+  logic           [     ADDR_W-1:0]             alloc_addr;
+  logic                                         lookup_valid;
+  logic                                         lookup_write;
+  logic           [     ADDR_W-1:0]             lookup_addr;
+  logic           [     IndexW-1:0]             lookup_entry;
+  logic           [      TAG_W-1:0]             lookup_tag;
+  logic           [      SlotW-1:0]             lookup_slot;
+  logic           [       PtrW-1:0]             lookup_mark;
+  logic                                         slot_free;
+  logic           [      SlotW-1:0]             slot_index;
+  logic                                         slot_take;
+  logic                                         flush_free;
+  logic                                         flush_push;
+  logic           [      TAG_W-1:0]             flush_tag;
+  logic           [       PtrW-1:0]             flush_barrier;
+  logic                                         event_write;
+  logic                                         event_read;
+  logic                                         event_flush;
 
   // buffer state
-  logic [  PtrW-1:0]             head;
-  logic [  PtrW-1:0]             commit_ptr;
-  logic [  PtrW-1:0]             tail;
-  logic [CountW-1:0]             released_count;
-  logic                          buffer_empty;
-  logic                          commit_fire;
-  logic                          drop_valid;
-  logic [CountW-1:0]             drop_count;
-  logic [ DEPTH-1:0]             newer_valid;
-  logic [ DEPTH-1:0][IndexW-1:0] newer_entry;
-  logic                          retire_valid;
-  logic [IndexW-1:0]             retire_entry;
-  logic                          retire_lost;
+  logic           [       PtrW-1:0]             head;
+  logic           [       PtrW-1:0]             commit_ptr;
+  logic           [       PtrW-1:0]             tail;
+  logic           [     CountW-1:0]             released_count;
+  logic                                         buffer_empty;
+  logic                                         commit_fire;
+  logic                                         drop_valid;
+  logic           [     CountW-1:0]             drop_count;
+  logic           [      DEPTH-1:0]             newer_valid;
+  logic           [      DEPTH-1:0][IndexW-1:0] newer_entry;
+  logic                                         retire_valid;
+  logic           [     IndexW-1:0]             retire_entry;
+  logic                                         retire_lost;
 
   // read lookup results
-  logic              result_valid;
-  logic              result_hit;
-  logic [IndexW-1:0] result_entry;
-  logic [ADDR_W-1:0] result_addr;
-  logic [ TAG_W-1:0] result_tag;
-  logic [ SlotW-1:0] result_slot;
-  logic [  PtrW-1:0] result_mark;
+  logic                                         result_valid;
+  logic                                         result_hit;
+  logic           [     IndexW-1:0]             result_entry;
+  logic           [     ADDR_W-1:0]             result_addr;
+  logic           [      TAG_W-1:0]             result_tag;
+  logic           [      SlotW-1:0]             result_slot;
+  logic           [       PtrW-1:0]             result_mark;
 
   // data ram read port
-  logic              hit_read_valid;
-  logic [IndexW-1:0] hit_read_entry;
-  logic              hit_read_ready;
-  logic              drain_read_valid;
-  logic [IndexW-1:0] drain_read_entry;
-  logic              drain_read_ready;
-  line_t             ram_data;
-  logic [ADDR_W-1:0] ram_addr;
-  logic              drain_priority;
+  logic                                         hit_read_valid;
+  logic           [     IndexW-1:0]             hit_read_entry;
+  logic                                         hit_read_ready;
+  logic                                         drain_read_valid;
+  logic           [     IndexW-1:0]             drain_read_entry;
+  logic                                         drain_read_ready;
+  line_t                                        ram_data;
+  logic           [     ADDR_W-1:0]             ram_addr;
+  logic                                         drain_priority;
 
   // drain outcomes
-  logic [ DEPTH-1:0] finished;
-  logic [ DEPTH-1:0] lost;
-  logic [ DEPTH-1:0] loss_decided;
-  logic              loss_valid;
-  logic [IndexW-1:0] loss_entry;
-  logic              loss_pending;
-  logic              idle_seen;
+  logic           [      DEPTH-1:0]             finished;
+  logic           [      DEPTH-1:0]             lost;
+  logic           [      DEPTH-1:0]             loss_decided;
+  logic                                         loss_valid;
+  logic           [     IndexW-1:0]             loss_entry;
+  logic                                         loss_pending;
+  logic                                         idle_seen;
 
   // read misses
-  logic              miss_valid;
-  logic [ADDR_W-1:0] miss_addr;
-  logic [ SlotW-1:0] miss_slot;
-  logic              miss_ready;
-  logic              miss_room;
-  logic              miss_sent;
-  logic              miss_mark_valid;
-  logic [  PtrW-1:0] miss_mark;
+  logic                                         miss_valid;
+  logic           [     ADDR_W-1:0]             miss_addr;
+  logic           [      SlotW-1:0]             miss_slot;
+  logic                                         miss_ready;
+  logic                                         miss_room;
+  logic                                         miss_sent;
+  logic                                         miss_mark_valid;
+  logic           [       PtrW-1:0]             miss_mark;
 
   // flush completions
-  logic             flush_rsp_valid;
-  logic             flush_rsp_ready;
-  logic [TAG_W-1:0] flush_rsp_tag;
-  status_e          flush_rsp_status;
+  logic                                         flush_rsp_valid;
+  logic                                         flush_rsp_ready;
+  logic           [      TAG_W-1:0]             flush_rsp_tag;
+  status_e                                      flush_rsp_status;
 
   // energy
-  logic [CountW-1:0] usage;
-  logic [CountW-1:0] durable_count;
-  logic [CountW-1:0] lost_count;
-  logic [CountW-1:0] capacity;
-  logic              computing;
-  logic              protected_state;
-  logic              over_capacity;
-  logic [       7:0] pf_retries;
+  logic           [     CountW-1:0]             usage;
+  logic           [     CountW-1:0]             durable_count;
+  logic           [     CountW-1:0]             lost_count;
+  logic           [     CountW-1:0]             capacity;
+  logic                                         computing;
+  logic                                         protected_state;
+  logic                                         over_capacity;
+  logic           [            7:0]             pf_retries;
 
   // power fail
-  pf_step_e          pf_step;
-  logic              pf_stop;
-  logic              pf_commit_close;
-  logic              pf_drop;
-  logic              pf_drain;
-  logic              pf_halt;
-  logic              record_valid;
-  logic [ADDR_W-1:0] record_addr;
-  line_t             record_line;
-  logic              record_ready;
-  logic              record_ack;
-  logic              record_ack_error;
+  pf_step_e                                     pf_step;
+  logic                                         pf_stop;
+  logic                                         pf_commit_close;
+  logic                                         pf_drop;
+  logic                                         pf_drain;
+  logic                                         pf_halt;
+  logic                                         record_valid;
+  logic           [     ADDR_W-1:0]             record_addr;
+  line_t                                        record_line;
+  logic                                         record_ready;
+  logic                                         record_ack;
+  logic                                         record_ack_error;
 
   // counters and error log
-  events_t                events;
-  logic                   event_read_hit;
-  logic                   event_read_error;
-  logic                   event_write_error;
-  logic                   event_retry;
-  logic                   event_superseded;
-  logic [     CountW-1:0] event_writes_lost;
-  logic [FlushCountW-1:0] event_flushes_failed;
-  logic [     CountW-1:0] event_pf_drained;
-  logic [     CountW-1:0] event_pf_dropped;
-  error_report_t          write_error;
-  error_report_t          read_error;
-  error_report_t          record_error;
+  events_t                                      events;
+  logic                                         event_read_hit;
+  logic                                         event_read_error;
+  logic                                         event_write_error;
+  logic                                         event_retry;
+  logic                                         event_superseded;
+  logic           [     CountW-1:0]             event_writes_lost;
+  logic           [FlushCountW-1:0]             event_flushes_failed;
+  logic           [     CountW-1:0]             event_pf_drained;
+  logic           [     CountW-1:0]             event_pf_dropped;
+  error_report_t                                write_error;
+  error_report_t                                read_error;
+  error_report_t                                record_error;
 
   fer_pdc_intake #(
       .DEPTH  (DEPTH),
@@ -446,24 +446,24 @@ module fer_pdc
       .TAG_W  (TAG_W),
       .FLUSHES(FLUSHES)
   ) u_flush (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .flush_free_o           (flush_free),
-      .flush_push_i           (flush_push),
-      .flush_tag_i            (flush_tag),
-      .flush_barrier_i        (flush_barrier),
-      .head_i                 (head),
-      .commit_ptr_i           (commit_ptr),
-      .protected_i            (protected_state),
-      .drop_valid_i           (drop_valid),
-      .loss_valid_i           (loss_valid),
-      .loss_entry_i           (loss_entry),
-      .loss_pending_i         (loss_pending),
-      .flush_rsp_valid_o      (flush_rsp_valid),
-      .flush_rsp_ready_i      (flush_rsp_ready),
-      .flush_rsp_tag_o        (flush_rsp_tag),
-      .flush_rsp_status_o     (flush_rsp_status),
-      .event_flushes_failed_o (event_flushes_failed)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .flush_free_o          (flush_free),
+      .flush_push_i          (flush_push),
+      .flush_tag_i           (flush_tag),
+      .flush_barrier_i       (flush_barrier),
+      .head_i                (head),
+      .commit_ptr_i          (commit_ptr),
+      .protected_i           (protected_state),
+      .drop_valid_i          (drop_valid),
+      .loss_valid_i          (loss_valid),
+      .loss_entry_i          (loss_entry),
+      .loss_pending_i        (loss_pending),
+      .flush_rsp_valid_o     (flush_rsp_valid),
+      .flush_rsp_ready_i     (flush_rsp_ready),
+      .flush_rsp_tag_o       (flush_rsp_tag),
+      .flush_rsp_status_o    (flush_rsp_status),
+      .event_flushes_failed_o(event_flushes_failed)
   );
 
   fer_pdc_energy #(
@@ -546,36 +546,36 @@ module fer_pdc
       .READS  (READS),
       .FLUSHES(FLUSHES)
   ) u_csr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .psel_i          (psel_i),
-      .penable_i       (penable_i),
-      .pwrite_i        (pwrite_i),
-      .paddr_i         (paddr_i),
-      .pwdata_i        (pwdata_i),
-      .pstrb_i         (pstrb_i),
-      .pprot_i         (pprot_i),
-      .prdata_o        (prdata_o),
-      .pready_o        (pready_o),
-      .pslverr_o       (pslverr_o),
-      .config_o        (config_q),
-      .energy_shadow_o (energy_shadow),
-      .shadow_commit_o (shadow_commit),
-      .sw_pf_start_o   (sw_pf_start),
-      .step_i          (pf_step),
-      .protected_i     (protected_state),
-      .computing_i     (computing),
-      .idle_seen_i     (idle_seen),
-      .capacity_i      (capacity),
-      .usage_i         (usage),
-      .over_capacity_i (over_capacity),
-      .pf_active_i     (pf_active_o),
-      .pf_done_i       (pf_done_o),
-      .events_i        (events),
-      .write_error_i   (write_error),
-      .read_error_i    (read_error),
-      .record_error_i  (record_error),
-      .irq_o           (irq_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .pprot_i        (pprot_i),
+      .prdata_o       (prdata_o),
+      .pready_o       (pready_o),
+      .pslverr_o      (pslverr_o),
+      .config_o       (config_q),
+      .energy_shadow_o(energy_shadow),
+      .shadow_commit_o(shadow_commit),
+      .sw_pf_start_o  (sw_pf_start),
+      .step_i         (pf_step),
+      .protected_i    (protected_state),
+      .computing_i    (computing),
+      .idle_seen_i    (idle_seen),
+      .capacity_i     (capacity),
+      .usage_i        (usage),
+      .over_capacity_i(over_capacity),
+      .pf_active_i    (pf_active_o),
+      .pf_done_i      (pf_done_o),
+      .events_i       (events),
+      .write_error_i  (write_error),
+      .read_error_i   (read_error),
+      .record_error_i (record_error),
+      .irq_o          (irq_o)
   );
 
   // port contract
@@ -588,6 +588,7 @@ module fer_pdc
   `FER_ASSERT_IMPLY(stopped_port_closed_a, pf_stop, !req_ready_o)
   `FER_ASSERT_IMPLY(empty_has_no_usage_a, buffer_empty, usage == '0)
   `FER_ASSERT_IMPLY(retired_loss_was_lost_a, retire_valid, retire_lost == lost[retire_entry])
-  `FER_ASSERT_KNOWN(control_known_a, {req_ready_o, commit_ready_o, rsp_valid_o, mc_valid_o, pf_active_o, pf_done_o, irq_o})
+  `FER_ASSERT_KNOWN(control_known_a, {req_ready_o, commit_ready_o, rsp_valid_o, mc_valid_o,
+                                      pf_active_o, pf_done_o, irq_o})
 
 endmodule

@@ -31,15 +31,15 @@ module fer_pdc_csr
     output logic           sw_pf_start_o,
 
     // status
-    input pf_step_e          step_i,
-    input logic              protected_i,
-    input logic              computing_i,
-    input logic              idle_seen_i,
-    input logic [CountW-1:0] capacity_i,
-    input logic [CountW-1:0] usage_i,
-    input logic              over_capacity_i,
-    input logic              pf_active_i,
-    input logic              pf_done_i,
+    input pf_step_e              step_i,
+    input logic                  protected_i,
+    input logic                  computing_i,
+    input logic                  idle_seen_i,
+    input logic     [CountW-1:0] capacity_i,
+    input logic     [CountW-1:0] usage_i,
+    input logic                  over_capacity_i,
+    input logic                  pf_active_i,
+    input logic                  pf_done_i,
 
     // counters, error log, interrupt
     input  events_t       events_i,
@@ -201,20 +201,20 @@ module fer_pdc_csr
         config_q.pf_deadline <= 24'(merge(ApbDataW'(config_q.pf_deadline), pwdata_i, byte_mask));
       end
       if (write_to(RegRecordReserve)) begin
-        config_q.record_reserve <= 16'(merge(ApbDataW'(config_q.record_reserve), pwdata_i,
-                                             byte_mask));
+        config_q.record_reserve <=
+            16'(merge(ApbDataW'(config_q.record_reserve), pwdata_i, byte_mask));
       end
       if (write_to(RegRecordWait)) begin
         config_q.record_wait <= 16'(merge(ApbDataW'(config_q.record_wait), pwdata_i, byte_mask));
       end
       if (write_to(RegRecordAddrLo)) begin
-        config_q.record_addr[31:0] <= merge(config_q.record_addr[31:0], pwdata_i, byte_mask)
-            & AddrMask[31:0];
+        config_q.record_addr[31:0] <= merge(config_q.record_addr[31:0], pwdata_i, byte_mask) &
+            AddrMask[31:0];
       end
       if (write_to(RegRecordAddrHi)) begin
-        config_q.record_addr[MaxAddrW-1:32] <= HighAddrW'(merge(ApbDataW'(config_q.record_addr[MaxAddrW-1:32]),
-                                                                 pwdata_i, byte_mask))
-            & AddrMask[MaxAddrW-1:32];
+        config_q.record_addr[MaxAddrW-1:32] <=
+            HighAddrW'(merge(ApbDataW'(config_q.record_addr[MaxAddrW-1:32]), pwdata_i, byte_mask)) &
+            AddrMask[MaxAddrW-1:32];
       end
       if (write_to(RegRetryLimit)) begin
         config_q.retry_limit <= 4'(merge(ApbDataW'(config_q.retry_limit), pwdata_i, byte_mask));
@@ -355,16 +355,16 @@ module fer_pdc_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_status_q    <= '0;
-      irq_mask_q      <= '0;
-      pf_active_q     <= 1'b0;
-      pf_done_q       <= 1'b0;
-      exposed_q       <= 1'b0;
+      irq_status_q <= '0;
+      irq_mask_q   <= '0;
+      pf_active_q  <= 1'b0;
+      pf_done_q    <= 1'b0;
+      exposed_q    <= 1'b0;
     end else begin
-      irq_status_q    <= (irq_status_q & ~irq_clear) | cause;
-      pf_active_q     <= pf_active_i;
-      pf_done_q       <= pf_done_i;
-      exposed_q       <= config_q.protect && over_capacity_i;
+      irq_status_q <= (irq_status_q & ~irq_clear) | cause;
+      pf_active_q  <= pf_active_i;
+      pf_done_q    <= pf_done_i;
+      exposed_q    <= config_q.protect && over_capacity_i;
       if (write_to(RegIrqMask)) begin
         irq_mask_q <= Causes'(merge(ApbDataW'(irq_mask_q), pwdata_i, byte_mask));
       end
@@ -383,7 +383,7 @@ module fer_pdc_csr
     mapped    = 1'b1;
     writable  = 1'b0;
     case (word_addr)
-      RegId: read_data = IdValue;
+      RegId:        read_data = IdValue;
       RegBuild: begin
         read_data[8:0]   = 9'(DEPTH);
         read_data[22:16] = 7'(READS);
@@ -398,7 +398,7 @@ module fer_pdc_csr
         read_data[1] = config_q.auto_commit;
         writable     = 1'b1;
       end
-      RegCommand: writable = 1'b1;
+      RegCommand:   writable = 1'b1;
       RegBudget: begin
         read_data = shadow_q.budget;
         writable  = 1'b1;
@@ -457,8 +457,8 @@ module fer_pdc_csr
         read_data[5]   = computing_i;
         read_data[6]   = idle_seen_i;
       end
-      RegCapacity: read_data[CountW-1:0] = capacity_i;
-      RegUsage: read_data[CountW-1:0] = usage_i;
+      RegCapacity:  read_data[CountW-1:0] = capacity_i;
+      RegUsage:     read_data[CountW-1:0] = usage_i;
       RegErrLog: begin
         read_data[0]   = log_q.valid;
         read_data[2:1] = log_q.valid ? log_q.kind : '0;
@@ -503,7 +503,8 @@ module fer_pdc_csr
 
     assign counter_written = write_to(RegCounterBase + WordAddrW'(c));
 
-    `FER_ASSERT_IMPLY(counter_never_falls_a, !$past(counter_written), counter_q[c] >= $past(counter_q[c]))
+    `FER_ASSERT_IMPLY(counter_never_falls_a, !$past(counter_written), counter_q[c] >= $past(
+                      counter_q[c]))
   end
 
   `FER_COVER(log_cleared_c, log_clear && log_q.valid)

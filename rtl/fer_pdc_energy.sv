@@ -8,10 +8,10 @@ module fer_pdc_energy
     input logic clk_i,
     input logic rst_ni,
 
-    input energy_config_t    shadow_i,
-    input logic              shadow_commit_i,
-    input logic              protect_i,
-    input logic              pf_active_i,
+    input energy_config_t shadow_i,
+    input logic           shadow_commit_i,
+    input logic           protect_i,
+    input logic           pf_active_i,
 
     // released entries not yet retired, and the outcomes of entries
     input logic [CountW-1:0] released_i,
@@ -43,24 +43,24 @@ module fer_pdc_energy
     FINISH  = 3'd4
   } state_e;
 
-  energy_config_t             active_q;
-  state_e                     state_q;
-  logic           [StepW-1:0] step_q;
-  logic [RemainderW-1:0]      remainder_q;
-  logic [RemainderW-1:0]      divisor_q;
-  logic [ QuotientW-1:0]      quotient_q;
-  logic [    CountW-1:0]      capacity_q;
-  logic                       feasible_q;
+  energy_config_t                  active_q;
+  state_e                          state_q;
+  logic           [     StepW-1:0] step_q;
+  logic           [RemainderW-1:0] remainder_q;
+  logic           [RemainderW-1:0] divisor_q;
+  logic           [ QuotientW-1:0] quotient_q;
+  logic           [    CountW-1:0] capacity_q;
+  logic                            feasible_q;
 
   // usage
   // Entries that have finished but not yet retired still count in the
   // released entries, so they are counted here and taken off.
-  logic [ DEPTH-1:0] finished_seen_q;
-  logic [ DEPTH-1:0] finished_rose;
-  logic [CountW-1:0] durable_count;
-  logic [CountW-1:0] lost_count;
-  logic [CountW-1:0] waiting_q;
-  logic [CountW-1:0] usage;
+  logic           [     DEPTH-1:0] finished_seen_q;
+  logic           [     DEPTH-1:0] finished_rose;
+  logic           [    CountW-1:0] durable_count;
+  logic           [    CountW-1:0] lost_count;
+  logic           [    CountW-1:0] waiting_q;
+  logic           [    CountW-1:0] usage;
 
   assign finished_rose = finished_i & ~finished_seen_q;
 
@@ -69,7 +69,7 @@ module fer_pdc_energy
     lost_count    = '0;
     for (int entry = 0; entry < DEPTH; entry++) begin
       durable_count += CountW'(finished_rose[entry] && !lost_i[entry]);
-      lost_count    += CountW'(finished_rose[entry] && lost_i[entry]);
+      lost_count += CountW'(finished_rose[entry] && lost_i[entry]);
     end
   end
 
@@ -89,9 +89,9 @@ module fer_pdc_energy
   assign lost_count_o = lost_count;
 
   // divider step, the divisor shifted right by one each step
-  logic                  divisor_fits;
-  logic [ QuotientW-1:0] lines;
-  logic [    CountW-1:0] capacity_next;
+  logic                 divisor_fits;
+  logic [QuotientW-1:0] lines;
+  logic [   CountW-1:0] capacity_next;
 
   assign divisor_fits = remainder_q >= divisor_q;
 
@@ -165,7 +165,7 @@ module fer_pdc_energy
           capacity_q <= capacity_next;
           feasible_q <= quotient_q >= QuotientW'(active_q.pf_retries)
               && active_q.cost_fixed <= active_q.budget;
-          state_q    <= IDLE;
+          state_q <= IDLE;
         end
 
         default: state_q <= IDLE;

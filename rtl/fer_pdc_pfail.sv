@@ -23,12 +23,12 @@ module fer_pdc_pfail
     input logic [CountW-1:0] drop_count_i,
 
     // shutdown record
-    output logic              record_valid_o,
-    output logic [ADDR_W-1:0] record_addr_o,
-    output line_t             record_line_o,
-    input  logic              record_ready_i,
-    input  logic              record_ack_i,
-    input  logic              record_ack_error_i,
+    output logic               record_valid_o,
+    output logic  [ADDR_W-1:0] record_addr_o,
+    output line_t              record_line_o,
+    input  logic               record_ready_i,
+    input  logic               record_ack_i,
+    input  logic               record_ack_error_i,
 
     // sequence
     output logic     pf_active_o,
@@ -40,9 +40,9 @@ module fer_pdc_pfail
     output logic     pf_halt_o,
     output pf_step_e step_o,
 
-    output logic [CountW-1:0] event_drained_o,
-    output logic [CountW-1:0] event_dropped_o,
-    output error_report_t     record_error_o
+    output logic          [CountW-1:0] event_drained_o,
+    output logic          [CountW-1:0] event_dropped_o,
+    output error_report_t              record_error_o
 );
 
   localparam int unsigned FilterW = 8;
@@ -111,27 +111,27 @@ module fer_pdc_pfail
   end
 
   // sequence
-  logic [1:0] drop_age_q;
-  logic       record_formed_q;
-  pf_step_e                     step_q;
-  logic                         dropped_q;
-  logic                         aborted_q;
-  record_status_e               abort_status_q;
-  logic         [DeadlineW-1:0] deadline_q;
-  logic         [    WaitW-1:0] wait_q;
-  logic                         record_sent_q;
-  logic         [LineCountW-1:0] written_q;
-  logic         [LineCountW-1:0] failed_q;
-  logic         [LineCountW-1:0] dropped_lines_q;
-  line_t                        record_line_q;
-  logic                         record_failed;
+  logic           [           1:0] drop_age_q;
+  logic                            record_formed_q;
+  pf_step_e                        step_q;
+  logic                            dropped_q;
+  logic                            aborted_q;
+  record_status_e                  abort_status_q;
+  logic           [ DeadlineW-1:0] deadline_q;
+  logic           [     WaitW-1:0] wait_q;
+  logic                            record_sent_q;
+  logic           [LineCountW-1:0] written_q;
+  logic           [LineCountW-1:0] failed_q;
+  logic           [LineCountW-1:0] dropped_lines_q;
+  line_t                           record_line_q;
+  logic                            record_failed;
 
-  logic                 start;
-  logic                 drained;
-  logic                 deadline_reached;
-  logic [DeadlineW-1:0] deadline_limit;
-  logic                 abort;
-  logic                 sequence_on;
+  logic                            start;
+  logic                            drained;
+  logic                            deadline_reached;
+  logic           [ DeadlineW-1:0] deadline_limit;
+  logic                            abort;
+  logic                            sequence_on;
 
   assign start = (step_q == STEP_IDLE) && ((pf_armed && pf_filtered) || sw_start_i);
   assign sequence_on = step_q != STEP_IDLE;
@@ -328,14 +328,14 @@ module fer_pdc_pfail
   typedef logic [FieldBits-1:0][31:0] crc_columns_t;
 
   function automatic crc_columns_t crc_columns();
-    crc_columns_t        columns;
-    logic [BodyBits-1:0] body;
-    logic [        31:0] base;
+    crc_columns_t                columns;
+    logic         [BodyBits-1:0] body;
+    logic         [        31:0] base;
     base = crc32_bytes('0);
     for (int column = 0; column < FieldBits; column++) begin
-      body                   = '0;
+      body                  = '0;
       body[FieldLow+column] = 1'b1;
-      columns[column]        = crc32_bytes(body) ^ base;
+      columns[column]       = crc32_bytes(body) ^ base;
     end
     return columns;
   endfunction
@@ -354,9 +354,9 @@ module fer_pdc_pfail
     return crc;
   endfunction
 
-  logic [BodyBits-1:0]          record_body;
-  record_status_e               record_status;
-  line_t                        record_now;
+  logic           [BodyBits-1:0] record_body;
+  record_status_e                record_status;
+  line_t                         record_now;
 
   // The line is formed from the counts of the cycle in which it is first
   // offered, and holds from then on.
@@ -378,8 +378,8 @@ module fer_pdc_pfail
     record_body[159:128] = dropped_lines_q;
     record_body[191:160] = LineCountW'(usage_i);
 
-    record_now      = '0;
-    record_now.data = {record_crc(record_body), record_body};
+    record_now           = '0;
+    record_now.data      = {record_crc(record_body), record_body};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -405,13 +405,14 @@ module fer_pdc_pfail
   assign event_dropped_o = (sequence_on && !record_formed_q && drop_valid_i) ? drop_count_i : '0;
 
   always_comb begin
-    record_error_o       = '0;
-    record_error_o.valid = record_failed;
-    record_error_o.kind  = ERROR_RECORD_FAILED;
+    record_error_o                  = '0;
+    record_error_o.valid            = record_failed;
+    record_error_o.kind             = ERROR_RECORD_FAILED;
     record_error_o.addr[ADDR_W-1:0] = record_addr_o;
   end
 
-  `FER_ASSERT(step_legal_a, step_q inside {STEP_IDLE, STEP_STOP, STEP_DRAIN, STEP_RECORD, STEP_DONE})
+  `FER_ASSERT(step_legal_a,
+              step_q inside {STEP_IDLE, STEP_STOP, STEP_DRAIN, STEP_RECORD, STEP_DONE})
   `FER_ASSERT_HOLD(record_hold_a, record_valid_o, record_ready_i, record_addr_o)
   `FER_ASSERT_IMPLY(done_stays_a, step_q == STEP_DONE, ##1 step_q == STEP_DONE)
   `FER_ASSERT_IMPLY(sequence_never_leaves_a, sequence_on, ##1 step_q != STEP_IDLE)
