@@ -170,7 +170,7 @@ module fer_contain
     // flit that the check counted and the link dropped.
     if (delivered) begin
       last_clean_d = verdict_i.hdr.seq;
-    end else if (state_q == LINK_ACTIVE && clean_control && !trigger) begin
+    end else if (state_q == LINK_ACTIVE && clean_control && !newer) begin
       last_clean_d = verdict_i.hdr.seq;
     end
 
