@@ -109,8 +109,10 @@ Resync
 In sync every flit sent is a control flit carrying ``resync_msg_o``: the
 frozen grant ``resync_grant_i``, the episode, the acknowledge flag (a message
 is held), the cold-start flag, and ``L`` (zero while cold). The packer fills
-the next sequence. The own acknowledge counts as sent once the packer takes a
-control flit (``tx_flit_sent_i``) while a message is held.
+the next sequence. The own acknowledge counts as sent from the cycle after the
+packer takes a control flit (``tx_flit_sent_i``) while a message is held, so a
+partner acknowledge whose verdict falls in that same cycle does not yet find
+it sent.
 
 A clean control flit of the current episode is held, the latest replacing
 the one before. A newer episode is taken from a control flit in sync or
