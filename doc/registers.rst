@@ -407,7 +407,7 @@ Status
    * - ``STATE``
      - 2:0
      - RO
-     - 0
+     - 1
      - locking 0, drain 1, sync 2, active 3, contain 4
    * - ``VIRAL``
      - 3
