@@ -438,7 +438,9 @@ Status
      - 8
      - RO
      - 0
-     - a lane is outside the deskew window
+     - the one-cycle pulse of a lane's skew or stall fault, high only when the
+       pulse falls in the setup phase of the read, and kept in
+       ``IRQ_STATUS.SKEW_ERROR``
    * - ``LAST_CLEAN_SEQ``
      - 27:16
      - RO
