@@ -478,8 +478,9 @@ Credits
 Both directions use credit flow control per class, by the rules and the
 credit equality of *Link protocol* (Credits and repartition). The module's
 transmit credits for each class come from the host's grant in the resync
-message and from the host's credit returns in delivered flits. A credit is
-taken when a slot is accepted on the media response stream.
+message and from the host's credit returns in delivered flits. A partner
+grants at most 256 credits per class, although the grant field can hold 511.
+A credit is taken when a slot is accepted on the media response stream.
 
 The receive slot buffer has ``SLOT_DEPTH`` entries shared by the classes.
 Each class has a limit, set in the registers, and the limits sum to at most
