@@ -54,7 +54,7 @@ Parameters
    * - ``FLUSHES``
      - 4 to 32
      - 16
-     - flushes waiting for completion
+     - flushes outstanding until their responses are taken
 
 ``DEPTH`` need not be a power of two. Buffer pointers wrap at ``DEPTH`` and
 carry a separate wrap bit. The media id is ``ID_W = 2 + IndexW`` bits wide,
