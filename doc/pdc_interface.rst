@@ -654,9 +654,9 @@ Power failure
 -------------
 
 ``pf_i`` and ``holdup_low_i`` each pass the synchronizer and a filter. The
-filtered level follows the synchronized input once that input has held its
-new level for ``PF_FILTER`` consecutive cycles (0 and 1 both mean one cycle),
-so shorter glitches are ignored. A sequence starts when the filtered
+filtered level changes in the cycle after the synchronized input has held its
+new level for ``PF_FILTER`` cycles (0 and 1 both mean one cycle), so shorter
+glitches are ignored. A sequence starts when the filtered
 ``pf_i`` rises, or in the cycle after software writes
 ``COMMAND.PF_START``, if no sequence has started since reset. A ``pf_i`` that
 is high when reset ends starts no sequence until the filtered level has been
