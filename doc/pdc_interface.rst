@@ -700,8 +700,8 @@ The sequence runs as follows.
    running with priority. The deadline counter starts in the first cycle of
    the stop step.
 2. The stop step ends in the cycle in which a commit or a discard is
-   accepted, or after ``COMMIT_WAIT`` cycles. A commit releases what it
-   covers and a discard drops what it covers, as usual.
+   accepted. Without either it lasts exactly ``COMMIT_WAIT`` cycles. A commit
+   releases what it covers and a discard drops what it covers, as usual.
 3. In the first cycle of the drain step ``commit_ready_o`` falls, and every
    write still unreleased is dropped as by a discard and counted as dropped.
    With ``CTRL.AUTO_COMMIT`` set every accepted write is released before
