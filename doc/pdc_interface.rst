@@ -707,10 +707,14 @@ The sequence runs as follows.
    With ``CTRL.AUTO_COMMIT`` set every accepted write is released before
    this point, so none is dropped. Every flush still waiting on a dropped
    write fails.
-4. The drain issues every released write in acceptance order. The first
-   ``CAPACITY`` writes issued in the sequence go out without waiting. Each
-   later one waits until every write issued before it is durable or lost,
-   so that the retry reserve is spent on the promised writes first. Retries
+4. The drain issues every released write in acceptance order. A write
+   counts as issued in the sequence when its command is first offered in
+   it. The first ``CAPACITY`` writes issued in the sequence go out without
+   waiting, with the ``CAPACITY`` in effect in the cycle of each first
+   offer, which is the old value until a computation begun before the
+   sequence ends. Each later one waits until every write issued before it is
+   durable or lost, so that the retry reserve is spent on the promised
+   writes first. Retries
    count against the reserve when they are issued, from the first cycle of
    the stop step, a retry decided earlier included. A retry decided and not
    yet issued counts as well, so that the sequence never issues more than
