@@ -429,11 +429,11 @@ Two cases differ from a plain hit:
   and even if its entry is retired before the data is read. The entry is not
   allocated again until the read has its data.
 * Once a write is lost (see *Drain and write outcomes*), it no longer
-  answers reads. Let L be the cycle of the acknowledge that decides the loss.
-  A read accepted before cycle L returns the write's data with ``STATUS_OK``,
-  a read accepted after cycle L misses unless a younger write to the line is
-  in the buffer, and a read accepted in cycle L may do either. A miss then
-  returns ``STATUS_ERROR`` by the media contract.
+  answers reads. Let L be the cycle that decides the loss. A read accepted
+  before cycle L returns the write's data with ``STATUS_OK``, a read
+  accepted after cycle L misses unless a younger write to the line is in the
+  buffer, and a read accepted in cycle L may do either. A miss then returns
+  ``STATUS_ERROR`` by the media contract.
 
 Whether a read of a durable write that is still in the buffer hits or misses
 is not visible at the ports except in the ``CNT_READ_HITS`` counter, because
@@ -480,9 +480,8 @@ are:
 * a discard that drops a write in the barrier, which is a discard accepted
   while the flush waits for a commit covering its barrier;
 * the drop of unreleased writes at the start of the power-fail drain step;
-* the loss of a write in the barrier, decided by an acknowledge in cycle L,
-  for every flush accepted in cycle L or earlier that has not completed
-  before cycle L.
+* the loss of a write in the barrier, decided in cycle L, for every flush
+  accepted in cycle L or earlier that has not completed before cycle L.
 
 A flush that has completed keeps its status. Completion is not visible at the
 ports until the response is offered, so a model that cannot tell whether a
@@ -558,7 +557,8 @@ A write superseded and then lost through its successor is lost in the same
 way and counted in ``CNT_WRITES_LOST`` too, so a lost successor can count
 several writes, all of one line. ``CNT_SUPERSEDED`` counts every write that
 becomes superseded. The cycle that decides a loss is the cycle of the
-acknowledge that makes the write, or its successor, lost.
+acknowledge that makes the write, or its successor, lost, except for a retry
+that the power-fail retry reserve does not cover (see *Power failure*).
 
 A younger write counts as issued from the cycle before its command is first
 offered. Seen from the ports, a failed write whose younger write to the line
@@ -707,22 +707,24 @@ The sequence runs as follows.
    With ``CTRL.AUTO_COMMIT`` set every accepted write is released before
    this point, so none is dropped. Every flush still waiting on a dropped
    write fails.
-4. The drain issues every released write in acceptance order. A write
-   counts as issued in the sequence when its command is first offered in
-   it. The first ``CAPACITY`` writes issued in the sequence go out without
-   waiting, with the ``CAPACITY`` in effect in the cycle of each first
-   offer, which is the old value until a computation begun before the
-   sequence ends. Each later one waits until every write issued before it is
-   durable or lost, so that the retry reserve is spent on the promised
-   writes first. Retries
-   count against the reserve when they are issued, from the first cycle of
-   the stop step, a retry decided earlier included. A retry decided and not
-   yet issued counts as well, so that the sequence never issues more than
-   ``PF_RETRIES`` retries. A write whose failing acknowledge comes in the
-   sequence and finds the reserve used up in this way is lost at once unless
-   it is superseded. ``RETRY_LIMIT`` still applies
-   to each write. Read misses that wait are issued as usual, and reads
-   already issued complete.
+4. The drain issues every released write in acceptance order. A write counts
+   as issued in the sequence when its command is first offered in it. The
+   first ``CAPACITY`` writes issued in the sequence go out without waiting,
+   with the ``CAPACITY`` in effect in the cycle of each first offer, which is
+   the old value until a computation begun before the sequence ends. Each
+   later one waits until every write issued before it is durable or lost, so
+   that the retry reserve is spent on the promised writes first. From the
+   first cycle of the stop step every retry first offered in the sequence or
+   waiting to be offered counts against the reserve, a retry decided before
+   the sequence included, so that the sequence never issues more than
+   ``PF_RETRIES`` retries. Once the reserve is spent, every write still
+   waiting for a retry that it does not cover is lost at once. When more
+   retries wait at the start of the stop step than the reserve holds, which of
+   them are issued is free, and the loss of the others is decided in the first
+   cycle of the stop step. A write whose failing acknowledge comes later and
+   finds the reserve spent is lost at that acknowledge unless it is
+   superseded. ``RETRY_LIMIT`` still applies to each write. Read misses that
+   wait are issued as usual, and reads already issued complete.
 5. Responses owed are still offered, and flushes still complete by their
    rules, but nothing in the sequence waits for the response port.
 6. The drain step ends when every released write is durable or lost. The
@@ -770,9 +772,12 @@ The power-fail cases below follow from these rules.
    * - a discard offered in the cycle the stop step starts
      - the discard is accepted in a quiet cycle as usual and ends the stop
        step
-   * - a retry pending or in flight
-     - the retry is issued or completes as usual, and only retries issued from
-       the first cycle of the stop step count against the reserve
+   * - a retry waiting to be issued
+     - the retry counts against the reserve, and it is issued if the reserve
+       covers it and lost at once if not (step 4)
+   * - a retry already offered or in flight
+     - the retry is taken or completes as usual and does not count against
+       the reserve
    * - a media stall (``mc_ready_i`` low)
      - the drain waits, and if the stall lasts the deadline aborts the drain
        and the record waits behind the command on the port until
@@ -824,7 +829,8 @@ cycle of its stop step.
      - writes that became durable in the sequence, superseded ones included
    * - 12 to 15
      - lines failed
-     - writes whose loss was decided by an acknowledge in the sequence
+     - writes whose loss was decided in the sequence, those that the retry
+       reserve does not cover included
    * - 16 to 19
      - lines dropped
      - unreleased writes dropped in the sequence, by a discard in the stop
