@@ -444,10 +444,10 @@ before ``mc_idle_i`` is seen are not counted.
      - writes lost, superseded ones included
    * - 0x0A4
      - ``CNT_PF_DRAINED``
-     - writes that became durable during a power-fail sequence
+     - exactly the writes counted in the shutdown record's lines written
    * - 0x0A8
      - ``CNT_PF_DROPPED``
-     - unreleased writes dropped during a power-fail sequence
+     - exactly the writes counted in the shutdown record's lines dropped
 
 Error log
 ---------
