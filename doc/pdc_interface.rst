@@ -727,9 +727,10 @@ The sequence runs as follows.
    wait are issued as usual, and reads already issued complete.
 5. Responses owed are still offered, and flushes still complete by their
    rules, but nothing in the sequence waits for the response port.
-6. The drain step ends when every released write is durable or lost. The
-   record is formed from the counts at that cycle, and the record step
-   starts.
+6. The drain step ends when every released write is durable or lost, at
+   the latest at the end of the cycle after the acknowledge that decides the
+   last of them. The record is formed from the counts at that cycle, and the
+   record step starts.
 7. With the command port free, the record is offered at most 4 cycles after
    the acknowledge that made the last write durable or lost. Nothing else
    is offered before it, and only read misses still waiting are issued
@@ -852,11 +853,12 @@ other count zero has the CRC 0x129332B3, stored as the bytes B3 32 93 12.
 
 Every released write that was neither durable nor lost when the sequence
 started, or that the stop step released, is counted exactly once in lines
-written, failed or left unwritten. ``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED``
-count the same events as the record's lines written and lines dropped. At an
-abort, an acknowledge in the abort cycle or the cycle before it can be
-counted as written or failed or as left unwritten, but the write is counted
-once.
+written, failed or left unwritten. At an abort, an acknowledge in the abort
+cycle or the cycle before it can be counted as written or failed or as left
+unwritten, but the write is counted once. An outcome decided by an earlier
+acknowledge is counted as written or failed, and once the last outcome of
+the drain step is decided that step has ended (step 6), so an abort two or
+more cycles after its acknowledge has no effect.
 
 Where requests meet
 -------------------
