@@ -452,13 +452,16 @@ before ``mc_idle_i`` is seen are not counted.
 Error log
 ---------
 
-The error log captures the first media error in the cycle it is decided: a
-write lost, read data with ``md_error_i``, or a failed shutdown record (an
-error acknowledge, or none within ``RECORD_WAIT``). It then holds until
-software writes 1 to ``ERR_LOG.VALID``, which clears it and lets the next
-error be captured. A clear in the cycle of an error wins, and that error is
-not logged. When a write loss and a read error are decided in the same cycle
-the write loss is logged.
+The error log captures the first media error: a write lost, read data with
+``md_error_i``, or a failed shutdown record (an error acknowledge, or none
+within ``RECORD_WAIT``). Errors are ordered by the cycle that decides them.
+For a write loss this is the cycle that *Persistence-domain controller
+interface*, section *Drain and write outcomes*, gives for it, as a rule that
+of its acknowledge, and for a read error the cycle of its read data. When a
+write loss and a read error are decided in the same cycle the write loss is
+logged. The log then holds until software writes 1 to ``ERR_LOG.VALID``,
+which clears it and lets the next error be captured. A clear in the cycle of
+an error wins, and that error is not logged.
 
 .. list-table:: ``ERR_LOG``, 0x0C0
    :header-rows: 1
