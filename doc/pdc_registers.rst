@@ -435,7 +435,7 @@ before ``mc_idle_i`` is seen are not counted.
        the record's included
    * - 0x098
      - ``CNT_RETRIES``
-     - retries issued
+     - retries whose command the media has taken on ``mc_*``
    * - 0x09C
      - ``CNT_SUPERSEDED``
      - failed writes superseded by a younger write to their line
