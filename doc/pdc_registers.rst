@@ -285,8 +285,12 @@ costs stay as they were when the sequence began. The capacity formula is in
 Power fail and drain
 --------------------
 
-These registers are used as they are, without a shadow commit, and a change
-during a power-fail sequence takes effect at once.
+These registers are used as they are, without a shadow commit, and a value
+written during a power-fail sequence is used from the cycle after the access
+phase. A ``COMMIT_WAIT``, a ``RECORD_WAIT`` or a deadline (``PF_DEADLINE``
+less ``RECORD_RESERVE``) lowered to no more than the cycles already counted
+against it ends its step at the end of that cycle, the deadline by an abort,
+as an accepted commit ends the stop step in its own cycle.
 
 .. list-table:: Power-fail and drain registers, 0x030 to 0x050
    :header-rows: 1
