@@ -443,8 +443,9 @@ A read that misses reaches the media command port ahead of every write
 accepted after it, whatever the arbitration, retries and discards in
 between. Each waiting miss holds back the drain of every entry allocated
 after the read was accepted, so a miss that waits for the media port delays
-the writes behind it but none ahead of it. While the drain has priority, a
-miss waits at most until every released write accepted before it and every
+the writes behind it but none ahead of it, also while it waits for room at
+the media with ``READS`` reads there. While the drain has priority, a miss
+waits at most until every released write accepted before it and every
 pending retry has been issued. Otherwise it alternates with the drain.
 
 The response to a read carries ``RSP_READ``, the read's tag, and the data,
