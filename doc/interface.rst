@@ -663,9 +663,10 @@ Where requests meet
      - the grant is loaded and the return is discarded
    * - a slot accept and a credit return of the same class in one cycle
      - both apply
-   * - a software containment request in the cycle of a clean verdict
-     - the clean flit counts as received: ``L`` is its sequence and its
-       slots are delivered before the fence
+   * - a software containment request or a loss of lock that triggers
+       containment, in the cycle of a clean verdict
+     - the clean flit counts as received, a control flit included: ``L`` is
+       its sequence and its slots are delivered before the fence
    * - a fence request while a commit token is shown
      - the shown token stays unchanged until accepted, and the fence follows
        it once the buffer is empty
