@@ -657,14 +657,14 @@ Power failure
 ``pf_i`` and ``holdup_low_i`` each pass the synchronizer and a filter. The
 filtered level changes in the cycle after the synchronized input has held its
 new level for ``PF_FILTER`` cycles (0 and 1 both mean one cycle), so shorter
-glitches are ignored. A sequence starts when the filtered
-``pf_i`` rises, or in the cycle after software writes
-``COMMAND.PF_START``, if no sequence has started since reset. A ``pf_i`` that
-is high when reset ends starts no sequence until the filtered level has been
-low, because the buffer is empty then, and a sequence would write a record
-to ``RECORD_ADDR`` before software has set it. Once started, the
-sequence runs to its end whatever ``pf_i`` does, and the controller leaves
-it only through reset. ``STATUS.STEP`` shows the step.
+glitches are ignored. A sequence starts when the filtered ``pf_i`` rises, or
+in the cycle after software writes ``COMMAND.PF_START``, if no sequence has
+started since reset. A ``pf_i`` that is high when reset ends starts no
+sequence until the filtered level has been low, because the buffer is empty
+then, and a sequence would write a record to ``RECORD_ADDR`` before software
+has set it. Once started, the sequence runs to its end whatever ``pf_i`` does,
+and the controller leaves it only through reset. ``STATUS.STEP`` shows the
+step.
 
 .. list-table::
    :header-rows: 1
@@ -718,14 +718,13 @@ The sequence runs as follows.
    first cycle of the stop step every retry first offered in the sequence or
    waiting to be offered counts against the reserve, a retry decided before
    the sequence included, so that the sequence never issues more than
-   ``PF_RETRIES`` retries. Once the reserve is spent, every write still
-   waiting for a retry that it does not cover is lost at once. When more
-   retries wait at the start of the stop step than the reserve holds, which of
-   them are issued is free, and the loss of the others is decided in the first
-   cycle of the stop step. A write whose failing acknowledge comes later and
-   finds the reserve spent is lost at that acknowledge unless it is
-   superseded. ``RETRY_LIMIT`` still applies to each write. Read misses that
-   wait are issued as usual, and reads already issued complete.
+   ``PF_RETRIES`` retries. When more retries wait at the start of the stop
+   step than the reserve holds, which of them are issued is free, and the
+   others are lost at once, their loss decided in the first cycle of the stop
+   step. A write whose failing acknowledge comes later and finds the reserve
+   spent is lost at that acknowledge unless it is superseded. ``RETRY_LIMIT``
+   still applies to each write. Read misses that wait are issued as usual,
+   and reads already issued complete.
 5. Responses owed are still offered, and flushes still complete by their
    rules, but nothing in the sequence waits for the response port.
 6. The drain step ends when every released write is durable or lost, at
