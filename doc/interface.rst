@@ -467,7 +467,8 @@ too. Its fields hold stable until it is accepted. A fence is raised during
 containment once the buffer is empty and no slot of a flit up to ``L`` is
 still on its way into it, so every slot of flits up to ``L`` has been
 delivered before the fence is raised. A commit token still shown at that
-moment is accepted first, unchanged, and the fence follows it. No slot is
+moment is accepted first, unchanged, and the fence follows it. A token due
+but not yet shown is not raised, and the fence covers its slots. No slot is
 delivered between the raising of a fence and its acceptance. The cold fence
 is raised during the bring-up drain after reset, and tells the media
 controller that every write it had not been told to commit is lost.
@@ -667,9 +668,9 @@ Where requests meet
        containment, in the cycle of a clean verdict
      - the clean flit counts as received, a control flit included: ``L`` is
        its sequence and its slots are delivered before the fence
-   * - a fence request while a commit token is shown
-     - the shown token stays unchanged until accepted, and the fence follows
-       it once the buffer is empty
+   * - a fence due while a commit token is shown, or due but not shown
+     - a shown token stays unchanged until accepted and the fence follows it,
+       and a token not yet shown is merged into the fence
    * - a limit commit during containment, before the fence is accepted
      - part of the grant frozen on entry to sync
    * - a limit commit while the link is in sync
