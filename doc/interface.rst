@@ -466,11 +466,12 @@ last accepted token. While it waits, later deliveries are covered by it
 too. Its fields hold stable until it is accepted. A fence is raised during
 containment once the buffer is empty and no slot of a flit up to ``L`` is
 still on its way into it, so every slot of flits up to ``L`` has been
-delivered before the fence is raised. A commit token waiting at that moment
-becomes the fence. No slot is delivered between the raising of a fence and
-its acceptance. The cold fence is raised during the bring-up drain after
-reset, and tells the media controller that every write it had not been told
-to commit is lost.
+delivered before the fence is raised. A commit token still shown at that
+moment is accepted first, unchanged, and the fence follows it. A token due
+but not yet shown is not raised, and the fence covers its slots. No slot is
+delivered between the raising of a fence and its acceptance. The cold fence
+is raised during the bring-up drain after reset, and tells the media
+controller that every write it had not been told to commit is lost.
 
 Credits
 -------
@@ -478,8 +479,9 @@ Credits
 Both directions use credit flow control per class, by the rules and the
 credit equality of *Link protocol* (Credits and repartition). The module's
 transmit credits for each class come from the host's grant in the resync
-message and from the host's credit returns in delivered flits. A credit is
-taken when a slot is accepted on the media response stream.
+message and from the host's credit returns in delivered flits. A partner
+grants at most 256 credits per class, although the grant field can hold 511.
+A credit is taken when a slot is accepted on the media response stream.
 
 The receive slot buffer has ``SLOT_DEPTH`` entries shared by the classes.
 Each class has a limit, set in the registers, and the limits sum to at most
@@ -662,11 +664,13 @@ Where requests meet
      - the grant is loaded and the return is discarded
    * - a slot accept and a credit return of the same class in one cycle
      - both apply
-   * - a software containment request in the cycle of a clean verdict
-     - the clean flit counts as received: ``L`` is its sequence and its
-       slots are delivered before the fence
-   * - a fence request while a commit token waits
-     - the waiting token becomes the fence when the buffer is empty
+   * - a software containment request or a loss of lock that triggers
+       containment, in the cycle of a clean verdict
+     - the clean flit counts as received, a control flit included: ``L`` is
+       its sequence and its slots are delivered before the fence
+   * - a fence due while a commit token is shown, or due but not shown
+     - a shown token stays unchanged until accepted and the fence follows it,
+       and a token not yet shown is merged into the fence
    * - a limit commit during containment, before the fence is accepted
      - part of the grant frozen on entry to sync
    * - a limit commit while the link is in sync
