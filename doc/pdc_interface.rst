@@ -657,15 +657,15 @@ Power failure
 ``pf_i`` and ``holdup_low_i`` each pass the synchronizer and a filter. The
 filtered level rises in the cycle after the synchronized input has been high
 for ``PF_FILTER`` consecutive cycles (0 and 1 both mean one cycle), so shorter
-pulses are ignored, and falls in the cycle after the synchronized input
-falls. A sequence starts when the filtered ``pf_i`` rises, or
-in the cycle after software writes ``COMMAND.PF_START``, if no sequence has
-started since reset. A ``pf_i`` that is high when reset ends starts no
-sequence until the synchronized input has been low for ``PF_FILTER``
-consecutive cycles, because the buffer is empty then, and a sequence would write a record to ``RECORD_ADDR`` before software
-has set it. Once started, the sequence runs to its end whatever ``pf_i`` does,
-and the controller leaves it only through reset. ``STATUS.STEP`` shows the
-step.
+pulses are ignored, and falls in the cycle after the synchronized input falls.
+A sequence starts when the filtered ``pf_i`` rises, or in the cycle after
+software writes ``COMMAND.PF_START``, if no sequence has started since reset.
+A ``pf_i`` that is high when reset ends starts no sequence until the
+synchronized input has been low for ``PF_FILTER`` consecutive cycles, because
+the buffer is empty then, and a sequence would write a record to
+``RECORD_ADDR`` before software has set it. Once started, the sequence runs to
+its end whatever ``pf_i`` does, and the controller leaves it only through
+reset. ``STATUS.STEP`` shows the step.
 
 .. list-table::
    :header-rows: 1
