@@ -304,6 +304,33 @@ module fer_pdc_csr
     end
   end
 
+  // error alignment
+  // A write loss arrives 4 cycles after the acknowledge that decides it, a
+  // read error 1 cycle after its read data and a failed record in the cycle
+  // that decides it. The read and record reports are delayed to the loss's
+  // latency, so that the log orders every error by its deciding cycle.
+  localparam int unsigned LossLatency = 4;
+  localparam int unsigned ReadErrorDelay = LossLatency - 1;
+  localparam int unsigned RecordErrorDelay = LossLatency;
+
+  error_report_t [  ReadErrorDelay-1:0] read_error_q;
+  error_report_t [RecordErrorDelay-1:0] record_error_q;
+  error_report_t                        read_error;
+  error_report_t                        record_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_error_q   <= '0;
+      record_error_q <= '0;
+    end else begin
+      read_error_q   <= {read_error_q[ReadErrorDelay-2:0], read_error_i};
+      record_error_q <= {record_error_q[RecordErrorDelay-2:0], record_error_i};
+    end
+  end
+
+  assign read_error   = read_error_q[ReadErrorDelay-1];
+  assign record_error = record_error_q[RecordErrorDelay-1];
+
   // first-error log
   error_report_t log_q;
   error_report_t first_error;
@@ -312,10 +339,10 @@ module fer_pdc_csr
   always_comb begin
     if (write_error_i.valid) begin
       first_error = write_error_i;
-    end else if (read_error_i.valid) begin
-      first_error = read_error_i;
+    end else if (read_error.valid) begin
+      first_error = read_error;
     end else begin
-      first_error = record_error_i;
+      first_error = record_error;
     end
   end
 
@@ -498,6 +525,16 @@ module fer_pdc_csr
 
   // invariants
   `FER_ASSERT_IMPLY(log_holds_first_a, $past(log_q.valid) && !$past(log_clear), $stable(log_q))
+  `FER_ASSERT_IMPLY(loss_logged_first_a, write_error_i.valid && !log_q.valid && !log_clear,
+                    ##1 log_q.valid && log_q.kind == ERROR_WRITE_LOST)
+  `FER_ASSERT_IMPLY(read_error_delay_a, read_error.valid, read_error == $past(read_error_i,
+                                                                              ReadErrorDelay))
+  `FER_ASSERT_IMPLY(record_error_delay_a, record_error.valid, record_error == $past
+                    (record_error_i, RecordErrorDelay))
+  // every loss is decided by a failing acknowledge, which is counted as a
+  // media error in the cycle after it
+  `FER_ASSERT_IMPLY(loss_latency_a, write_error_i.valid, $past(events_i.media_errors != '0,
+                                                               LossLatency - 1))
   for (genvar c = 0; c < Counters; c++) begin : g_counter_checks
     logic counter_written;
 
