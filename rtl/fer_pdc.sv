@@ -531,7 +531,7 @@ module fer_pdc
     events.read_hit       = event_read_hit;
     events.flush          = event_flush;
     events.flushes_failed = event_flushes_failed;
-    events.media_errors   = 2'(event_write_error) + 2'(event_read_error);
+    events.media_errors   = 2'(event_write_error) + 2'(event_read_error) + 2'(record_ack_error);
     events.retry          = event_retry;
     events.superseded     = event_superseded;
     events.writes_lost    = event_writes_lost;
