@@ -217,3 +217,25 @@ been low, and runs the steps and the deadline counter. The record's CRC is
 linear in its fields, so it is a constant for the fixed bytes combined with
 an XOR network over the status and count bytes, registered in two stages to
 meet the record latency.
+
+Registers
+---------
+
+The register block decodes an APB access in its setup phase and registers
+the read data and the error response there, so the access phase needs no
+wait state. Counter events are registered once before they are added, and
+``CNT_MEDIA_ERRORS`` adds the drain's failed write acknowledges, the read
+unit's read data with ``md_error_i`` and the drain's flag for the record's
+acknowledge with ``ma_error_i``.
+
+The error log orders errors by the cycle that decided them. A write loss
+reaches the register block 4 cycles after its deciding acknowledge, through
+the drain's decision, its loss event and the read of the issued address. A
+read error arrives 1 cycle after its read data and a failed record in its
+deciding cycle, so these two pass delay registers of 3 and 4 cycles. All
+three then arrive 4 cycles after their decision, and one compare in one
+cycle picks the earliest, with the write loss ahead of the read error and
+the read error ahead of the record when they share a cycle. A clear wins
+over an error that arrives in the cycle of the clear, one decided 4 cycles
+before it. The interrupt causes are set from the reports as they
+arrive, without the delay.
