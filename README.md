@@ -163,11 +163,11 @@ one seed, and the simulator's figures are given.
 | the same in Verilator, release RTL before the two lock fixes | every seed passes | 200 of 200 (default build, seeds 1 to 200) | `make regress SIM=verilator` |
 | random mix on the 64-slot and 4-lane builds, 100 seeds each, RTL with both lock fixes | every seed passes | simulator: 98 of 100 on 8x64 (seed 30 a testbench fault since fixed, seed 97 a fault of the block, see the known issues) and 100 of 100 on 4x128; Verilator: 100 of 100 on each | `make regress REGRESS_BUILD=8x64 REGRESS_SEEDS=100`, `REGRESS_BUILD=4x128`, with and without `SIM=verilator` |
 | the same on the RTL before the late-lane fix and the lock bound of 1,536 | every seed passes | simulator: 200 of 200 and 299 of 300 (default build, seeds 1 to 200 and 201 to 500, seed 244 a testbench fault since fixed), 100 of 100 and 100 of 100 (64 slots, seeds 1 to 100 and 101 to 200), 100 of 100 and 100 of 100 (4 lanes, the same seeds); Verilator: 200 of 200 (default build, seeds 1 to 200, after the model's placement fix), 299 of 300 (seeds 201 to 500, seed 343 a testbench fault since fixed), 100 of 100 (64 slots and 4 lanes, seeds 1 to 100) | `make regress` with `REGRESS_FIRST`, `REGRESS_SEEDS` and `REGRESS_BUILD`, and `SIM=verilator` |
-| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +259.8 ps (default build), +225.9 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
-| cells and area before placement, default build | | 133,545 cells and 10 register-file macros, 21,923 um2 | `make synth` |
-| layout of the default build: routed nets, router DRC violations | all routed, none | 186,346 of 186,346 nets routed, 0 violations | `make pnr` |
-| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +478.2 ps, hold +67.4 ps; BC setup +830.3 ps, hold +7.8 ps | `make pnr` |
-| cells and area after routing | | 183,961 cells (31,005 of them hold buffers: 12,121 behind inputs, 15 toward outputs, 18,869 between registers) and 10 macros, 25,928 um2; clock arrival at the flops 293.0 to 352.4 ps at WC and 179.6 to 222.1 ps at BC | `make pnr` |
+| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +195.6 ps (default build), +89.7 ps (4-lane build) | `make synth`, `make synth SYNTH_BUILD=4x128` |
+| cells and area before placement, default build | | 133,772 cells and 10 register-file macros, 21,944 um2 | `make synth` |
+| layout of the default build: routed nets, router DRC violations | all routed, none | 193,313 of 193,313 nets routed, 0 violations | `make pnr` |
+| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +377.3 ps, hold +53.0 ps; BC setup +831.0 ps, hold +4.9 ps | `make pnr` |
+| cells and area after routing | | 190,929 cells (39,868 of them hold buffers: 14,131 behind inputs, 6 toward outputs, 25,731 between registers) and 10 macros, 26,571 um2; clock arrival at the flops 321.4 to 376.9 ps at WC and 197.2 to 230.5 ps at BC | `make pnr` |
 | routed netlist against the RTL, macros as boxes | proved | proved | `make pnr` |
 | synthesized netlist from unknown values: `top_traffic` (2 seeds) and `top_reset_known` (2 seeds) with every control output and transmit lane known after reset | pass | 4 passed | `make gls` |
 | line and branch coverage of the RTL of both blocks | 90% | 98.9% of lines (2,889 of 2,920), 93.9% of branches (20,178 of 21,487), merged from the Verilator runs of `.ci/run` on the final RTL | `make coverage` |
@@ -184,16 +184,16 @@ from one wide root buffer, and the hold repair margin is 15 ps. Each column
 is one `make pnr` run of the default build. The figures of the last column
 are those above.
 
-| figure | ideal port clock, release RTL | virtual input clock and root buffer, release RTL | the same with the tree's buffer list and a 15 ps margin, release RTL | the same, final RTL (shipped) |
-|---|---|---|---|---|
-| cells (macros apart) | 200,170 | 188,745 | 183,796 | 183,961 |
-| hold buffers (inputs, outputs, between registers) | 49,293 (20,778, 34, 28,481) | 36,522 (12,459, 26, 24,037) | 32,375 (13,112, 7, 19,256) | 31,005 (12,121, 15, 18,869) |
-| clock arrival at the flops, WC | 308.9 to 363.4 ps | 272.8 to 338.8 ps | 259.8 to 311.7 ps | 293.0 to 352.4 ps |
-| clock arrival at the flops, BC | 178.5 to 219.6 ps | 153.3 to 203.4 ps | 153.7 to 193.9 ps | 179.6 to 222.1 ps |
-| WC setup, hold | +24.7, +43.1 ps | +492.9, +29.1 ps | +513.5, +46.6 ps | +478.2, +67.4 ps |
-| BC setup, hold | +833.7, +6.1 ps | +853.4, +10.8 ps | +853.6, +7.0 ps | +830.3, +7.8 ps |
-| routed nets, DRC violations | 202,544, 0 | 191,129, 0 | 186,180, 0 | 186,346, 0 |
-| routed netlist against the RTL | proved | proved | proved | proved |
+| figure | ideal port clock, release RTL | virtual input clock and root buffer, release RTL | the same with the tree's buffer list and a 15 ps margin, release RTL | the same, RTL before the last containment fix | the same, shipped RTL |
+|---|---|---|---|---|---|
+| cells (macros apart) | 200,170 | 188,745 | 183,796 | 183,961 | 190,929 |
+| hold buffers (inputs, outputs, between registers) | 49,293 (20,778, 34, 28,481) | 36,522 (12,459, 26, 24,037) | 32,375 (13,112, 7, 19,256) | 31,005 (12,121, 15, 18,869) | 39,868 (14,131, 6, 25,731) |
+| clock arrival at the flops, WC | 308.9 to 363.4 ps | 272.8 to 338.8 ps | 259.8 to 311.7 ps | 293.0 to 352.4 ps | 321.4 to 376.9 ps |
+| clock arrival at the flops, BC | 178.5 to 219.6 ps | 153.3 to 203.4 ps | 153.7 to 193.9 ps | 179.6 to 222.1 ps | 197.2 to 230.5 ps |
+| WC setup, hold | +24.7, +43.1 ps | +492.9, +29.1 ps | +513.5, +46.6 ps | +478.2, +67.4 ps | +377.3, +53.0 ps |
+| BC setup, hold | +833.7, +6.1 ps | +853.4, +10.8 ps | +853.6, +7.0 ps | +830.3, +7.8 ps | +831.0, +4.9 ps |
+| routed nets, DRC violations | 202,544, 0 | 191,129, 0 | 186,180, 0 | 186,346, 0 | 193,313, 0 |
+| routed netlist against the RTL | proved | proved | proved | proved | proved |
 
 Worst setup slack from each input before placement, in ps, at 3.0 ns on the
 slow corner (`make synth`, `make synth SYNTH_BUILD=4x128`). `rst_ni` is a
@@ -201,23 +201,23 @@ false path before placement and `pprot_i` is unused.
 
 | input | default build | 4-lane build |
 |---|---|---|
-| `commit_ready_i` | +1501.9 | +1504.3 |
-| `media_req_ready_i` | +555.6 | +529.3 |
-| `media_rsp_class_i` | +962.9 | +844.3 |
-| `media_rsp_data_i` | +1929.4 | +1950.3 |
-| `media_rsp_meta_i` | +1953.4 | +1950.3 |
-| `media_rsp_valid_i` | +1269.5 | +1037.4 |
-| `paddr_i` | +706.6 | +884.3 |
-| `penable_i` | +831.3 | +950.9 |
+| `commit_ready_i` | +1512.0 | +1506.2 |
+| `media_req_ready_i` | +387.9 | +575.1 |
+| `media_rsp_class_i` | +824.8 | +942.0 |
+| `media_rsp_data_i` | +1950.0 | +1936.1 |
+| `media_rsp_meta_i` | +1950.0 | +1950.4 |
+| `media_rsp_valid_i` | +1041.5 | +1198.8 |
+| `paddr_i` | +269.0 | +784.9 |
+| `penable_i` | +855.1 | +940.1 |
 | `phy_rx_block_lock_i` | +2013.9 | +2013.9 |
-| `phy_rx_data_i` | +302.7 | +237.1 |
+| `phy_rx_data_i` | +195.6 | +257.9 |
 | `phy_rx_elec_idle_i` | +2013.9 | +2013.9 |
-| `phy_rx_valid_i` | +1066.1 | +1178.7 |
+| `phy_rx_valid_i` | +1029.8 | +1137.0 |
 | `phy_tx_ready_i` | +2013.9 | +2013.9 |
-| `psel_i` | +830.3 | +981.2 |
-| `pstrb_i` | +1255.4 | +1178.7 |
-| `pwdata_i` | +1289.0 | +1227.3 |
-| `pwrite_i` | +864.3 | +973.2 |
+| `psel_i` | +854.1 | +970.5 |
+| `pstrb_i` | +1249.7 | +1165.5 |
+| `pwdata_i` | +1286.4 | +1214.3 |
+| `pwrite_i` | +900.5 | +958.2 |
 
 ### Persistence-domain controller
 
@@ -246,9 +246,11 @@ otherwise, in the simulator.
 
 ## Release status
 
-The link is release 1.0 with two fixes: a lane that relocks no longer
+The link is release 1.0 with three fixes: a lane that relocks no longer
 restarts the lock bound before the first adoption, nor the recovery delay
-after it (*Design review*, B6 and B7). On the final RTL the default build
+after it (*Design review*, B6 and B7), and a software or lock-loss trigger
+in the verdict cycle of a clean control flit leaves that flit in the last
+clean sequence. On the final RTL the default build
 routes with no violation and meets setup and hold at WC and BC, the routed
 netlist is proved equal to the RTL, both builds meet the clock in synthesis,
 the synthesized netlist passes its gate-level runs, and the protocol models
@@ -295,8 +297,7 @@ Each line is a weakness that is known and not yet fixed.
   so the flits sent meanwhile are lost and containment follows.
 - Before placement the output paths are checked against the ideal clock
   while the inputs carry the virtual clock's 145 ps latency, so synthesis
-  times the outputs 145 ps tighter than the layout does. The worst path
-  before placement ends at `media_rsp_ready_o` (+259.8 ps).
+  times the outputs 145 ps tighter than the layout does.
 - Apart from the silence limit of 5 cycles, the receiver does not check the
   accepted `phy_rx_valid_i` pattern.
 - The switch rules for recovery and reset (a recovery request is answered
@@ -343,12 +344,12 @@ Each line is a weakness that is known and not yet fixed.
 - The gate-level runs use the typical-corner cell models without delays, on
   the synthesized (not the routed) netlist of the default build.
 - The inputs are timed against a virtual clock whose latency of 145 ps is a
-  lower bound of the earliest flop arrival (153 to 180 ps in the routed
+  lower bound of the earliest flop arrival (153 to 197 ps in the routed
   trees), and the outputs against the ideal clock, so output hold is checked
-  only at the ideal edge with a minimum output delay of 0. On the final
-  layout 31,005 of 183,961 cells are hold buffers: 12,121 behind inputs, set
-  mainly at WC where the latest flop is at 352 ps, 15 toward outputs, and
-  18,869 between registers. Most of the last pad a flop's path back through
+  only at the ideal edge with a minimum output delay of 0. On the shipped
+  layout 39,868 of 190,929 cells are hold buffers: 14,131 behind inputs, set
+  mainly at WC where the latest flop is at 377 ps, 6 toward outputs, and
+  25,731 between registers. Most of the last pad a flop's path back through
   its enable multiplexer, where the 50 ps clock uncertainty and the 15 ps
   repair margin set the padding, not the tree. A latency closer to the
   earliest arrival was not tried.
