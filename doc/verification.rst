@@ -2134,8 +2134,9 @@ second attempt padded 3,743 such paths with 8,002 buffers, against 5,523 paths
 and 11,929 buffers in the first, by the same trace.
 
 Each column is one ``make pnr`` run of the default build. The release layout
-and both attempts ran on the release RTL, the last column on the RTL with the
-recovery-delay fix, with the settings of the second attempt. In the first
+and both attempts ran on the release RTL, the fourth column on the RTL with
+the recovery-delay fix and the last on the RTL with the last-clean-sequence
+fix, both with the settings of the second attempt. In the first
 attempt the sign-off hook stopped on a fault of its own after the layout was
 written, so its figures come from the same hook and the same equivalence job
 run by hand on that layout. The release layout was routed before the hook
@@ -2149,63 +2150,76 @@ come from the present hook run by hand on that layout.
      - release layout, ports on the ideal clock
      - inputs on the virtual clock, root buffer ``BUFx24``
      - also buffers ``BUFx16f`` and ``BUFx24``, hold margin 15 ps
-     - the same settings, final RTL
+     - the same settings, RTL with the recovery-delay fix
+     - the same settings, RTL with the last-clean-sequence fix
    * - cells (macros apart)
      - 200,170
      - 188,745
      - 183,796
      - 183,961
+     - 190,929
    * - hold buffers
      - 49,293
      - 36,522
      - 32,375
      - 31,005
+     - 39,868
    * - of them behind inputs, toward outputs, between registers
      - 20,778, 34, 28,481
      - 12,459, 26, 24,037
      - 13,112, 7, 19,256
      - 12,121, 15, 18,869
+     - 14,131, 6, 25,731
    * - area with the 10 macros
      - 27,510 um2
      - 26,393 um2
      - 26,011 um2
      - 25,928 um2
+     - 26,571 um2
    * - clock at the flops, WC
      - 308.9 to 363.4 ps
      - 272.8 to 338.8 ps
      - 259.8 to 311.7 ps
      - 293.0 to 352.4 ps
+     - 321.4 to 376.9 ps
    * - clock at the flops, BC
      - 178.5 to 219.6 ps
      - 153.3 to 203.4 ps
      - 153.7 to 193.9 ps
      - 179.6 to 222.1 ps
+     - 197.2 to 230.5 ps
    * - clock at the macros, WC
      - 137.3 to 241.6 ps
      - 224.1 to 255.0 ps
      - 225.0 to 244.5 ps
      - 223.7 to 272.6 ps
+     - 251.3 to 306.5 ps
    * - clock at the macros, BC
      - 87.1 to 143.6 ps
      - 136.7 to 157.8 ps
      - 137.3 to 155.4 ps
      - 138.6 to 170.4 ps
+     - 155.5 to 187.8 ps
    * - worst setup and hold slack, WC
      - +24.7 ps, +43.1 ps
      - +492.9 ps, +29.1 ps
      - +513.5 ps, +46.6 ps
      - +478.2 ps, +67.4 ps
+     - +377.3 ps, +53.0 ps
    * - worst setup and hold slack, BC
      - +833.7 ps, +6.1 ps
      - +853.4 ps, +10.8 ps
      - +853.6 ps, +7.0 ps
      - +830.3 ps, +7.8 ps
+     - +831.0 ps, +4.9 ps
    * - routed nets, router DRC violations
      - 202,544 of 202,544, 0
      - 191,129 of 191,129, 0
      - 186,180 of 186,180, 0
      - 186,346 of 186,346, 0
+     - 193,313 of 193,313, 0
    * - routed netlist against the RTL
+     - proved
      - proved
      - proved
      - proved
@@ -2213,7 +2227,8 @@ come from the present hook run by hand on that layout.
 
 The synthesized netlist of the release RTL had 133,256 cells under the
 constraints with the ports on the ideal clock and 133,557 under the virtual
-clock of the inputs, and that of the final RTL had 133,545 (``make synth``).
+clock of the inputs, that of the RTL with the recovery-delay fix had 133,545,
+and that of the shipped RTL has 133,772 (``make synth``).
 The hold buffers on the inputs are set mainly at WC. In the second attempt the
 latest flop there, at 312 ps, still lay 67 ps after the earliest input data at
 245 ps (145 ps of latency and the minimum input delay of 100 ps), before the
