@@ -1294,6 +1294,8 @@ initial begin
     "bring_block_reset": test_bring_block_reset();
     "switch_dropped": test_switch_dropped();
     "marker_pair": test_marker_pair();
+    "contain_sw_on_control": test_contain_sw_on_control();
+    "contain_lock_on_control": test_contain_lock_on_control();
     default: run_protocol_test();
   endcase
   finish_test();
@@ -1306,3 +1308,4 @@ initial begin
 end
 
 `include "tests_protocol.svh"
+`include "tests_trigger.svh"

@@ -81,6 +81,8 @@ $(eval $(call top_test,top_sync_restart_trigger,sync_restart_trigger,1,8,128))
 $(eval $(call top_test,top_sync_restart_trigger_x4,sync_restart_trigger,1,4,128))
 $(eval $(call top_test,top_sync_restart_repeated,sync_restart_repeated,1,8,128))
 $(eval $(call top_test,top_sync_restart_repeated_x4,sync_restart_repeated,1,4,128))
+$(eval $(call top_test,top_contain_sw_on_control,contain_sw_on_control,1,8,128))
+$(eval $(call top_test,top_contain_lock_on_control,contain_lock_on_control,1,8,128))
 # bring-up with lanes dead or silent from reset, masks of lanes in hex
 $(eval $(call top_test,top_bring_dead_rx0,bring_dead,1,8,128))
 top_bring_dead_rx0.args += +dead_rx=01
