@@ -819,6 +819,22 @@ checks run in every test. The list below gives what each test adds.
        restarts in each resync in which it holds a host message; at least 20
        fences, one cause per fence, and the link comes back once the losses
        stop
+   * - ``contain_sw_on_control``, ``contain_lock_on_control``
+     - the host fences late and then loses every block flit, so it stays in
+       sync and sends control flits of the episode after the block has left
+       by acknowledge. In the verdict cycle of one of them (cycle 6 from its
+       last word on the pins) the block is contained again, by a software
+       request whose access phase is the cycle before, or by block lock
+       dropped on lane 2 so that the loss of lock is taken in that cycle. The
+       first episode is started by the same kind of trigger, and in the lock
+       case it gives the cycles from a lock drop on the pins to its trigger,
+       from the rise of viral. The recovery remap is off there, so the lane
+       relocks. Each test fails unless viral rises
+       in the cycle after that verdict and the control flit before it was
+       also taken in active. The flit counts as clean: the fence,
+       ``LINK_STATUS.LAST_CLEAN_SEQ`` in contain and in sync, and every resync
+       message of the block that the host decodes carry its sequence, and the
+       reference model takes the fence at that flit
 
 The builds and seeds are listed in the test fragment of the make flow. Each
 test runs on the default build (8 lanes, 128 slots). ``traffic`` also runs at
@@ -2028,6 +2044,10 @@ Cover points
    * - the host's own trigger meeting a restart of the block
      - ``sync_restart_trigger``, which fails unless one round had the
        restart and the host's trigger in one resync
+   * - a software request and a loss of lock in the verdict cycle of a clean
+       control flit received in active
+     - ``contain_sw_on_control`` and ``contain_lock_on_control``, which fail
+       unless viral rises in the cycle after that verdict
 
 Protocol counterexamples
 ------------------------
@@ -2417,6 +2437,13 @@ at x4 in both simulators. At x8 the host entered sync of the 49th episode
 after the block, so every control flit it sent carried the acknowledge and
 was lost, and both sides waited in sync until the losses stopped, as the
 protocol expects with every acknowledge lost.
+
+``contain_sw_on_control`` and ``contain_lock_on_control`` came after the run
+of every test above. They were run with ``make test`` and
+``make test SIM=verilator`` on the default build and passed in both, with the
+trigger in the verdict cycle of the control flit. In
+``contain_lock_on_control`` the loss of lock was taken as a trigger 3 cycles
+after block lock fell on the pins, in both simulators.
 
 ``random_start`` runs ``traffic`` in the simulator from a random initial
 state of ``fer_link``, and ``make test SIM=verilator`` starts every run from
