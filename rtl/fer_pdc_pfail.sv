@@ -145,10 +145,14 @@ module fer_pdc_pfail
   assign deadline_reached = deadline_q >= deadline_limit;
   assign abort = (step_q inside {STEP_STOP, STEP_DRAIN}) && (deadline_reached || holdup_filtered);
 
-  // the record wait counts from the first cycle of the step, and 0 acts as 1
+  // both waits count from the first cycle of their step, and 0 acts as 1
+  logic [WaitW-1:0] commit_wait;
+  logic             commit_wait_over;
   logic [WaitW-1:0] record_wait;
   logic             record_wait_over;
 
+  assign commit_wait = (config_i.commit_wait == '0) ? WaitW'(1) : config_i.commit_wait;
+  assign commit_wait_over = wait_q >= commit_wait - 1'b1;
   assign record_wait = (config_i.record_wait == '0) ? WaitW'(1) : config_i.record_wait;
   assign record_wait_over = wait_q >= record_wait - 1'b1;
   assign record_failed = (step_q == STEP_RECORD)
@@ -182,7 +186,7 @@ module fer_pdc_pfail
             aborted_q      <= 1'b1;
             abort_status_q <= holdup_filtered ? RECORD_HOLDUP_LOW : RECORD_DEADLINE;
             wait_q         <= '0;
-          end else if (commit_fire_i || wait_q >= config_i.commit_wait) begin
+          end else if (commit_fire_i || commit_wait_over) begin
             step_q <= STEP_DRAIN;
             wait_q <= '0;
           end
@@ -419,5 +423,9 @@ module fer_pdc_pfail
   `FER_ASSERT_IMPLY(drop_once_a, pf_drop_o, ##1 !pf_drop_o)
   `FER_ASSERT_IMPLY(record_after_drop_a, record_valid_o, dropped_q)
   `FER_ASSERT_HOLD(record_line_hold_a, record_valid_o, record_ready_i, record_line_o)
+  `FER_ASSERT_IMPLY(stop_ends_at_wait_a, step_q == STEP_STOP && commit_wait_over,
+                    ##1 step_q != STEP_STOP)
+  `FER_ASSERT_IMPLY(stop_ends_at_commit_a, step_q == STEP_STOP && commit_fire_i,
+                    ##1 step_q != STEP_STOP)
 
 endmodule
