@@ -153,9 +153,7 @@ A loss clears the newest flags of the failed entry at the end of its
 deciding cycle, so a read accepted after the acknowledge misses. The flush
 unit receives the loss event two cycles later and fails only the flushes
 that had been waiting for at least that long, which are those accepted in
-or before the cycle of the acknowledge. The power-fail sequencer counts
-outcomes for the record from two and three cycles into the sequence for the
-same reason.
+or before the cycle of the acknowledge.
 
 A read miss is never passed by a write accepted after it. The read unit
 presents the mark of its oldest waiting miss, and the drain selects nothing
@@ -211,9 +209,50 @@ operator. The quotient is clamped at ``DEPTH + PF_RETRIES`` early, so at most
 16 cycles are needed. A fit flag, clear from reset, records that zero lines
 meet the inequality, and protection needs it.
 
+The usage is the released count from the buffer less the entries whose
+outcome the energy unit has seen and which have not yet retired. A durable
+outcome is seen from the drain's durable flags, two cycles after its
+acknowledge. The drain's loss decision is registered first, because it comes
+out of the drain's acknowledge lookup late in its cycle, so a write lost by
+its own acknowledge is also seen two cycles after it. Writes that such a loss
+supersedes are seen a cycle later, from the drain's loss flags. New durable
+and lost outcomes of a cycle are counted by one population count each.
+
 The sequencer synchronizes ``pf_i`` and ``holdup_low_i`` with ``fer_sync``,
 filters each with a counter, arms the start once the filtered ``pf_i`` has
-been low, and runs the steps and the deadline counter. The record's CRC is
-linear in its fields, so it is a constant for the fixed bytes combined with
-an XOR network over the status and count bytes, registered in two stages to
-meet the record latency.
+been low, and runs the steps and the deadline counter. The step wait counter
+is zero in the first cycle of the stop and record steps. The stop step ends
+at the end of the cycle in which a commit or discard is accepted or the
+counter reaches ``COMMIT_WAIT - 1``, and the record step at the end of the
+cycle of the record's acknowledge or of the counter reaching
+``RECORD_WAIT - 1``, a zero acting as one in both. The compares, and the
+deadline's, use the register values of the current cycle, so a value lowered
+below the cycles already spent ends its step at the end of the first cycle in
+which it is used.
+
+The drain step ends in the cycle in which the usage equals the new outcomes
+of that cycle, once the drop at its start has been counted. This end is
+taken ahead of an abort in the same cycle. When the last outcome is that of
+an acknowledge in cycle ``A``, the drain step ends in ``A + 2``, the record
+step starts in ``A + 3`` and offers the record at once, and the command
+register presents it in ``A + 4``. An abort in cycle ``X`` therefore finds
+the drain ended if its last acknowledge came in ``X - 2`` or earlier, and
+only an acknowledge in ``X - 1`` or ``X`` can count as written or failed or
+as left unwritten. Where the last writes are superseded ones lost through
+their successor's loss, each of these steps comes one cycle later.
+
+Lines written count the durable outcomes seen from the third cycle of the
+sequence on. Lines failed count the losses by their own acknowledge seen from
+the third cycle on and the superseded losses seen from the fourth, so both
+counts take the outcomes of acknowledges from the first cycle of the
+sequence. Drops are counted from a
+register a cycle after the buffer reports them. All three counts stop in the
+cycle in which the record is first offered, and the record is formed in that
+cycle from them and from the usage, which gives lines left unwritten.
+``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED`` take the same increments one cycle
+later.
+
+The record's CRC is linear in its fields, so it is a constant for the fixed
+bytes combined with an XOR network over the status and count bytes. It is
+computed from the registered counts in the cycle the record is first offered
+and held with the line from then on.

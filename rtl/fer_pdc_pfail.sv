@@ -111,33 +111,37 @@ module fer_pdc_pfail
   end
 
   // sequence
-  logic           [           1:0] drop_age_q;
-  logic                            record_formed_q;
-  pf_step_e                        step_q;
-  logic                            dropped_q;
-  logic                            aborted_q;
-  record_status_e                  abort_status_q;
-  logic           [ DeadlineW-1:0] deadline_q;
-  logic           [     WaitW-1:0] wait_q;
-  logic                            record_sent_q;
-  logic           [LineCountW-1:0] written_q;
-  logic           [LineCountW-1:0] failed_q;
-  logic           [LineCountW-1:0] dropped_lines_q;
-  line_t                           record_line_q;
-  logic                            record_failed;
+  logic           [          1:0] drop_age_q;
+  logic                           record_formed_q;
+  pf_step_e                       step_q;
+  logic                           dropped_q;
+  logic                           aborted_q;
+  record_status_e                 abort_status_q;
+  logic           [DeadlineW-1:0] deadline_q;
+  logic           [    WaitW-1:0] wait_q;
+  logic                           record_sent_q;
+  logic           [   CountW-1:0] written_q;
+  logic           [   CountW-1:0] failed_q;
+  logic           [   CountW-1:0] dropped_lines_q;
+  line_t                          record_line_q;
+  logic                           record_failed;
 
-  logic                            start;
-  logic                            drained;
-  logic                            deadline_reached;
-  logic           [ DeadlineW-1:0] deadline_limit;
-  logic                            abort;
-  logic                            sequence_on;
+  logic                           start;
+  logic                           drained;
+  logic           [   CountW-1:0] outcomes;
+  logic                           deadline_reached;
+  logic           [DeadlineW-1:0] deadline_limit;
+  logic                           abort;
+  logic                           sequence_on;
 
   assign start = (step_q == STEP_IDLE) && ((pf_armed && pf_filtered) || sw_start_i);
   assign sequence_on = step_q != STEP_IDLE;
 
-  // every released write durable or lost, once the drop has been counted
-  assign drained = dropped_q && (drop_age_q == 2'd2) && (usage_i == '0);
+  // Every released write is durable or lost, once the drop has been counted.
+  // The outcomes of this cycle are taken with the usage, so that the drain
+  // ends in the cycle its last outcome shows and wins over an abort there.
+  assign outcomes = durable_count_i + lost_count_i;
+  assign drained = dropped_q && (drop_age_q == 2'd2) && (usage_i == outcomes);
 
   // the record keeps its reserve at the end of the deadline
   assign deadline_limit = (DeadlineW'(config_i.record_reserve) >= config_i.pf_deadline)
@@ -193,15 +197,12 @@ module fer_pdc_pfail
         end
 
         STEP_DRAIN: begin
-          if (abort) begin
+          if (drained) begin
+            step_q <= STEP_RECORD;
+          end else if (abort) begin
             step_q         <= STEP_RECORD;
             aborted_q      <= 1'b1;
             abort_status_q <= holdup_filtered ? RECORD_HOLDUP_LOW : RECORD_DEADLINE;
-          end else if (drained) begin
-            step_q <= STEP_RECORD;
-            if (record_valid_o && record_ready_i) begin
-              record_sent_q <= 1'b1;
-            end
           end
         end
 
@@ -272,13 +273,21 @@ module fer_pdc_pfail
   // The drain reports a write durable two cycles after the acknowledge that
   // decides it and lost three cycles after, so each count starts that many
   // cycles into the sequence and takes only acknowledges from its first cycle
-  // on.
+  // on. The counts stop in the cycle the record is first offered, because the
+  // record is formed from the registered counts of that cycle, and the
+  // counters of the register block take the same increments.
   localparam int unsigned DurableLatency = 2;
   localparam int unsigned LostLatency = 3;
 
-  logic       counting_durable;
-  logic       counting_lost;
-  logic [1:0] sequence_age_q;
+  logic              counting;
+  logic              counting_durable;
+  logic              counting_lost;
+  logic [       1:0] sequence_age_q;
+  logic [CountW-1:0] written_add;
+  logic [CountW-1:0] failed_add;
+  logic [CountW-1:0] dropped_add;
+  logic [CountW-1:0] event_drained_q;
+  logic [CountW-1:0] event_dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,24 +297,27 @@ module fer_pdc_pfail
     end
   end
 
-  assign counting_durable = sequence_on && sequence_age_q >= 2'(DurableLatency);
-  assign counting_lost = sequence_on && sequence_age_q == 2'(LostLatency);
+  assign counting = sequence_on && !record_formed_q && !record_valid_o;
+  assign counting_durable = counting && sequence_age_q >= 2'(DurableLatency);
+  assign counting_lost = counting && sequence_age_q >= 2'(LostLatency);
+
+  assign written_add = counting_durable ? durable_count_i : '0;
+  assign failed_add = counting_lost ? lost_count_i : '0;
+  assign dropped_add = (counting && drop_seen_q) ? drop_seen_count_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q       <= '0;
       failed_q        <= '0;
       dropped_lines_q <= '0;
-    end else if (sequence_on && !record_formed_q) begin
-      if (counting_durable) begin
-        written_q <= written_q + LineCountW'(durable_count_i);
-      end
-      if (counting_lost) begin
-        failed_q <= failed_q + LineCountW'(lost_count_i);
-      end
-      if (drop_seen_q) begin
-        dropped_lines_q <= dropped_lines_q + LineCountW'(drop_seen_count_q);
-      end
+      event_drained_q <= '0;
+      event_dropped_q <= '0;
+    end else begin
+      written_q       <= written_q + written_add;
+      failed_q        <= failed_q + failed_add;
+      dropped_lines_q <= dropped_lines_q + dropped_add;
+      event_drained_q <= written_add;
+      event_dropped_q <= dropped_add;
     end
   end
 
@@ -377,9 +389,9 @@ module fer_pdc_pfail
     record_body[31:0]    = RecordSignature;
     record_body[47:32]   = RecordVersion;
     record_body[55:48]   = record_status;
-    record_body[95:64]   = written_q;
-    record_body[127:96]  = failed_q;
-    record_body[159:128] = dropped_lines_q;
+    record_body[95:64]   = LineCountW'(written_q);
+    record_body[127:96]  = LineCountW'(failed_q);
+    record_body[159:128] = LineCountW'(dropped_lines_q);
     record_body[191:160] = LineCountW'(usage_i);
 
     record_now           = '0;
@@ -396,17 +408,17 @@ module fer_pdc_pfail
     end
   end
 
-  // The record goes out in the cycle the drain ends. An abort in the stop
-  // step still drops the unreleased writes first, and the record waits two
-  // cycles for their count. A record not taken by the end of its step stays
-  // offered.
+  // The record goes out from the first cycle of its step. An abort in the
+  // stop step still drops the unreleased writes first, and the record waits
+  // two cycles for their count. A record not taken by the end of its step
+  // stays offered.
   assign record_valid_o = !record_sent_q && (drop_age_q == 2'd2)
-      && ((step_q inside {STEP_RECORD, STEP_DONE}) || (step_q == STEP_DRAIN && drained && !abort));
+      && (step_q inside {STEP_RECORD, STEP_DONE});
   assign record_addr_o = config_i.record_addr[ADDR_W-1:0];
   assign record_line_o = record_formed_q ? record_line_q : record_now;
 
-  assign event_drained_o = (counting_durable && !record_formed_q) ? durable_count_i : '0;
-  assign event_dropped_o = (sequence_on && !record_formed_q && drop_valid_i) ? drop_count_i : '0;
+  assign event_drained_o = event_drained_q;
+  assign event_dropped_o = event_dropped_q;
 
   always_comb begin
     record_error_o                  = '0;
@@ -423,9 +435,24 @@ module fer_pdc_pfail
   `FER_ASSERT_IMPLY(drop_once_a, pf_drop_o, ##1 !pf_drop_o)
   `FER_ASSERT_IMPLY(record_after_drop_a, record_valid_o, dropped_q)
   `FER_ASSERT_HOLD(record_line_hold_a, record_valid_o, record_ready_i, record_line_o)
+  `FER_ASSERT(
+      outcomes_within_usage_a,
+      (CountW + 1)'(durable_count_i) + (CountW + 1)'(lost_count_i) <= (CountW + 1)'(usage_i))
+  `FER_ASSERT_IMPLY(clean_record_drained_a, record_valid_o && !record_formed_q && !aborted_q,
+                    usage_i == '0)
   `FER_ASSERT_IMPLY(stop_ends_at_wait_a, step_q == STEP_STOP && commit_wait_over,
                     ##1 step_q != STEP_STOP)
   `FER_ASSERT_IMPLY(stop_ends_at_commit_a, step_q == STEP_STOP && commit_fire_i,
                     ##1 step_q != STEP_STOP)
+
+  // every line is counted at most once, so the sum stays within the buffer
+`ifndef FER_NO_ASSERT
+  logic [CountW+1:0] counted_lines;
+
+  assign counted_lines = (CountW + 2)'(written_q) + (CountW + 2)'(failed_q)
+      + (CountW + 2)'(dropped_lines_q);
+
+  `FER_ASSERT(counts_no_wrap_a, counted_lines < (CountW + 2)'(1 << CountW))
+`endif
 
 endmodule
