@@ -209,14 +209,11 @@ operator. The quotient is clamped at ``DEPTH + PF_RETRIES`` early, so at most
 16 cycles are needed. A fit flag, clear from reset, records that zero lines
 meet the inequality, and protection needs it.
 
-The usage is the released count from the buffer less the entries whose
-outcome the energy unit has seen and which have not yet retired. A durable
-outcome is seen from the drain's durable flags, two cycles after its
-acknowledge. The drain's loss decision is registered first, because it comes
-out of the drain's acknowledge lookup late in its cycle, so a write lost by
-its own acknowledge is also seen two cycles after it. Writes that such a loss
-supersedes are seen a cycle later, from the drain's loss flags. New durable
-and lost outcomes of a cycle are counted by one population count each.
+The usage is the released count from the buffer less the entries that the
+drain reports as finished and which have not yet retired. The drain reports
+a durable write two cycles after its acknowledge and a lost one three cycles
+after, once its loss event is out. New durable and lost outcomes of a cycle
+are counted by one population count each.
 
 The sequencer synchronizes ``pf_i`` and ``holdup_low_i`` with ``fer_sync``,
 filters each with a counter, arms the start once the filtered ``pf_i`` has
@@ -232,25 +229,23 @@ which it is used.
 
 The drain step ends in the cycle in which the usage equals the new outcomes
 of that cycle, once the drop at its start has been counted. This end is
-taken ahead of an abort in the same cycle. When the last outcome is that of
-an acknowledge in cycle ``A``, the drain step ends in ``A + 2``, the record
-step starts in ``A + 3`` and offers the record at once, and the command
-register presents it in ``A + 4``. An abort in cycle ``X`` therefore finds
-the drain ended if its last acknowledge came in ``X - 2`` or earlier, and
-only an acknowledge in ``X - 1`` or ``X`` can count as written or failed or
-as left unwritten. Where the last writes are superseded ones lost through
-their successor's loss, each of these steps comes one cycle later.
+taken ahead of an abort in the same cycle. When the last outcome is a
+durable acknowledge in cycle ``A``, the drain step ends in ``A + 2``, the
+record step starts in ``A + 3`` and offers the record at once, and the
+command register presents it in ``A + 4``. When it is a loss, each of these
+comes a cycle later, so the record follows a losing acknowledge by 5 cycles.
+An abort in cycle ``X`` finds the drain ended if its last acknowledge was
+durable and came in ``X - 2`` or earlier, or was a loss and came in ``X - 3``
+or earlier.
 
-Lines written count the durable outcomes seen from the third cycle of the
-sequence on. Lines failed count the losses by their own acknowledge seen from
-the third cycle on and the superseded losses seen from the fourth, so both
-counts take the outcomes of acknowledges from the first cycle of the
-sequence. Drops are counted from a
-register a cycle after the buffer reports them. All three counts stop in the
-cycle in which the record is first offered, and the record is formed in that
-cycle from them and from the usage, which gives lines left unwritten.
-``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED`` take the same increments one cycle
-later.
+Lines written count the durable outcomes reported from the third cycle of
+the sequence on, and lines failed the losses reported from its fourth cycle
+on, so both take the outcomes of acknowledges from its first cycle. Drops are
+counted from a register a cycle after the buffer reports them. All three
+counts stop in the cycle in which the record is first offered, and the record
+is formed in that cycle from them and from the usage, which gives lines left
+unwritten. ``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED`` take the same increments
+one cycle later.
 
 The record's CRC is linear in its fields, so it is a constant for the fixed
 bytes combined with an XOR network over the status and count bytes. It is
