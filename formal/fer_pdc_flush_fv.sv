@@ -5,7 +5,8 @@ module fer_pdc_flush_fv
     parameter  int unsigned TAG_W   = 2,
     parameter  int unsigned FLUSHES = 3,
     localparam int unsigned IndexW  = $clog2(DEPTH),
-    localparam int unsigned PtrW    = IndexW + 1
+    localparam int unsigned PtrW    = IndexW + 1,
+    localparam int unsigned SlotIndexW = FLUSHES > 1 ? $clog2(FLUSHES) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,7 +21,8 @@ module fer_pdc_flush_fv
     input logic              loss_start_i,
     input logic [IndexW-1:0] loss_pick_i,
     input logic              loss_keep_i,
-    input logic              flush_rsp_ready_i
+    input logic              flush_rsp_ready_i,
+    input logic              rsp_taken_i
 );
 
   localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
@@ -49,6 +51,15 @@ module fer_pdc_flush_fv
   logic    [      TAG_W-1:0] flush_rsp_tag;
   status_e                   flush_rsp_status;
   logic    [FlushCountW-1:0] flushes_failed;
+  logic    [ SlotIndexW-1:0] flush_rsp_slot;
+  logic                      flush_rsp_ready;
+  logic                      flush_taken;
+  logic    [ SlotIndexW-1:0] flush_taken_slot;
+
+  // The read unit holds up to two flush responses, in its stage and response
+  // registers, and frees their entries in order when the port takes them.
+  logic    [            1:0] held_q;
+  logic    [1:0][SlotIndexW-1:0] held_slot_q;
 
   // buffer pointers and the drain's losses
   ptr_t                      head_q;
@@ -76,6 +87,9 @@ module fer_pdc_flush_fv
       || (loss_stage_q[1] && head_q[IndexW-1:0] == loss_entry_q[1]);
   assign alloc = alloc_i && span(tail_q, head_q) < count_t'(DEPTH) && !drop_i;
   assign retire = retire_i && head_q != commit_q && !loss_holds_head;
+  assign flush_taken = rsp_taken_i && held_q != '0;
+  assign flush_taken_slot = held_slot_q[0];
+  assign flush_rsp_ready = flush_rsp_ready_i && (held_q != 2'd2 || flush_taken);
 
   fer_pdc_flush #(
       .DEPTH  (DEPTH),
@@ -96,9 +110,12 @@ module fer_pdc_flush_fv
       .loss_entry_i          (loss_entry_q[2]),
       .loss_pending_i        (loss_pending),
       .flush_rsp_valid_o     (flush_rsp_valid),
-      .flush_rsp_ready_i     (flush_rsp_ready_i),
+      .flush_rsp_ready_i     (flush_rsp_ready),
       .flush_rsp_tag_o       (flush_rsp_tag),
       .flush_rsp_status_o    (flush_rsp_status),
+      .flush_rsp_slot_o      (flush_rsp_slot),
+      .flush_taken_i         (flush_taken),
+      .flush_taken_slot_i    (flush_taken_slot),
       .event_flushes_failed_o(flushes_failed)
   );
 
@@ -122,6 +139,25 @@ module fer_pdc_flush_fv
     end
   end
 
+  logic handing;
+
+  assign handing = flush_rsp_valid && flush_rsp_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q      <= '0;
+      held_slot_q <= '0;
+    end else begin
+      held_q <= held_q + 2'(handing) - 2'(flush_taken);
+      if (flush_taken) begin
+        held_slot_q[0] <= held_q == 2'd2 ? held_slot_q[1] : flush_rsp_slot;
+        held_slot_q[1] <= flush_rsp_slot;
+      end else if (handing) begin
+        held_slot_q[held_q[0]] <= flush_rsp_slot;
+      end
+    end
+  end
+
   logic init_q = 1'b1;
 
   always_ff @(posedge clk_i) init_q <= 1'b0;
@@ -137,6 +173,27 @@ module fer_pdc_flush_fv
 
   // the environment's own pointers, proof helpers
   logic loss_wrong;
+  logic held_wrong;
+
+  always_comb begin
+    logic [1:0] handed;
+    handed = '0;
+    for (int slot = 0; slot < FLUSHES; slot++) begin
+      handed += 2'(u_flush.valid_q[slot] && u_flush.sent_q[slot]);
+    end
+    held_wrong = handed != held_q || held_q == 2'd3;
+    for (int place = 0; place < 2; place++) begin
+      if (2'(place) < held_q) begin
+        held_wrong |= 32'(held_slot_q[place]) >= FLUSHES
+            || !u_flush.valid_q[held_slot_q[place]] || !u_flush.sent_q[held_slot_q[place]];
+      end
+    end
+    held_wrong |= held_q == 2'd2 && held_slot_q[0] == held_slot_q[1];
+    // the followed flush's response, once handed over, is held here
+    held_wrong |= u_flush.u_flush_props.handed_q && !(held_q != '0
+        && held_slot_q[0] == u_flush.u_flush_props.slot_q || held_q == 2'd2
+        && held_slot_q[1] == u_flush.u_flush_props.slot_q);
+  end
 
   always_comb begin
     loss_wrong = 1'b0;
@@ -158,6 +215,7 @@ module fer_pdc_flush_fv
       ) <= count_t'(DEPTH) && 32'(head_q[IndexW-1:0]) < DEPTH &&
           32'(commit_q[IndexW-1:0]) < DEPTH && 32'(tail_q[IndexW-1:0]) < DEPTH);
       environment_loss : assert (!loss_wrong);
+      environment_held_responses : assert (!held_wrong);
       loss_age_in_range :
       assert (32'(u_flush.age_q[0]) <= 2 && 32'(u_flush.age_q[1]) <= 2 && 32'(u_flush.age_q[2]) <= 2);
       loss_age_of_followed :

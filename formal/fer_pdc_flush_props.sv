@@ -9,8 +9,7 @@ module fer_pdc_flush_props
     parameter  int unsigned FLUSHES = 16,
     localparam int unsigned IndexW  = $clog2(DEPTH),
     localparam int unsigned PtrW    = IndexW + 1,
-    localparam int unsigned SlotIndexW = FLUSHES > 1 ? $clog2(FLUSHES) : 1,
-    localparam int unsigned SlotPtrW = SlotIndexW + 1
+    localparam int unsigned SlotIndexW = FLUSHES > 1 ? $clog2(FLUSHES) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,8 +31,8 @@ module fer_pdc_flush_props
     input logic                                flush_rsp_ready_i,
     input logic    [     TAG_W-1:0]            flush_rsp_tag_o,
     input status_e                             flush_rsp_status_o,
-    input logic    [  SlotPtrW-1:0]            first_q,
-    input logic    [  SlotPtrW-1:0]            last_q,
+    input logic                                flush_taken_i,
+    input logic    [SlotIndexW-1:0]            flush_taken_slot_i,
     input logic    [   FLUSHES-1:0]            valid_q,
     input logic    [   FLUSHES-1:0]            done_q,
     input logic    [   FLUSHES-1:0]            failed_q,
@@ -44,7 +43,8 @@ module fer_pdc_flush_props
     input logic                                offer_take,
     input logic    [SlotIndexW-1:0]            offer_slot,
     input logic                                locked_q,
-    input logic    [SlotIndexW-1:0]            locked_slot_q
+    input logic    [SlotIndexW-1:0]            locked_slot_q,
+    input logic    [SlotIndexW-1:0]            turn_q
 );
 
   localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
@@ -64,36 +64,37 @@ module fer_pdc_flush_props
   endfunction
 
   // slots in use and flushes owed a response
-  logic [QueueW-1:0] queued;
+  logic [QueueW-1:0] in_use;
+  logic [QueueW-1:0] in_use_q;
   logic [QueueW-1:0] owed;
   logic [QueueW-1:0] owed_q;
-  logic              queue_wrong;
 
   always_comb begin
-    queued = first_q[SlotPtrW-1] == last_q[SlotPtrW-1] ?
-        QueueW'(last_q[SlotIndexW-1:0]) - QueueW'(first_q[SlotIndexW-1:0]) :
-        QueueW'(FLUSHES) - QueueW'(first_q[SlotIndexW-1:0]) + QueueW'(last_q[SlotIndexW-1:0]);
-    owed = '0;
-    queue_wrong = 32'(first_q[SlotIndexW-1:0]) >= FLUSHES || 32'(last_q[SlotIndexW-1:0]) >= FLUSHES;
+    in_use = '0;
+    owed   = '0;
     for (int slot = 0; slot < FLUSHES; slot++) begin
-      logic in_use;
-      in_use = first_q[SlotPtrW-1] == last_q[SlotPtrW-1] ?
-          slot >= first_q[SlotIndexW-1:0] && slot < last_q[SlotIndexW-1:0] :
-          slot >= first_q[SlotIndexW-1:0] || slot < last_q[SlotIndexW-1:0];
-      queue_wrong |= valid_q[slot] != in_use;
+      in_use += QueueW'(valid_q[slot]);
       owed += QueueW'(valid_q[slot] && !sent_q[slot]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) owed_q <= '0;
-    else owed_q <= owed_q + QueueW'(flush_push_i) - QueueW'(offer_take);
+    if (!rst_ni) begin
+      owed_q   <= '0;
+      in_use_q <= '0;
+    end else begin
+      owed_q   <= owed_q + QueueW'(flush_push_i) - QueueW'(offer_take);
+      in_use_q <= in_use_q + QueueW'(flush_push_i) - QueueW'(flush_taken_i);
+    end
   end
 
   always_comb begin
     if (rst_ni) begin
-      queue_between_first_and_last : assert (!queue_wrong && queued <= QueueW'(FLUSHES));
+      entries_in_use_within_queue : assert (in_use == in_use_q && in_use <= QueueW'(FLUSHES));
       every_push_owed_one_response : assert (owed == owed_q);
+      freed_only_after_response_taken :
+      assert (!flush_taken_i || (32'(flush_taken_slot_i) < FLUSHES && valid_q[flush_taken_slot_i] && sent_q[flush_taken_slot_i]));
+      turn_within_queue : assert (32'(turn_q) < FLUSHES);
       response_of_done_unsent_flush :
       assert (!flush_rsp_valid_o || (32'(offer_slot) < FLUSHES && valid_q[offer_slot] && done_q[offer_slot] && !sent_q[offer_slot]));
       sent_only_when_done : assert ((sent_q & ~done_q) == '0 && (failed_q & ~done_q) == '0);
@@ -103,6 +104,7 @@ module fer_pdc_flush_props
 
   // the followed flush
   logic                  tracking_q;
+  logic                  handed_q;
   logic [SlotIndexW-1:0] slot_q;
   logic [     TAG_W-1:0] tracked_tag_q;
   ptr_t                  tracked_barrier_q;
@@ -123,7 +125,7 @@ module fer_pdc_flush_props
 
   // A loss is reported in the third cycle after the acknowledge that decides
   // it, and fails the flushes taken in or before the cycle of that acknowledge.
-  assign start = pick_i && flush_push_i && !tracking_q;
+  assign start = pick_i && flush_push_i && !tracking_q && !handed_q;
   assign waiting = tracking_q && !done_q[slot_q];
   assign passed = passed_q || head_i == tracked_barrier_q;
   assign taken = tracking_q && offer_take && offer_slot == slot_q;
@@ -140,22 +142,22 @@ module fer_pdc_flush_props
     end
   end
 
-  // queue position from the oldest slot
-  function automatic logic [QueueW-1:0] position(logic [SlotIndexW-1:0] slot);
-    if (slot >= first_q[SlotIndexW-1:0]) return QueueW'(slot) - QueueW'(first_q[SlotIndexW-1:0]);
-    return QueueW'(FLUSHES) - QueueW'(first_q[SlotIndexW-1:0]) + QueueW'(slot);
+  // Position after the round-robin turn. A response waits for at most the
+  // positions before it, or, behind a held offer of another entry, for that
+  // offer and the positions between it and the followed entry.
+  function automatic logic [QueueW-1:0] position(logic [SlotIndexW-1:0] slot,
+                                                  logic [SlotIndexW-1:0] from);
+    if (slot >= from) return QueueW'(slot) - QueueW'(from);
+    return QueueW'(FLUSHES) - QueueW'(from) + QueueW'(slot);
   endfunction
 
-  // responses that can still go out before the followed one
   logic [QueueW-1:0] ahead;
 
   always_comb begin
-    ahead = '0;
-    for (int slot = 0; slot < FLUSHES; slot++) begin
-      if (valid_q[slot] && !sent_q[slot] && position(SlotIndexW'(slot)) < position(slot_q))
-        ahead += 1'b1;
-    end
-    if (locked_q && position(locked_slot_q) > position(slot_q)) ahead += 1'b1;
+    if (!locked_q) ahead = position(slot_q, turn_q);
+    else if (locked_slot_q == slot_q) ahead = '0;
+    else if (32'(locked_slot_q) == FLUSHES - 1) ahead = 1'b1 + position(slot_q, '0);
+    else ahead = 1'b1 + position(slot_q, locked_slot_q + 1'b1);
   end
 
   assign ok_rule = passed || (protected_i && span(
@@ -167,6 +169,7 @@ module fer_pdc_flush_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tracking_q          <= 1'b0;
+      handed_q            <= 1'b0;
       slot_q              <= '0;
       tracked_tag_q       <= '0;
       tracked_barrier_q   <= '0;
@@ -193,12 +196,22 @@ module fer_pdc_flush_props
         waited_q            <= '0;
       end else if (taken) begin
         tracking_q <= 1'b0;
+        handed_q   <= 1'b1;
+      end else if (handed_q && flush_taken_i && flush_taken_slot_i == slot_q) begin
+        handed_q <= 1'b0;
       end else if (tracking_q) begin
         passed_q <= passed;
         doomed_q <= doomed_q || doom;
         if (waiting) ok_allowed_q <= ok_rule && !doom;
         if (done_q[slot_q] && flush_rsp_ready_i) waited_q <= waited_q + 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && handed_q) begin
+      followed_entry_kept_until_freed :
+      assert (!tracking_q && valid_q[slot_q] && sent_q[slot_q] && tag_q[slot_q] == tracked_tag_q);
     end
   end
 

@@ -88,6 +88,7 @@ module fer_pdc
 );
 
   localparam int unsigned PtrW = IndexW + 1;
+  localparam int unsigned FlushW = FLUSHES > 1 ? $clog2(FLUSHES) : 1;
 
   // registers
   config_t                                      config_q;
@@ -177,6 +178,9 @@ module fer_pdc
   logic                                         flush_rsp_ready;
   logic           [      TAG_W-1:0]             flush_rsp_tag;
   status_e                                      flush_rsp_status;
+  logic           [     FlushW-1:0]             flush_rsp_slot;
+  logic                                         flush_taken;
+  logic           [     FlushW-1:0]             flush_taken_slot;
 
   // energy
   logic           [     CountW-1:0]             usage;
@@ -386,10 +390,11 @@ module fer_pdc
   );
 
   fer_pdc_read #(
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W),
-      .TAG_W (TAG_W),
-      .READS (READS)
+      .DEPTH  (DEPTH),
+      .ADDR_W (ADDR_W),
+      .TAG_W  (TAG_W),
+      .READS  (READS),
+      .FLUSHES(FLUSHES)
   ) u_read (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -428,6 +433,9 @@ module fer_pdc
       .flush_rsp_ready_o (flush_rsp_ready),
       .flush_rsp_tag_i   (flush_rsp_tag),
       .flush_rsp_status_i(flush_rsp_status),
+      .flush_rsp_slot_i  (flush_rsp_slot),
+      .flush_taken_o     (flush_taken),
+      .flush_taken_slot_o(flush_taken_slot),
       .rsp_valid_o       (rsp_valid_o),
       .rsp_ready_i       (rsp_ready_i),
       .rsp_op_o          (rsp_op_o),
@@ -463,6 +471,9 @@ module fer_pdc
       .flush_rsp_ready_i     (flush_rsp_ready),
       .flush_rsp_tag_o       (flush_rsp_tag),
       .flush_rsp_status_o    (flush_rsp_status),
+      .flush_rsp_slot_o      (flush_rsp_slot),
+      .flush_taken_i         (flush_taken),
+      .flush_taken_slot_i    (flush_taken_slot),
       .event_flushes_failed_o(event_flushes_failed)
   );
 

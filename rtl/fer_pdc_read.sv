@@ -7,11 +7,13 @@ module fer_pdc_read
     parameter  int unsigned ADDR_W   = 34,
     parameter  int unsigned TAG_W    = 10,
     parameter  int unsigned READS    = 32,
+    parameter  int unsigned FLUSHES  = 16,
     localparam int unsigned IndexW   = $clog2(DEPTH),
     localparam int unsigned PtrW     = IndexW + 1,
     localparam int unsigned SlotW    = $clog2(READS + ResponseSlack),
     localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW,
-    localparam int unsigned IdW      = IdIndexW + 2
+    localparam int unsigned IdW      = IdIndexW + 2,
+    localparam int unsigned FlushW   = FLUSHES > 1 ? $clog2(FLUSHES) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -60,10 +62,15 @@ module fer_pdc_read
     input logic                    idle_seen_i,
 
     // flush completions
-    input  logic                flush_rsp_valid_i,
-    output logic                flush_rsp_ready_o,
-    input  logic    [TAG_W-1:0] flush_rsp_tag_i,
-    input  status_e             flush_rsp_status_i,
+    input  logic                 flush_rsp_valid_i,
+    output logic                 flush_rsp_ready_o,
+    input  logic    [ TAG_W-1:0] flush_rsp_tag_i,
+    input  status_e              flush_rsp_status_i,
+    input  logic    [FlushW-1:0] flush_rsp_slot_i,
+
+    // a flush response taken frees its queue entry
+    output logic              flush_taken_o,
+    output logic [FlushW-1:0] flush_taken_slot_o,
 
     // response port
     output logic                       rsp_valid_o,
@@ -226,9 +233,9 @@ module fer_pdc_read
   // A discard or a power-fail drop moves tail back, and writes accepted after
   // it take the places beyond. Every mark taken before it, in the queue or
   // in the lookup result of this cycle, is pulled back to the new tail.
-  logic [PtrW-1:0] tail_q;
-  logic            tail_back;
-  logic [PtrW-1:0] tail_next;
+  logic  [       PtrW-1:0] tail_q;
+  logic                    tail_back;
+  logic  [       PtrW-1:0] tail_next;
 
   assign tail_next = (tail_q[IndexW-1:0] == IndexW'(DEPTH - 1))
       ? {!tail_q[IndexW], IndexW'(0)} : tail_q + PtrW'(1);
@@ -323,10 +330,10 @@ module fer_pdc_read
   end
 
   // media read data, registered
-  logic                 md_valid_q;
-  logic     [SlotW-1:0] md_slot_q;
-  line_t                md_line_q;
-  logic                 md_error_q;
+  logic              md_valid_q;
+  logic  [SlotW-1:0] md_slot_q;
+  line_t             md_line_q;
+  logic              md_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -482,16 +489,18 @@ module fer_pdc_read
   end
 
   // response arbitration, round robin between reads and flushes
-  logic                out_free;
-  logic                stage_free;
-  logic                pick_flush;
-  logic                flush_turn_q;
-  logic                stage_valid_q;
-  rsp_op_e             stage_op_q;
-  logic    [SlotW-1:0] stage_slot_q;
-  logic    [TAG_W-1:0] stage_tag_q;
-  status_e             stage_status_q;
-  logic    [SlotW-1:0] rsp_slot_q;
+  logic                 out_free;
+  logic                 stage_free;
+  logic                 pick_flush;
+  logic                 flush_turn_q;
+  logic                 stage_valid_q;
+  rsp_op_e              stage_op_q;
+  logic    [ SlotW-1:0] stage_slot_q;
+  logic    [FlushW-1:0] stage_flush_q;
+  logic    [ TAG_W-1:0] stage_tag_q;
+  status_e              stage_status_q;
+  logic    [ SlotW-1:0] rsp_slot_q;
+  logic    [FlushW-1:0] rsp_flush_q;
 
   assign out_free = !rsp_valid_o || rsp_ready_i;
   assign stage_free = !stage_valid_q || out_free;
@@ -505,6 +514,7 @@ module fer_pdc_read
       stage_valid_q  <= 1'b0;
       stage_op_q     <= RSP_READ;
       stage_slot_q   <= '0;
+      stage_flush_q  <= '0;
       stage_tag_q    <= '0;
       stage_status_q <= STATUS_OK;
     end else begin
@@ -525,6 +535,7 @@ module fer_pdc_read
         stage_status_q <= error_q[done_head] ? STATUS_ERROR : STATUS_OK;
       end else if (pick_flush) begin
         stage_op_q     <= RSP_FLUSH;
+        stage_flush_q  <= flush_rsp_slot_i;
         stage_tag_q    <= flush_rsp_tag_i;
         stage_status_q <= flush_rsp_status_i;
       end
@@ -535,8 +546,10 @@ module fer_pdc_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_o <= 1'b0;
+      rsp_flush_q <= '0;
     end else if (stage_valid_q && out_free) begin
       rsp_valid_o <= 1'b1;
+      rsp_flush_q <= stage_flush_q;
     end else if (rsp_ready_i) begin
       rsp_valid_o <= 1'b0;
     end
@@ -561,11 +574,34 @@ module fer_pdc_read
   end
 
   assign release_valid = rsp_valid_o && rsp_ready_i && rsp_op_o == RSP_READ;
-  assign release_slot  = rsp_slot_q;
+  assign release_slot = rsp_slot_q;
+  assign flush_taken_o = rsp_valid_o && rsp_ready_i && rsp_op_o == RSP_FLUSH;
+  assign flush_taken_slot_o = rsp_flush_q;
+
+`ifndef FER_NO_ASSERT
+  // Flush responses taken from the flush unit and not yet taken on the port,
+  // counted apart from the stage and response registers.
+  logic [1:0] flush_held_q;
+  logic [1:0] flush_in_registers;
+
+  assign flush_in_registers = 2'(stage_valid_q && stage_op_q == RSP_FLUSH)
+      + 2'(rsp_valid_o && rsp_op_o == RSP_FLUSH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_held_q <= '0;
+    end else begin
+      flush_held_q <= flush_held_q + 2'(pick_flush) - 2'(flush_taken_o);
+    end
+  end
+
+  `FER_ASSERT(flush_held_in_registers_a, flush_held_q == flush_in_registers)
+`endif
 
   // handshakes, queues and the free list
   `FER_ASSERT_HOLD(rsp_hold_a, rsp_valid_o, rsp_ready_i, {rsp_op_o, rsp_tag_o, rsp_data_o,
-                                                          rsp_meta_o, rsp_poison_o, rsp_status_o})
+                                                          rsp_meta_o, rsp_poison_o, rsp_status_o,
+                                                          rsp_flush_q})
   `FER_ASSERT_IMPLY(take_free_slot_a, slot_take_i, slot_free_o)
   `FER_ASSERT_IMPLY(no_double_free_a, release_valid, !free_q[release_slot])
   `FER_ASSERT_IMPLY(take_release_distinct_a, slot_take_i && release_valid,
