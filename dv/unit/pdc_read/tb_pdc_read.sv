@@ -5,6 +5,7 @@ module tb_pdc_read;
   parameter int unsigned ADDR_W = 34;
   parameter int unsigned TAG_W = 10;
   parameter int unsigned READS = 32;
+  parameter int unsigned FLUSHES = 16;
 
   localparam int unsigned IndexW = $clog2(DEPTH);
   localparam int unsigned PtrW = IndexW + 1;
@@ -12,6 +13,7 @@ module tb_pdc_read;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned IdIndexW = IndexW > SlotW ? IndexW : SlotW;
   localparam int unsigned IdW = IdIndexW + 2;
+  localparam int unsigned FlushW = FLUSHES > 1 ? $clog2(FLUSHES) : 1;
   localparam int unsigned Requests = 3000;
   localparam int unsigned WatchdogCycles = 100000;
 
@@ -51,6 +53,9 @@ module tb_pdc_read;
   logic                             flush_rsp_ready;
   logic          [       TAG_W-1:0] flush_rsp_tag;
   status_e                          flush_rsp_status;
+  logic          [      FlushW-1:0] flush_rsp_slot;
+  logic                             flush_taken;
+  logic          [      FlushW-1:0] flush_taken_slot;
   logic                             rsp_valid;
   logic                             rsp_ready;
   rsp_op_e                          rsp_op;
@@ -64,10 +69,11 @@ module tb_pdc_read;
   error_report_t                    read_error;
 
   fer_pdc_read #(
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W),
-      .TAG_W (TAG_W),
-      .READS (READS)
+      .DEPTH  (DEPTH),
+      .ADDR_W (ADDR_W),
+      .TAG_W  (TAG_W),
+      .READS  (READS),
+      .FLUSHES(FLUSHES)
   ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -104,6 +110,9 @@ module tb_pdc_read;
       .flush_rsp_ready_o (flush_rsp_ready),
       .flush_rsp_tag_i   (flush_rsp_tag),
       .flush_rsp_status_i(flush_rsp_status),
+      .flush_rsp_slot_i  (flush_rsp_slot),
+      .flush_taken_o     (flush_taken),
+      .flush_taken_slot_o(flush_taken_slot),
       .rsp_valid_o       (rsp_valid),
       .rsp_ready_i       (rsp_ready),
       .rsp_op_o          (rsp_op),
@@ -138,13 +147,20 @@ module tb_pdc_read;
     logic        flush;
     int unsigned key;
     status_e     status;
+    int unsigned entry;
   } expect_t;
 
-  expect_t     expected     [int unsigned];
+  expect_t     expected      [int unsigned];
   int unsigned next_tag;
   int unsigned responses;
   int unsigned flushes_sent;
+  int unsigned flushes_taken;
+  int unsigned entries_full;
   int unsigned requests;
+  // flush queue entries in use, from the flush's accept to its release
+  logic        entry_busy    [FLUSHES];
+  int unsigned entry_tag     [FLUSHES];
+  int unsigned flush_waiting [      $];
 
   // lookup pipeline of the buffer: two stages from accept to result
   typedef struct {
@@ -215,9 +231,32 @@ module tb_pdc_read;
         port_valid = 1'b0;
       end
       flush_seen = flush_rsp_valid && flush_rsp_ready;
-      rsp_seen = rsp_valid && rsp_ready;
-      take_seen = slot_take;
-      take_slot = slot_index;
+      rsp_seen   = rsp_valid && rsp_ready;
+      take_seen  = slot_take;
+      take_slot  = slot_index;
+      // a flush queue entry is freed exactly when its response is taken
+      if (flush_taken != (rsp_seen && rsp_op == RSP_FLUSH))
+        fail($sformatf(
+             "flush entry release %0b with response taken %0b and op %s",
+             flush_taken,
+             rsp_seen,
+             rsp_op.name()
+             ));
+      if (flush_taken) begin
+        if (!entry_busy[flush_taken_slot])
+          fail($sformatf("flush entry %0d freed while not in use", flush_taken_slot));
+        else if (expected.exists(
+                rsp_tag
+            ) && expected[rsp_tag].flush && expected[rsp_tag].entry != flush_taken_slot)
+          fail($sformatf(
+               "tag %0d frees flush entry %0d, not its own %0d",
+               rsp_tag,
+               flush_taken_slot,
+               expected[rsp_tag].entry
+               ));
+        entry_busy[flush_taken_slot] = 1'b0;
+        flushes_taken++;
+      end
       if (rsp_seen) begin
         responses++;
         if (!expected.exists(rsp_tag))
@@ -258,7 +297,7 @@ module tb_pdc_read;
             take_slot,
             TAG_W'(next_tag)
         };
-        expected[next_tag] = '{1'b0, 0, STATUS_OK};
+        expected[next_tag] = '{1'b0, 0, STATUS_OK, 0};
         if (stage1.hit) expected[next_tag].key = 32'h1000 + stage1.entry;
         next_tag = (next_tag + 1) % (1 << TAG_W);
         requests++;
@@ -285,17 +324,43 @@ module tb_pdc_read;
         end
       end
       if (flush_seen) flush_rsp_valid = 1'b0;
-      if (!flush_rsp_valid && requests < Requests && $urandom_range(0, 9) == 0) begin
+      // The flush queue takes a flush into a random free entry, and offers
+      // its completions one at a time in random order.
+      if (requests < Requests && $urandom_range(0, 9) == 0) begin
+        automatic int unsigned free_entries[$];
+        for (int entry = 0; entry < FLUSHES; entry++) begin
+          if (!entry_busy[entry]) free_entries.push_back(entry);
+        end
+        if (free_entries.size() == 0) begin
+          entries_full++;
+        end else begin
+          automatic int unsigned entry;
+          entry = free_entries[$urandom_range(0, free_entries.size()-1)];
+          entry_busy[entry] = 1'b1;
+          flush_waiting.push_back(entry);
+          expected[next_tag] = '{1'b1, 0, $urandom_range(0, 1) ? STATUS_FAILED : STATUS_OK, entry};
+          entry_tag[entry] = next_tag;
+          next_tag = (next_tag + 1) % (1 << TAG_W);
+          flushes_sent++;
+        end
+      end
+      if (!flush_rsp_valid && flush_waiting.size() != 0 && $urandom_range(0, 1) == 0) begin
+        automatic int unsigned pick;
+        automatic int unsigned entry;
+        pick  = $urandom_range(0, flush_waiting.size() - 1);
+        entry = flush_waiting[pick];
+        flush_waiting.delete(pick);
         flush_rsp_valid = 1'b1;
-        flush_rsp_tag = TAG_W'(next_tag);
-        flush_rsp_status = $urandom_range(0, 1) ? STATUS_FAILED : STATUS_OK;
-        expected[next_tag] = '{1'b1, 0, flush_rsp_status};
-        next_tag = (next_tag + 1) % (1 << TAG_W);
-        flushes_sent++;
+        flush_rsp_tag = TAG_W'(entry_tag[entry]);
+        flush_rsp_slot = FlushW'(entry);
+        flush_rsp_status = expected[entry_tag[entry]].status;
       end
       slot_take = slot_free && requests < Requests && $urandom_range(0, 99) < request_percent;
-      rsp_ready = $urandom_range(0, 99) < ready_percent;
-      grant_ok  = $urandom_range(0, 99) < grant_percent;
+      // The response port stalls for 400 cycles of every 1,000 while requests
+      // come, so that flushes hold every queue entry.
+      rsp_ready = (requests >= Requests || cycle % 1000 >= 400) &&
+          $urandom_range(0, 99) < ready_percent;
+      grant_ok = $urandom_range(0, 99) < grant_percent;
     end
   end
 
@@ -313,7 +378,10 @@ module tb_pdc_read;
     next_tag = 1;
     responses = 0;
     flushes_sent = 0;
+    flushes_taken = 0;
+    entries_full = 0;
     requests = 0;
+    for (int entry = 0; entry < FLUSHES; entry++) entry_busy[entry] = 1'b0;
     stage1 = '{1'b0, 1'b0, '0, '0, '0};
     stage2 = stage1;
     slot_take = 1'b0;
@@ -325,6 +393,7 @@ module tb_pdc_read;
     md_poison = 1'b0;
     flush_rsp_valid = 1'b0;
     flush_rsp_tag = '0;
+    flush_rsp_slot = '0;
     flush_rsp_status = STATUS_OK;
     rsp_ready = 1'b0;
     grant_ok = 1'b0;
@@ -354,7 +423,11 @@ module tb_pdc_read;
     repeat (4 * READS + 200) @(posedge clk);
     if (expected.size() != 0) fail($sformatf("%0d responses missing", expected.size()));
     if (!slot_free) fail("no response slot free at the end");
-    $display("%0d responses checked", responses);
+    if (flushes_taken != flushes_sent)
+      fail($sformatf("%0d flush entries freed of %0d flushes", flushes_taken, flushes_sent));
+    if (entries_full == 0) fail("the flush queue entries were never all in use");
+    $display("%0d responses checked, %0d of them flushes, all flush entries in use in %0d cycles",
+             responses, flushes_taken, entries_full);
     if (responses < Requests - 10) fail("too few responses");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
