@@ -23,10 +23,11 @@ take the pointers through a wrap that is not a power of two.
 
 Order and completion of flushes are checked on one flush that the solver
 chooses as it is pushed. The checker keeps its tag and barrier, follows its
-slot to the response, and judges its outcome by its own count of the entries
-before the barrier. Because the choice is free, the proof covers every
-flush. In simulation a flush is chosen at random, and another once the
-followed one has been answered.
+entry to the response and on until the entry is freed, and judges its
+outcome by its own count of the entries before the barrier. Because the
+choice is free, the proof covers every flush. In simulation a flush is
+chosen at random, and another once the followed one's entry has been
+freed.
 
 .. list-table::
    :header-rows: 1
@@ -54,11 +55,14 @@ followed one has been answered.
        reused entry.
    * - ``pdc_flush``
      - ``fer_pdc_flush``, ``DEPTH`` 4, ``FLUSHES`` 3
-     - The queue's slots in use lie exactly between its pointers, and every
-       push is owed exactly one response. A response is offered only for a
-       completed slot that has not been answered, and a slot is freed only
-       after its response is taken. The followed flush keeps its tag and
-       barrier, and its response carries its tag. It fails at once when a
+     - The entries in use number the flushes pushed less the entries freed,
+       at most ``FLUSHES``, and every push is owed exactly one response. A
+       response is offered only for a completed entry that has not been
+       answered. An entry is freed only when the read unit reports its
+       response taken, after the flush unit has handed that response over,
+       and only once. The followed flush keeps its tag and barrier, its
+       response carries its tag, and it keeps its entry from the hand-over
+       until the entry is freed. It fails at once when a
        write of its barrier is dropped, or is lost by a loss decided by an
        acknowledge in or after the cycle in which the flush was taken, and
        it fails in no other case. It completes with ``STATUS_OK`` only when
@@ -114,7 +118,10 @@ Each proof assumes only what the neighbouring units guarantee:
        which raises ``loss_pending_i`` in its own cycle. If it decides a
        loss, the flag stays high for two more cycles and the loss is reported
        in the third, so losses can overlap. A loss names a released entry,
-       which cannot retire before the cycle of its report.
+       which cannot retire before the cycle of its report. The read unit
+       holds up to two flush responses, in its stage and response
+       registers, and reports them taken in the order it took them, in any
+       later cycle.
    * - ``pdc_drain``
      - The buffer's pointers move as above. A newer link is set once, at the
        allocation of a younger entry and only on an entry without one, and is
@@ -128,7 +135,8 @@ Each proof assumes only what the neighbouring units guarantee:
 ``make formal`` runs these jobs with the link's. A job listed in the known
 failures is excused only by a counterexample. The induction depth is 4, and
 11 for ``pdc_flush``, whose base case must reach the ten-cycle case below.
-The times were measured by ``make formal`` on two cores.
+The times were measured by ``make formal`` on two cores, and that of
+``pdc_flush`` by its job run alone.
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +158,7 @@ The times were measured by ``make formal`` on two cores.
      - 24 s
    * - ``pdc_flush``
      - counterexample in 10 cycles (known failing)
-     - 12 s
+     - 11 s
 
 The shipped depths of 64 to 256 entries are not proved. The pointer, flag and
 link logic is the same at every size, and the sizes above include one that is

@@ -46,10 +46,10 @@ Enums, structs and widths live in ``fer_pdc_pkg``, and the top level is
    * - read
      - ``fer_pdc_read``
      - response slots, hit queue, miss queue and marks, response RAM,
-       completion queue, response port
+       completion queue, response port, release of flush queue entries
    * - flush
      - ``fer_pdc_flush``
-     - flush queue, completion and failure rules
+     - flush queue entries, completion and failure rules, response offer
    * - energy
      - ``fer_pdc_energy``
      - energy settings in effect, capacity computation, protection, over
@@ -199,8 +199,41 @@ data and hit data both write it. Media read data has no ready and goes first,
 and a hit line waits in a skid register, holding the hit queue behind it. A
 slot whose data is in is queued for the response port. Read completions and
 flush completions alternate on the response port, whose outputs are
-registered. A slot or flush queue entry is freed in the cycle its response is
-taken.
+registered. A flush response carries its flush queue entry through the stage
+and response registers. A response slot or a flush queue entry is freed at
+the end of the cycle in which its response is taken (``rsp_valid_o`` and
+``rsp_ready_i`` high), and it can be allocated again in the next cycle.
+
+Flush queue
+-----------
+
+The flush queue is a pool of ``FLUSHES`` entries, each holding valid, done,
+failed and sent flags, a loss age, the tag and the barrier. A flush takes the
+lowest free entry, and ``req_ready_o`` for a flush needs any free entry.
+Entries are freed in whatever order the responses are taken, so a flush that
+waits for the media holds only its own entry.
+
+Every waiting entry applies the completion rules in each cycle. Its barrier,
+the commit pointer and a reported lost entry are compared as signed
+distances from head. An entry completes with ``STATUS_OK`` when its barrier
+is at or before the commit pointer while the controller is protected, or
+when head has reached its barrier, but only in a cycle with no loss pending
+or reported and no drop. It fails in a drop cycle when its barrier lies
+beyond the commit pointer. At a reported loss it fails when the lost entry
+lies before its barrier and its loss age, which counts the cycles since its
+accept, shows that it was accepted in or before the cycle of the deciding
+acknowledge. A flush accepted in a drop cycle with unreleased writes in its
+barrier fails at once.
+
+Completed entries are offered to the read unit one at a time, round robin
+from the entry after the last one taken, and an offer that is not taken is
+held. The entry is marked sent when the read unit takes the offer, and it
+stays in use until the read unit reports its response taken on the port. A
+completion is registered at the end of the cycle in which its rule holds and
+offered in the next. With the response port idle it reaches ``rsp_valid_o``
+two cycles after the offer. A protected flush therefore reaches it 4
+cycles after the later of its accept and the commit that covers it
+(``make test TESTS_ONLY=pdc_budget_flush_latency``).
 
 Energy and power fail
 ---------------------
