@@ -295,9 +295,9 @@ MUTANT_UNITS=<list of all eight>``). Rows 15, 16, 18, 20 and 29 survived the
 tests first named for them (``pdc_registers``, ``pdc_pf_holdup_low`` and
 ``pdc_p15_budget_short``). The tests ``pdc_counter_clear``, ``pdc_irq_clear``,
 ``pdc_budget_exact`` and ``pdc_pf_abort_stop`` were added for them, and all
-but row 16 were killed. Row 16 then survived ``pdc_pf_abort_stop`` too. Rows
-17 and 27 are killed on seeds that pass without the fault, because
-``pdc_random`` also fails on two of its four seeds without any fault. Rows 3, 23 and 26 fall in the buffer's own assertion scan and are
+but row 16 were killed. Row 16 then survived ``pdc_pf_abort_stop`` too.
+Rows 17 and 27 are killed by ``pdc_random``, whose four seeds pass without a
+fault. Rows 3, 23 and 26 fall in the buffer's own assertion scan and are
 killed by those assertions.
 
 Row 2 changes the wrap of ``scan_q``, which only picks the entry that the
@@ -314,9 +314,5 @@ four filter lengths, and kills the row at each of them
 (``make build/mutants/pdc-16/result`` with the power-fail unit listed).
 Rows 1 and 29 were run again in the same way and are still killed.
 
-``dv/mutants/enabled_units.txt`` lists the buffer, drain, read, energy,
-register and power-fail units, whose own tests pass and whose rows are all
-killed or waived. The intake and the flush queue stay out while
-``pdc_random`` fails on some seeds and the flush proof has an open
-counterexample, so ``make mutants`` reports their rows 17 and 27 as not
-run.
+``dv/mutants/enabled_units.txt`` lists all eight units of the controller,
+whose tests pass and whose rows are all killed or waived.
