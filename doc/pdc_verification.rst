@@ -121,7 +121,8 @@ While a capacity computation may be running (16 cycles after a shadow
 commit) the model allows the protected rule only within the smaller of the
 old and new capacity. After a reset of the controller it takes the media's
 content as the expected content of every line once ``mc_idle_i`` is high,
-because commands issued before the reset may still have landed.
+because commands issued before the reset may still have landed, and it
+drops every retry decided before the reset.
 
 Checks
 ------
@@ -274,7 +275,9 @@ write and read error rates) and the response port pattern, and offers 100 to
 another can start with a discard after a cold start. It ends in one of three
 ways: the sources stop and everything settles, a reset in mid-traffic with
 the media keeping its commands, or a power failure with writes unreleased or
-released and errors on, then a reset. ``make pdc-regress`` runs the same test
+released and errors on, then a reset. ``pdc_random_reset_retry_d64`` runs
+seed 13 of the build with ``DEPTH`` 64, which resets the controller with a
+retry decided and not yet issued. ``make pdc-regress`` runs the same test
 over a range of seeds and lists every failing one, for example
 ``make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100
 PDC_REGRESS_DEPTH=64``.
@@ -372,13 +375,18 @@ build and the builds with ``DEPTH`` 64 and 256, in the simulator with
 All 111 runs passed in each simulator. The random test was swept with
 ``make pdc-regress`` in the simulator: seeds 1 to 50 of the default build
 and 1 to 20 of the build with ``DEPTH`` 256 passed, and of seeds 1 to 20 of
-the build with ``DEPTH`` 64 seed 13 failed. It is kept as
-``pdc_random_seed13_d64`` and listed in ``dv/known_failing.txt``: write 186
-to line 10013 had an error acknowledge in cycle 619 and was neither retried
-nor followed by a younger write to its line, its entry was reused in cycle
-818, and the model still expected the retry in cycle 1728. Whether the
-controller or the model holds the wrong retry count or limit is not yet
-known. The sweep was not run in Verilator.
+the build with ``DEPTH`` 64 seed 13 failed on a fault of the model. Write 186
+to line 10013 had an error acknowledge in cycle 618, and the controller was
+reset a few cycles later with its retry decided and not yet issued. The
+model dropped the retry at the reset but kept the write marked as waiting
+for it, so it failed the first later write to the line, in cycle 1728, for
+passing that retry. A reset loses every write the controller holds, and
+the model now clears the mark at a reset. The seed is kept as
+``pdc_random_reset_retry_d64``, a test of a reset with a retry pending, and
+passes in both simulators, as do ``pdc_random``, ``pdc_random_d64`` and
+``pdc_random_d256``. With the fixed model seeds 1 to 20 of the build with
+``DEPTH`` 64 passed (``make pdc-regress PDC_REGRESS_DEPTH=64
+PDC_REGRESS_SEEDS=20``). The sweep was not run in Verilator.
 
 The cases below were found by these tests on earlier RTL, and each was
 fixed in the controller. Every test that showed one passes now.

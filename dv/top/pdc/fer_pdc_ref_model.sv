@@ -906,10 +906,13 @@ module fer_pdc_ref_model
     end
   endfunction
 
-  // the block loses its buffer; the media keeps its commands
+  // The block loses its buffer, retries decided before the reset included, and
+  // the media keeps its commands.
   function automatic void block_reset();
-    for (int i = epoch_start; i < writes.size(); i++)
-    if (!is_final(writes[i].state)) writes[i].state = WriteReset;
+    for (int i = epoch_start; i < writes.size(); i++) begin
+      if (!is_final(writes[i].state)) writes[i].state = WriteReset;
+      writes[i].retry_wait = 1'b0;
+    end
     epoch_start = writes.size();
     unreleased_from = epoch_start;
     pending_from = epoch_start;
