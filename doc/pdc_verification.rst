@@ -50,7 +50,8 @@ they are asynchronous.
      - Takes commands under a ready pattern (always, random, bursty or
        never), applies them to its line store in command order, and returns
        one acknowledge or read data per command after a random latency in a
-       set range, in or out of order, or holds them all. It injects write
+       set range, in or out of order, or holds them all. A test can also set
+       the cycle of a held command's completion. It injects write
        errors by rate, by count or on chosen lines, and transient read
        errors by rate. It enforces the media contract of *Persistence-domain
        controller interface*: a failed write leaves its line in error until a
@@ -248,6 +249,38 @@ idle, unless it ends in a power failure.
        stalled port, where either outcome is allowed. Then W1(X) fails with
        W2(X) released only after the error acknowledge on a free port, where
        W1 must be retried ahead of W2.
+   * - ``pdc_flush_outstanding_limit``
+     - ``FLUSHES`` flushes behind an unreleased write with ``rsp_ready_i``
+       low, completed by a commit while more flushes are offered. None may be
+       accepted until a response is taken, and then exactly one for each
+       response taken.
+   * - ``pdc_flush_free_any_entry``
+     - With ``CTRL.PROTECT`` clear and ``mc_ready_i`` low, a flush waits for
+       the media while ``FLUSHES`` - 1 later flushes are failed by discards
+       and their responses taken. One more flush, and the write behind it,
+       must then be accepted at once.
+   * - ``pdc_log_first_by_decision``
+     - With ``RETRY_LIMIT`` 0, a write lost by its acknowledge in cycle L and
+       read data with ``md_error_i`` in cycle L + d, for d from -5 to 6. The
+       error log must hold the loss and its line for every d of 0 or more,
+       and the read error before it.
+   * - ``pdc_media_errors_record``
+     - A power failure whose only media error is the error acknowledge of
+       the shutdown record, counted in ``CNT_MEDIA_ERRORS`` and logged as a
+       failed record.
+   * - ``pdc_retries_counted_at_issue``
+     - ``CNT_RETRIES`` against the retries taken on the command port: a retry
+       held behind ``mc_ready_i`` low from two cycles before its error
+       acknowledge, then let go, and an error acknowledge from the cycle
+       before a deadline abort to the cycle after it, where nothing may be
+       retried from the abort on.
+   * - ``pdc_drain_past_waiting_miss``
+     - 24 unreleased writes, then ``READS`` + 1 misses at a media latency of
+       400 cycles, so that the last miss waits for room at the media. The
+       commit's writes, accepted before the misses, must reach ``mc_valid_o``
+       within the commit budget and be taken before any read data, in
+       normal operation and with the commit ending the stop step of a
+       sequence started by ``COMMAND.PF_START``.
    * - ``pdc_cex_*``
      - One test for each counterexample in *Persistence-domain controller
        models*, named there, repeating its trace. Where the trace needs the
@@ -387,6 +420,47 @@ passes in both simulators, as do ``pdc_random``, ``pdc_random_d64`` and
 ``pdc_random_d256``. With the fixed model seeds 1 to 20 of the build with
 ``DEPTH`` 64 passed (``make pdc-regress PDC_REGRESS_DEPTH=64
 PDC_REGRESS_SEEDS=20``). The sweep was not run in Verilator.
+
+The tests from ``pdc_flush_outstanding_limit`` to
+``pdc_drain_past_waiting_miss`` in the list above were written for faults
+seen at the ports, and each fails on the RTL of this version as below, in
+the simulator and in Verilator. Cycles are those of the simulator's run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+     - expected
+     - seen
+   * - ``pdc_flush_outstanding_limit``
+     - 16 flushes behind one write completed by the commit, cycle 123
+     - at most 16 flushes accepted, then one for each response taken
+     - 18 accepted, and 19 and 20 after one and two responses
+   * - ``pdc_flush_free_any_entry``
+     - one flush waiting, 15 entries free, a flush offered in cycle 164
+     - accepted
+     - refused until cycle 264 and later, the request port stalled
+   * - ``pdc_log_first_by_decision``
+     - loss in cycle 314, read error in 314 (d 0), likewise d 1 and 2
+     - write lost, line 0x1025D
+     - read error, line 0x101F4
+   * - ``pdc_media_errors_record``
+     - the record's error acknowledge, ``CNT_MEDIA_ERRORS`` checked in cycle
+       123
+     - 1
+     - 0
+   * - ``pdc_retries_counted_at_issue``
+     - retry held behind ``mc_ready_i`` low since cycle 61, checked in cycle
+       102, and error acknowledges in cycle 230 and in the abort cycle 355 of
+       two sequences
+     - 0 retries counted in each
+     - 1 in each, with no retry taken on the port
+   * - ``pdc_drain_past_waiting_miss``
+     - commit in cycle 115, 32 misses at the media and one waiting
+     - first write offered by cycle 119
+     - no write offered before the first read data in cycle 472, and the
+       same with ``COMMAND.PF_START``
 
 The cases below were found by these tests on earlier RTL, and each was
 fixed in the controller. Every test that showed one passes now.

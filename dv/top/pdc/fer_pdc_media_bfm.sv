@@ -101,6 +101,19 @@ module fer_pdc_media_bfm
     fail_writes_at[addr] = count;
   endfunction
 
+  // Moves the completion of a command still held so that it is presented in
+  // the cycle after `at`. Returns the number of commands moved.
+  function automatic int set_due(bit write, logic [ADDR_W-1:0] addr, longint at);
+    int moved;
+    moved = 0;
+    foreach (pending_q[i])
+    if (pending_q[i].write == write && pending_q[i].addr == addr) begin
+      pending_q[i].due = at;
+      moved++;
+    end
+    return moved;
+  endfunction
+
   function automatic int pending();
     return pending_q.size();
   endfunction

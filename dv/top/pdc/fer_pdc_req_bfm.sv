@@ -99,6 +99,11 @@ module fer_pdc_req_bfm
     commit_q.push_back('{discard, queued, gap});
   endfunction
 
+  // a commit or discard covering what has been accepted, offered at once
+  function automatic void push_commit_accepted(bit discard = 1'b0);
+    commit_q.push_back('{discard, accepted, 0});
+  endfunction
+
   function automatic void set_response_pace(pace_e mode, int percent = 100, int run_max = 16);
     rsp_pacer.mode = mode;
     rsp_pacer.percent = percent;

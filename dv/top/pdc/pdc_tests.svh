@@ -350,6 +350,12 @@ initial begin
     "cex_hit_hold": test_cex_hit_hold();
     "cex_clamp_intake_marks": test_cex_clamp_intake_marks();
     "retry_before_held_write": test_retry_before_held_write();
+    "flush_outstanding_limit": test_flush_outstanding_limit();
+    "flush_free_any_entry": test_flush_free_any_entry();
+    "log_first_by_decision": test_log_first_by_decision();
+    "media_errors_record": test_media_errors_record();
+    "retries_counted_at_issue": test_retries_counted_at_issue();
+    "drain_past_waiting_miss": test_drain_past_waiting_miss();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
@@ -360,3 +366,7 @@ initial begin
   repeat (watchdog_cycles) @(posedge clk);
   $fatal(1, "watchdog: test %s did not end within %0d cycles", test_name, watchdog_cycles);
 end
+
+// The port tests come last, so that their probes leave the random streams of
+// the processes above unchanged.
+`include "pdc_tests_ports.svh"

@@ -77,6 +77,12 @@ $(call pdc_add,pdc_budget_pf_stop,budget_pf_stop,1,128)
 $(call pdc_add,pdc_budget_pf_drain_rate,budget_pf_drain_rate,1,128)
 $(call pdc_add,pdc_budget_record_latency,budget_record_latency,1,128)
 $(call pdc_add,pdc_energy_ledger,energy_ledger,1,128)
+$(call pdc_add,pdc_flush_outstanding_limit,flush_outstanding_limit,1,128)
+$(call pdc_add,pdc_flush_free_any_entry,flush_free_any_entry,1,128)
+$(call pdc_add,pdc_log_first_by_decision,log_first_by_decision,1,128)
+$(call pdc_add,pdc_media_errors_record,media_errors_record,1,128)
+$(call pdc_add,pdc_retries_counted_at_issue,retries_counted_at_issue,1,128)
+$(call pdc_add,pdc_drain_past_waiting_miss,drain_past_waiting_miss,1,128)
 # counterexamples of the protocol models, one test for each
 $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued fail_all_waiting \
   discard_fails_flushes discard_clamps_marks protect_within_capacity pf_retry_cap \
