@@ -47,6 +47,8 @@ module fer_pdc_media_bfm
   int latency_max = 12;
   bit in_order = 1'b0;
   bit hold = 1'b0;
+  // commands still taken before mc_ready stays low, or -1 for no limit
+  int take_left = -1;
   int write_error_percent = 0;
   int read_error_percent = 0;
   int fail_next_writes = 0;
@@ -140,6 +142,7 @@ module fer_pdc_media_bfm
     // commands take effect on the store in the order of the command port
     if (mc_valid === 1'b1 && mc_ready) begin
       completion_t done;
+      if (take_left > 0) take_left--;
       if ($isunknown({mc_write, mc_id, mc_addr}))
         fail($sformatf("command with unknown control bits at cycle %0d", cycle));
       if (in_flight.exists(mc_id))
@@ -242,7 +245,7 @@ module fer_pdc_media_bfm
     end
 
     mc_idle <= pending_q.size() == 0 && ack_pick < 0 && data_pick < 0;
-    mc_ready <= pace(ready_pacer);
+    mc_ready <= pace(ready_pacer) && take_left != 0;
   end
 
 endmodule

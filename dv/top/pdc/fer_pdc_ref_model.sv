@@ -97,6 +97,8 @@ module fer_pdc_ref_model
     longint            first_offer;
     bit                stall_before_offer;
     longint            fail_cycle;
+    longint            retry_offer;
+    bit                reserve_lost;
   } write_t;
 
   typedef struct {
@@ -177,6 +179,8 @@ module fer_pdc_ref_model
   longint stop_end_cycle;
   longint holdup_cycle;
   int pf_retries_used;
+  // retries waiting at the start of the sequence beyond the reserve, still to be lost
+  int pf_retry_excess;
   int pf_new_issued;
   int dirty_status;
   bit record_seen;
@@ -186,6 +190,11 @@ module fer_pdc_ref_model
   longint record_ack_cycle;
   record_t record_expected;
   record_t last_prediction;
+  record_t prediction_before;
+  // records also allowed where the drain ended in the trigger cycle or the one before
+  record_t either_records[$];
+  bit drain_running;
+  longint drain_end_cycle;
   record_t abort_record[3];
   int abort_records;
   longint abort_cycle;
@@ -241,6 +250,10 @@ module fer_pdc_ref_model
     stop_end_cycle = -1;
     holdup_cycle = -1;
     pf_retries_used = 0;
+    pf_retry_excess = 0;
+    either_records.delete();
+    drain_running = 1'b0;
+    drain_end_cycle = -1;
     pf_new_issued = 0;
     dirty_status = -1;
     record_seen = 1'b0;
@@ -393,9 +406,46 @@ module fer_pdc_ref_model
     end
   endfunction
 
+  // A retry first offered before the sequence was issued before it, so it
+  // does not count against the reserve.
+  function automatic bit offered_before_pf(int serial);
+    return writes[serial].retry_offer >= 0 && writes[serial].retry_offer < pf_start_cycle;
+  endfunction
+
+  // waiting retries that count against the reserve
+  function automatic int counted_retries();
+    int count;
+    count = 0;
+    foreach (retry_q[i]) if (!offered_before_pf(retry_q[i])) count++;
+    return count;
+  endfunction
+
+  // Retries that waited past the reserve at the start of the sequence are lost
+  // as of its first cycle, once the retries the reserve covers are issued.
+  function automatic void lose_excess_retries();
+    for (int i = retry_q.size() - 1; i >= 0; i--) begin
+      int serial;
+      serial = retry_q[i];
+      if (offered_before_pf(serial)) continue;
+      retry_q.delete(i);
+      writes[serial].reserve_lost = 1'b1;
+      if (trace) $display("model: cycle %0d write %0d lost by the retry reserve", cycle, serial);
+      finish(serial, WriteLost, pf_start_cycle);
+    end
+    pf_retry_excess = 0;
+  endfunction
+
+  // every retry waiting at the start of the sequence counts against the reserve
+  function automatic void claim_waiting_retries();
+    int waiting;
+    waiting = counted_retries();
+    pf_retry_excess = waiting > pf_retries ? waiting - pf_retries : 0;
+    if (pf_retry_excess > 0 && pf_retries_used >= pf_retries) lose_excess_retries();
+  endfunction
+
   function automatic bit may_retry(int serial);
     if (writes[serial].retries >= retry_limit) return 1'b0;
-    if (in_pf && pf_retries_used >= pf_retries) return 1'b0;
+    if (in_pf && pf_retries_used + counted_retries() - pf_retry_excess >= pf_retries) return 1'b0;
     if (dirty_status >= 0) return 1'b0;
     return 1'b1;
   endfunction
@@ -451,6 +501,18 @@ module fer_pdc_ref_model
     return 1'b0;
   endfunction
 
+  // a younger write to the line that is not yet durable, lost or dropped
+  function automatic bit younger_live(int serial);
+    foreach (writes_of[writes[serial].addr][i]) begin
+      int other;
+      other = writes_of[writes[serial].addr][i];
+      if (other > serial && (writes[other].state == WriteUnreleased
+                             || writes[other].state == WriteReleased))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void settle_losses(bit now = 1'b0);
     for (int i = loss_q.size() - 1; i >= 0; i--) begin
       int serial;
@@ -463,7 +525,8 @@ module fer_pdc_ref_model
         usage++;
         supersede(serial, younger);
         either_loss_q.push_back(serial);
-      end else if (now || younger >= 0 || cycle > writes[serial].loss_cycle + 2
+      end else if (now || younger >= 0 || in_pf && !younger_live(serial)
+                   || cycle > writes[serial].loss_cycle + 2
                    && !((port_stalled() || stall_recent[1:0] != '0) && younger_waiting(serial))) begin
         loss_q.delete(i);
         finish(serial, WriteLost, writes[serial].loss_cycle);
@@ -516,6 +579,8 @@ module fer_pdc_ref_model
         write.first_offer = -1;
         write.stall_before_offer = 1'b0;
         write.fail_cycle = -1;
+        write.retry_offer = -1;
+        write.reserve_lost = 1'b0;
         write.either_mode = cycle <= mode_change_cycle + ModeWindow;
         writes.push_back(write);
         writes_of[req_addr].push_back(writes.size() - 1);
@@ -571,6 +636,16 @@ module fer_pdc_ref_model
       retry_q.delete(i);
       break;
     end
+    if (serial < 0 && in_pf)
+      for (int i = epoch_start; i < writes.size(); i++)
+      if (writes[i].reserve_lost && same_line(i)) begin
+        fail($sformatf(
+             "retry of write %0d issued in the power-fail sequence, which had to lose it at its start (PF_RETRIES %0d, %0d retries of the sequence issued before)",
+             i, pf_retries, pf_retries_used));
+        writes_checked++;
+        write_of_id[mc_id] = -1;
+        return;
+      end
     if (serial >= 0) begin
       int younger;
       younger = youngest_issued(serial);
@@ -580,12 +655,12 @@ module fer_pdc_ref_model
       writes[serial].retries++;
       writes[serial].retry_wait = 1'b0;
       retries_seen++;
-      if (in_pf) pf_retries_used++;
-
-      // Retries still pending when the reserve runs out are lost, so that the
-      // sequence issues at most PF_RETRIES of them.
-      if (in_pf && pf_retries_used >= pf_retries)
-        while (retry_q.size() > 0) finish(retry_q.pop_front(), WriteLost);
+      if (in_pf && !offered_before_pf(serial)) pf_retries_used++;
+      writes[serial].retry_offer = -1;
+      if (in_pf && pf_retries_used > pf_retries)
+        fail($sformatf("retry %0d of the power-fail sequence issued for write %0d, past PF_RETRIES %0d",
+                       pf_retries_used, serial, pf_retries));
+      if (pf_retry_excess > 0 && pf_retries_used >= pf_retries) lose_excess_retries();
       if (writes[serial].retries > retry_limit)
         fail($sformatf("write %0d retried %0d times, limit %0d", serial, writes[serial].retries,
                        retry_limit));
@@ -653,6 +728,9 @@ module fer_pdc_ref_model
   // a write offered but not yet taken already counts as issued for the supersede rule
   function automatic void mark_offered();
     int next;
+    foreach (retry_q[i])
+    if (same_line(retry_q[i]) && writes[retry_q[i]].retry_offer < 0)
+      writes[retry_q[i]].retry_offer = cycle;
     next = issue_next;
     while (next < writes.size() && writes[next].state != WriteUnreleased
            && writes[next].state != WriteReleased)
@@ -681,6 +759,8 @@ module fer_pdc_ref_model
     end
     serial = write_of_id[ma_id];
     write_of_id.delete(ma_id);
+    // a retry the reserve forbade, already reported
+    if (serial < 0) return;
     acks_checked++;
     if (trace) $display("model: cycle %0d acknowledge of write %0d, error %b", cycle, serial, ma_error);
     if (!ma_error) finish(serial, WriteDurable);
@@ -706,6 +786,9 @@ module fer_pdc_ref_model
         default: ;
       endcase
     end
+    // waiting retries past the reserve are lost, whichever of them the block picks
+    record.unwritten -= pf_retry_excess;
+    record.failed += pf_retry_excess;
     if (dirty_status >= 0) record.status = dirty_status;
     else record.status = record.failed > 0 ? RecordMediaError : RecordClean;
     return record;
@@ -725,6 +808,29 @@ module fer_pdc_ref_model
     for (int i = 0; i < abort_records; i++)
     if (mc_data === record_line(abort_record[i])) begin
       record_expected = abort_record[i];
+      expected = record_line(record_expected);
+    end
+    // A write taken as superseded whose loss was also allowed may be counted
+    // as failed instead of written, so that many records are allowed too.
+    begin
+      int either_count;
+      either_count = 0;
+      foreach (either_loss_q[i])
+      if (writes[either_loss_q[i]].state == WriteDurable
+          && writes[either_loss_q[i]].final_cycle >= pf_start_cycle)
+        either_count++;
+      for (int n = 1; n <= either_count; n++) begin
+        record_t other;
+        other = record_expected;
+        other.written -= n;
+        other.failed += n;
+        if (dirty_status < 0) other.status = RecordMediaError;
+        either_records.push_back(other);
+      end
+    end
+    foreach (either_records[i])
+    if (mc_data !== expected && mc_data === record_line(either_records[i])) begin
+      record_expected = either_records[i];
       expected = record_line(record_expected);
     end
     if (abort_records > 0 && mc_data !== expected) begin
@@ -762,6 +868,8 @@ module fer_pdc_ref_model
     deadline_at = pf_start_cycle + pf_deadline - record_reserve;
     if (record_reserve >= pf_deadline) deadline_at = pf_start_cycle;
     running = usage > 0 || retry_pending() || loss_q.size() > 0 || cycle <= stop_end_cycle;
+    if (drain_running && !running) drain_end_cycle = cycle;
+    drain_running = running;
     if (running && holdup_cycle >= 0 && cycle >= holdup_cycle) dirty_status = RecordHoldupLow;
     else if (running && cycle >= deadline_at) dirty_status = RecordDeadline;
     if (dirty_status >= 0) begin
@@ -771,7 +879,17 @@ module fer_pdc_ref_model
       abort_record[1] = predict_record();
       abort_records = 2;
       abort_cycle = cycle;
+      // an acknowledge of the cycle before the trigger may also count as left unwritten
+      either_records.push_back(prediction_before);
+      either_records[$].status = dirty_status;
     end else begin
+      // An acknowledge that ended the drain in the trigger cycle or the one
+      // before may also count as left unwritten, with the trigger's status.
+      if (drain_end_cycle >= cycle - 1 && (cycle == holdup_cycle || cycle == deadline_at)) begin
+        either_records.push_back(drain_end_cycle == cycle ? last_prediction : prediction_before);
+        either_records[$].status = cycle == holdup_cycle ? RecordHoldupLow : RecordDeadline;
+      end
+      prediction_before = last_prediction;
       last_prediction = predict_record();
     end
   endfunction
@@ -973,6 +1091,7 @@ module fer_pdc_ref_model
         in_pf = 1'b1;
         pf_start_cycle = cycle;
         stop_end_cycle = cycle + commit_wait;
+        claim_waiting_retries();
       end
 
       if (commit_valid && commit_ready) begin
@@ -1001,7 +1120,8 @@ module fer_pdc_ref_model
         // after an abort the record can still wait behind a command the media has not taken
         if (!record_seen && (dirty_status < 0 || cycle < abort_cycle + record_wait))
           fail("pf_done_o rose with no shutdown record taken");
-        else if (!record_acked && cycle < record_cycle + record_wait)
+        // the record step starts after an abort, or up to 4 cycles before the record
+        else if (!record_acked && cycle < (dirty_status >= 0 ? abort_cycle : record_cycle - 4) + record_wait)
           fail("pf_done_o rose before the record was acknowledged or its wait ran out");
       end
 
