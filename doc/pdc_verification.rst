@@ -238,6 +238,46 @@ idle, unless it ends in a power failure.
    * - ``pdc_pf_fall``, ``pdc_pf_software``
      - Glitches shorter than the filter, ``pf_i`` falling and rising again in
        the sequence, and a sequence started by ``COMMAND.PF_START``.
+   * - ``pdc_pf_retry_waiting``
+     - One to three writes of separate lines fail once or twice before a
+       sequence started by ``COMMAND.PF_START``, with ``PF_RETRIES`` 0, 1 and
+       2. A write of another line stuck on the stalled port keeps their
+       retries waiting inside the block, and the port frees five cycles into
+       the stop step. The retries issued in the sequence, the record and
+       ``CNT_WRITES_LOST`` are compared with the reserve spent in order of
+       need, the waiting retries included.
+   * - ``pdc_pf_record_after_loss``
+     - One write released by the commit that ends the stop step, durable or
+       lost with ``RETRY_LIMIT`` 0, at media latencies of 3, 8 and 20. The
+       record must be offered at most 4 cycles after the last drain
+       acknowledge.
+   * - ``pdc_pf_abort_after_drain``
+     - One write let go from a stalled port so that its acknowledge, durable
+       or lost, lands 0 to 5 cycles before the deadline (``PF_DEADLINE`` 40,
+       ``RECORD_RESERVE`` 0) or before the cycle in which the filtered
+       ``holdup_low_i`` rises. From 2 cycles before, the record must be clean
+       or media error with the write written or failed, and offered within 4
+       cycles of the acknowledge. Closer to the abort either count is
+       accepted, but the write is counted once.
+   * - ``pdc_pf_counters_record``
+     - ``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED`` against the record taken on
+       the port, read once the media has answered every command: a sequence
+       from ``pf_i`` with unreleased writes, a discard in the stop step, a
+       deadline with writes whose acknowledges come after the record, and the
+       aborts of ``pdc_pf_abort_after_drain`` up to 3 cycles.
+   * - ``pdc_pf_commit_wait``
+     - Four unreleased writes and no commit, with ``COMMIT_WAIT`` 0, 1, 2, 5
+       and 64, started by ``COMMAND.PF_START`` and by ``pf_i``.
+       ``commit_ready_o`` must be high in exactly ``COMMIT_WAIT`` cycles of
+       the stop step, one for 0. Then ``COMMIT_WAIT``, ``PF_DEADLINE`` and
+       ``RECORD_WAIT`` are each lowered below the cycles their step has
+       spent, and the step must end in the cycle after the access phase.
+   * - ``pdc_pf_capacity_count``
+     - ``CAPACITY`` 0, 1 and 3 with 30 released writes at a stalled port,
+       which then frees with a media latency of 60, and ``COMMAND.PF_START``
+       taking effect 3 cycles before, 2 after or 10 after. Exactly
+       ``CAPACITY`` writes first offered in the sequence must be taken before
+       the first acknowledge.
    * - ``pdc_budget_change``
      - The budget shrinks and grows under traffic with flushes.
    * - ``pdc_mode_live``

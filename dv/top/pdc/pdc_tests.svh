@@ -350,6 +350,12 @@ initial begin
     "cex_hit_hold": test_cex_hit_hold();
     "cex_clamp_intake_marks": test_cex_clamp_intake_marks();
     "retry_before_held_write": test_retry_before_held_write();
+    "pf_retry_waiting": test_pf_retry_waiting();
+    "pf_record_after_loss": test_pf_record_after_loss();
+    "pf_abort_after_drain": test_pf_abort_after_drain();
+    "pf_counters_record": test_pf_counters_record();
+    "pf_commit_wait": test_pf_commit_wait();
+    "pf_capacity_count": test_pf_capacity_count();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
@@ -360,3 +366,7 @@ initial begin
   repeat (watchdog_cycles) @(posedge clk);
   $fatal(1, "watchdog: test %s did not end within %0d cycles", test_name, watchdog_cycles);
 end
+
+// Its processes come after the test thread, so that the thread's random
+// stream, and with it every seed of the random test, stays as it was.
+`include "pdc_tests_sequence.svh"

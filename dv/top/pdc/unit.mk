@@ -77,6 +77,9 @@ $(call pdc_add,pdc_budget_pf_stop,budget_pf_stop,1,128)
 $(call pdc_add,pdc_budget_pf_drain_rate,budget_pf_drain_rate,1,128)
 $(call pdc_add,pdc_budget_record_latency,budget_record_latency,1,128)
 $(call pdc_add,pdc_energy_ledger,energy_ledger,1,128)
+# power-fail sequence: retry reserve, record, aborts, counters, stop step, capacity count
+$(foreach t,retry_waiting record_after_loss abort_after_drain counters_record commit_wait capacity_count,\
+  $(call pdc_add,pdc_pf_$(t),pf_$(t),1,128))
 # counterexamples of the protocol models, one test for each
 $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued fail_all_waiting \
   discard_fails_flushes discard_clamps_marks protect_within_capacity pf_retry_cap \
