@@ -243,8 +243,10 @@ idle, unless it ends in a power failure.
        sequence started by ``COMMAND.PF_START``, with ``PF_RETRIES`` 0, 1 and
        2. A write of another line stuck on the stalled port keeps their
        retries waiting inside the block, and the port frees five cycles into
-       the stop step. The retries issued in the sequence, the record and
-       ``CNT_WRITES_LOST`` are compared with the reserve spent in order of
+       the stop step. ``CTRL.PROTECT`` is clear, so a flush after the writes
+       waits for them. The retries issued in the sequence, the record,
+       ``CNT_WRITES_LOST``, the flush status, the error log and the
+       ``WRITE_LOST`` cause are compared with the reserve spent in order of
        need, the waiting retries included.
    * - ``pdc_pf_record_after_loss``
      - One write released by the commit that ends the stop step, durable or

@@ -138,10 +138,11 @@ endtask
 // COMMAND.PF_START starts it, a commit ends the stop step, and the port
 // frees five cycles into it. At most PF_RETRIES retries go out in the
 // sequence, the waiting ones included, and every other waiting write is
-// lost at once and counted in lines failed.
+// lost at once and counted in lines failed. PROTECT is clear, so that a
+// flush after the writes waits for them and fails at a loss.
 task automatic test_pf_retry_waiting();
   int round;
-  needs = NeedWrites | NeedRecord | NeedErrors;
+  needs = NeedWrites | NeedRecord | NeedErrors | NeedFlushes;
   round = 0;
   for (int failures = 1; failures <= 2; failures++)
   for (int reserve = 0; reserve <= 2; reserve++)
@@ -153,6 +154,9 @@ task automatic test_pf_retry_waiting();
     int written;
     int failed;
     int retries_seen;
+    int flushes_failed;
+    logic [31:0] log;
+    logic [31:0] log_addr;
     record_t record;
     string what;
     what = $sformatf("PF_RETRIES %0d, %0d waiting, %0d failures each", reserve, waiting, failures);
@@ -161,6 +165,8 @@ task automatic test_pf_retry_waiting();
     apb_write(RegCommitWait, 16);
     apb_write(RegRecordWait, 64);
     set_rule_energy(8, reserve, 1);
+    set_ctrl(1'b0, 1'b0);
+    flushes_failed = u_model.flushes_failed;
     other = line_at(16 * round + 8);
     u_media.set_latency(6, 6);
     for (int i = 0; i < waiting; i++)
@@ -168,6 +174,7 @@ task automatic test_pf_retry_waiting();
     u_media.take_left = waiting;
     for (int i = 0; i < waiting; i++) write(line_at(16 * round + i));
     write(other);
+    flush();
     commit();
     wait_requests(what);
     for (int waited = 0; waited < 200 && u_model.retry_q.size() < waiting; waited++) tick();
@@ -183,6 +190,7 @@ task automatic test_pf_retry_waiting();
     u_media.take_left = -1;
     wait_done(what);
     cycles(20);
+    wait_pending_responses();
 
     // the reserve, spent in order of need
     allowed = waiting < reserve ? waiting : reserve;
@@ -205,6 +213,18 @@ task automatic test_pf_retry_waiting();
           $sformatf("%s: record %s, expected written %0d and failed %0d", what, record_text(record),
                     written, failed));
     apb_check(RegCntWritesLost, 32'(failed));
+    check(u_model.flushes_failed - flushes_failed == (failed > 0), $sformatf(
+          "%s: %0d failed flushes, expected %0d", what, u_model.flushes_failed - flushes_failed,
+          failed > 0));
+    apb_read(RegErrLog, log);
+    apb_read(RegErrAddrLo, log_addr);
+    if (failed > 0)
+      check(log[2:0] == 3'(1 | ErrKindWriteLost << 1) && log_addr >= 32'(line_at(16 * round))
+            && log_addr < 32'(line_at(16 * round + waiting)), $sformatf(
+            "%s: ERR_LOG %h with address %h, expected a write lost on one of the waiting lines",
+            what, log, log_addr));
+    else check(log[0] == 1'b0, $sformatf("%s: ERR_LOG %h with no write lost", what, log));
+    apb_check(RegIrqStatus, failed > 0 ? IrqWriteLost : 0, IrqWriteLost);
     sequence_round_end(what);
     round++;
   end
