@@ -54,7 +54,7 @@ Parameters
    * - ``FLUSHES``
      - 4 to 32
      - 16
-     - flushes waiting for completion
+     - flushes outstanding until their responses are taken
 
 ``DEPTH`` need not be a power of two. Buffer pointers wrap at ``DEPTH`` and
 carry a separate wrap bit. The media id is ``ID_W = 2 + IndexW`` bits wide,
@@ -429,11 +429,11 @@ Two cases differ from a plain hit:
   and even if its entry is retired before the data is read. The entry is not
   allocated again until the read has its data.
 * Once a write is lost (see *Drain and write outcomes*), it no longer
-  answers reads. Let L be the cycle of the acknowledge that decides the loss.
-  A read accepted before cycle L returns the write's data with ``STATUS_OK``,
-  a read accepted after cycle L misses unless a younger write to the line is
-  in the buffer, and a read accepted in cycle L may do either. A miss then
-  returns ``STATUS_ERROR`` by the media contract.
+  answers reads. Let L be the cycle that decides the loss. A read accepted
+  before cycle L returns the write's data with ``STATUS_OK``, a read
+  accepted after cycle L misses unless a younger write to the line is in the
+  buffer, and a read accepted in cycle L may do either. A miss then returns
+  ``STATUS_ERROR`` by the media contract.
 
 Whether a read of a durable write that is still in the buffer hits or misses
 is not visible at the ports except in the ``CNT_READ_HITS`` counter, because
@@ -443,8 +443,9 @@ A read that misses reaches the media command port ahead of every write
 accepted after it, whatever the arbitration, retries and discards in
 between. Each waiting miss holds back the drain of every entry allocated
 after the read was accepted, so a miss that waits for the media port delays
-the writes behind it but none ahead of it. While the drain has priority, a
-miss waits at most until every released write accepted before it and every
+the writes behind it but none ahead of it, also while it waits for room at
+the media with ``READS`` reads there. While the drain has priority, a miss
+waits at most until every released write accepted before it and every
 pending retry has been issued. Otherwise it alternates with the drain.
 
 The response to a read carries ``RSP_READ``, the read's tag, and the data,
@@ -480,9 +481,8 @@ are:
 * a discard that drops a write in the barrier, which is a discard accepted
   while the flush waits for a commit covering its barrier;
 * the drop of unreleased writes at the start of the power-fail drain step;
-* the loss of a write in the barrier, decided by an acknowledge in cycle L,
-  for every flush accepted in cycle L or earlier that has not completed
-  before cycle L.
+* the loss of a write in the barrier, decided in cycle L, for every flush
+  accepted in cycle L or earlier that has not completed before cycle L.
 
 A flush that has completed keeps its status. Completion is not visible at the
 ports until the response is offered, so a model that cannot tell whether a
@@ -558,7 +558,8 @@ A write superseded and then lost through its successor is lost in the same
 way and counted in ``CNT_WRITES_LOST`` too, so a lost successor can count
 several writes, all of one line. ``CNT_SUPERSEDED`` counts every write that
 becomes superseded. The cycle that decides a loss is the cycle of the
-acknowledge that makes the write, or its successor, lost.
+acknowledge that makes the write, or its successor, lost, except for a retry
+that the power-fail retry reserve does not cover (see *Power failure*).
 
 A younger write counts as issued from the cycle before its command is first
 offered. Seen from the ports, a failed write whose younger write to the line
@@ -654,16 +655,17 @@ Power failure
 -------------
 
 ``pf_i`` and ``holdup_low_i`` each pass the synchronizer and a filter. The
-filtered level follows the synchronized input once that input has held its
-new level for ``PF_FILTER`` consecutive cycles (0 and 1 both mean one cycle),
-so shorter glitches are ignored. A sequence starts when the filtered
-``pf_i`` rises, or in the cycle after software writes
-``COMMAND.PF_START``, if no sequence has started since reset. A ``pf_i`` that
-is high when reset ends starts no sequence until the filtered level has been
-low, because the buffer is empty then, and a sequence would write a record
-to ``RECORD_ADDR`` before software has set it. Once started, the
-sequence runs to its end whatever ``pf_i`` does, and the controller leaves
-it only through reset. ``STATUS.STEP`` shows the step.
+filtered level rises in the cycle after the synchronized input has been high
+for ``PF_FILTER`` consecutive cycles (0 and 1 both mean one cycle), so shorter
+pulses are ignored, and falls in the cycle after the synchronized input falls.
+A sequence starts when the filtered ``pf_i`` rises, or in the cycle after
+software writes ``COMMAND.PF_START``, if no sequence has started since reset.
+A ``pf_i`` that is high when reset ends starts no sequence until the
+synchronized input has been low for ``PF_FILTER`` consecutive cycles, because
+the buffer is empty then, and a sequence would write a record to
+``RECORD_ADDR`` before software has set it. Once started, the sequence runs to
+its end whatever ``pf_i`` does, and the controller leaves it only through
+reset. ``STATUS.STEP`` shows the step.
 
 .. list-table::
    :header-rows: 1
@@ -700,30 +702,36 @@ The sequence runs as follows.
    running with priority. The deadline counter starts in the first cycle of
    the stop step.
 2. The stop step ends in the cycle in which a commit or a discard is
-   accepted, or after ``COMMIT_WAIT`` cycles. A commit releases what it
-   covers and a discard drops what it covers, as usual.
+   accepted. Without either it lasts exactly ``COMMIT_WAIT`` cycles. A commit
+   releases what it covers and a discard drops what it covers, as usual.
 3. In the first cycle of the drain step ``commit_ready_o`` falls, and every
    write still unreleased is dropped as by a discard and counted as dropped.
    With ``CTRL.AUTO_COMMIT`` set every accepted write is released before
    this point, so none is dropped. Every flush still waiting on a dropped
    write fails.
-4. The drain issues every released write in acceptance order. The first
-   ``CAPACITY`` writes issued in the sequence go out without waiting. Each
-   later one waits until every write issued before it is durable or lost,
-   so that the retry reserve is spent on the promised writes first. Retries
-   count against the reserve when they are issued, from the first cycle of
-   the stop step, a retry decided earlier included. A retry decided and not
-   yet issued counts as well, so that the sequence never issues more than
-   ``PF_RETRIES`` retries. A write whose failing acknowledge comes in the
-   sequence and finds the reserve used up in this way is lost at once unless
-   it is superseded. ``RETRY_LIMIT`` still applies
-   to each write. Read misses that wait are issued as usual, and reads
-   already issued complete.
+4. The drain issues every released write in acceptance order. A write counts
+   as issued in the sequence when its command is first offered in it. The
+   first ``CAPACITY`` writes issued in the sequence go out without waiting,
+   with the ``CAPACITY`` in effect in the cycle of each first offer, which is
+   the old value until a computation begun before the sequence ends. Each
+   later one waits until every write issued before it is durable or lost, so
+   that the retry reserve is spent on the promised writes first. From the
+   first cycle of the stop step every retry first offered in the sequence or
+   waiting to be offered counts against the reserve, a retry decided before
+   the sequence included, so that the sequence never issues more than
+   ``PF_RETRIES`` retries. When more retries wait at the start of the stop
+   step than the reserve holds, which of them are issued is free, and the
+   others are lost at once, their loss decided in the first cycle of the stop
+   step. A write whose failing acknowledge comes later and finds the reserve
+   spent is lost at that acknowledge unless it is superseded. ``RETRY_LIMIT``
+   still applies to each write. Read misses that wait are issued as usual,
+   and reads already issued complete.
 5. Responses owed are still offered, and flushes still complete by their
    rules, but nothing in the sequence waits for the response port.
-6. The drain step ends when every released write is durable or lost. The
-   record is formed from the counts at that cycle, and the record step
-   starts.
+6. The drain step ends when every released write is durable or lost, at
+   the latest at the end of the cycle after the acknowledge that decides the
+   last of them. The record is formed from the counts at that cycle, and the
+   record step starts.
 7. With the command port free, the record is offered at most 4 cycles after
    the acknowledge that made the last write durable or lost. Nothing else
    is offered before it, and only read misses still waiting are issued
@@ -766,9 +774,12 @@ The power-fail cases below follow from these rules.
    * - a discard offered in the cycle the stop step starts
      - the discard is accepted in a quiet cycle as usual and ends the stop
        step
-   * - a retry pending or in flight
-     - the retry is issued or completes as usual, and only retries issued from
-       the first cycle of the stop step count against the reserve
+   * - a retry waiting to be issued
+     - the retry counts against the reserve, and it is issued if the reserve
+       covers it and lost at once if not (step 4)
+   * - a retry already offered or in flight
+     - the retry is taken or completes as usual and does not count against
+       the reserve
    * - a media stall (``mc_ready_i`` low)
      - the drain waits, and if the stall lasts the deadline aborts the drain
        and the record waits behind the command on the port until
@@ -820,7 +831,8 @@ cycle of its stop step.
      - writes that became durable in the sequence, superseded ones included
    * - 12 to 15
      - lines failed
-     - writes whose loss was decided by an acknowledge in the sequence
+     - writes whose loss was decided in the sequence, those that the retry
+       reserve does not cover included
    * - 16 to 19
      - lines dropped
      - unreleased writes dropped in the sequence, by a discard in the stop
@@ -842,11 +854,12 @@ other count zero has the CRC 0x129332B3, stored as the bytes B3 32 93 12.
 
 Every released write that was neither durable nor lost when the sequence
 started, or that the stop step released, is counted exactly once in lines
-written, failed or left unwritten. ``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED``
-count the same events as the record's lines written and lines dropped. At an
-abort, an acknowledge in the abort cycle or the cycle before it can be
-counted as written or failed or as left unwritten, but the write is counted
-once.
+written, failed or left unwritten. At an abort, an acknowledge in the abort
+cycle or the cycle before it can be counted as written or failed or as left
+unwritten, but the write is counted once. An outcome decided by an earlier
+acknowledge is counted as written or failed, and once the last outcome of
+the drain step is decided that step has ended (step 6), so an abort two or
+more cycles after its acknowledge has no effect.
 
 Where requests meet
 -------------------

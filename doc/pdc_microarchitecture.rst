@@ -153,9 +153,7 @@ A loss clears the newest flags of the failed entry at the end of its
 deciding cycle, so a read accepted after the acknowledge misses. The flush
 unit receives the loss event two cycles later and fails only the flushes
 that had been waiting for at least that long, which are those accepted in
-or before the cycle of the acknowledge. The power-fail sequencer counts
-outcomes for the record from two and three cycles into the sequence for the
-same reason.
+or before the cycle of the acknowledge.
 
 A read miss is never passed by a write accepted after it. The read unit
 presents the mark of its oldest waiting miss, and the drain selects nothing
@@ -211,9 +209,67 @@ operator. The quotient is clamped at ``DEPTH + PF_RETRIES`` early, so at most
 16 cycles are needed. A fit flag, clear from reset, records that zero lines
 meet the inequality, and protection needs it.
 
+The usage is the released count from the buffer less the entries that the
+drain reports as finished and which have not yet retired. The drain reports
+a durable write two cycles after its acknowledge and a lost one three cycles
+after, once its loss event is out. New durable and lost outcomes of a cycle
+are counted by one population count each.
+
 The sequencer synchronizes ``pf_i`` and ``holdup_low_i`` with ``fer_sync``,
 filters each with a counter, arms the start once the filtered ``pf_i`` has
-been low, and runs the steps and the deadline counter. The record's CRC is
-linear in its fields, so it is a constant for the fixed bytes combined with
-an XOR network over the status and count bytes, registered in two stages to
-meet the record latency.
+been low, and runs the steps and the deadline counter. The step wait counter
+is zero in the first cycle of the stop and record steps. The stop step ends
+at the end of the cycle in which a commit or discard is accepted or the
+counter reaches ``COMMIT_WAIT - 1``, and the record step at the end of the
+cycle of the record's acknowledge or of the counter reaching
+``RECORD_WAIT - 1``, a zero acting as one in both. The compares, and the
+deadline's, use the register values of the current cycle, so a value lowered
+below the cycles already spent ends its step at the end of the first cycle in
+which it is used.
+
+The drain step ends in the cycle in which the usage equals the new outcomes
+of that cycle, once the drop at its start has been counted. This end is
+taken ahead of an abort in the same cycle. When the last outcome is a
+durable acknowledge in cycle ``A``, the drain step ends in ``A + 2``, the
+record step starts in ``A + 3`` and offers the record at once, and the
+command register presents it in ``A + 4``. When it is a loss, each of these
+comes a cycle later, so the record follows a losing acknowledge by 5 cycles.
+An abort in cycle ``X`` finds the drain ended if its last acknowledge was
+durable and came in ``X - 2`` or earlier, or was a loss and came in ``X - 3``
+or earlier.
+
+Lines written count the durable outcomes reported from the third cycle of
+the sequence on, and lines failed the losses reported from its fourth cycle
+on, so both take the outcomes of acknowledges from its first cycle. Drops are
+counted from a register a cycle after the buffer reports them. All three
+counts stop in the cycle in which the record is first offered, and the record
+is formed in that cycle from them and from the usage, which gives lines left
+unwritten. ``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED`` take the same increments
+one cycle later.
+
+The record's CRC is linear in its fields, so it is a constant for the fixed
+bytes combined with an XOR network over the status and count bytes. It is
+computed from the registered counts in the cycle the record is first offered
+and held with the line from then on.
+
+Registers
+---------
+
+The register block decodes an APB access in its setup phase and registers
+the read data and the error response there, so the access phase needs no
+wait state. Counter events are registered once before they are added, and
+``CNT_MEDIA_ERRORS`` adds the drain's failed write acknowledges, the read
+unit's read data with ``md_error_i`` and the drain's flag for the record's
+acknowledge with ``ma_error_i``.
+
+The error log orders errors by the cycle that decided them. A write loss
+reaches the register block 4 cycles after its deciding acknowledge, through
+the drain's decision, its loss event and the read of the issued address. A
+read error arrives 1 cycle after its read data and a failed record in its
+deciding cycle, so these two pass delay registers of 3 and 4 cycles. All
+three then arrive 4 cycles after their decision, and one compare in one
+cycle picks the earliest, with the write loss ahead of the read error and
+the read error ahead of the record when they share a cycle. A clear wins
+over an error that arrives in the cycle of the clear, one decided 4 cycles
+before it. The interrupt causes are set from the reports as they
+arrive, without the delay.

@@ -285,8 +285,12 @@ costs stay as they were when the sequence began. The capacity formula is in
 Power fail and drain
 --------------------
 
-These registers are used as they are, without a shadow commit, and a change
-during a power-fail sequence takes effect at once.
+These registers are used as they are, without a shadow commit, and a value
+written during a power-fail sequence is used from the cycle after the access
+phase. A ``COMMIT_WAIT``, a ``RECORD_WAIT`` or a deadline (``PF_DEADLINE``
+less ``RECORD_RESERVE``) lowered to no more than the cycles already counted
+against it ends its step at the end of that cycle, the deadline by an abort,
+as an accepted commit ends the stop step in its own cycle.
 
 .. list-table:: Power-fail and drain registers, 0x030 to 0x050
    :header-rows: 1
@@ -435,7 +439,7 @@ before ``mc_idle_i`` is seen are not counted.
        the record's included
    * - 0x098
      - ``CNT_RETRIES``
-     - retries issued
+     - retries whose command the media has taken on ``mc_*``
    * - 0x09C
      - ``CNT_SUPERSEDED``
      - failed writes superseded by a younger write to their line
@@ -444,21 +448,24 @@ before ``mc_idle_i`` is seen are not counted.
      - writes lost, superseded ones included
    * - 0x0A4
      - ``CNT_PF_DRAINED``
-     - writes that became durable during a power-fail sequence
+     - exactly the writes counted in the shutdown record's lines written
    * - 0x0A8
      - ``CNT_PF_DROPPED``
-     - unreleased writes dropped during a power-fail sequence
+     - exactly the writes counted in the shutdown record's lines dropped
 
 Error log
 ---------
 
-The error log captures the first media error in the cycle it is decided: a
-write lost, read data with ``md_error_i``, or a failed shutdown record (an
-error acknowledge, or none within ``RECORD_WAIT``). It then holds until
-software writes 1 to ``ERR_LOG.VALID``, which clears it and lets the next
-error be captured. A clear in the cycle of an error wins, and that error is
-not logged. When a write loss and a read error are decided in the same cycle
-the write loss is logged.
+The error log captures the first media error: a write lost, read data with
+``md_error_i``, or a failed shutdown record (an error acknowledge, or none
+within ``RECORD_WAIT``). Errors are ordered by the cycle that decides them.
+For a write loss this is the cycle that *Persistence-domain controller
+interface*, section *Drain and write outcomes*, gives for it, as a rule that
+of its acknowledge, and for a read error the cycle of its read data. When a
+write loss and a read error are decided in the same cycle the write loss is
+logged. The log then holds until software writes 1 to ``ERR_LOG.VALID``,
+which clears it and lets the next error be captured. A clear in the cycle of
+an error wins, and that error is not logged.
 
 .. list-table:: ``ERR_LOG``, 0x0C0
    :header-rows: 1

@@ -819,6 +819,22 @@ checks run in every test. The list below gives what each test adds.
        restarts in each resync in which it holds a host message; at least 20
        fences, one cause per fence, and the link comes back once the losses
        stop
+   * - ``contain_sw_on_control``, ``contain_lock_on_control``
+     - the host fences late and then loses every block flit, so it stays in
+       sync and sends control flits of the episode after the block has left
+       by acknowledge. In the verdict cycle of one of them (cycle 6 from its
+       last word on the pins) the block is contained again, by a software
+       request whose access phase is the cycle before, or by block lock
+       dropped on lane 2 so that the loss of lock is taken in that cycle. The
+       first episode is started by the same kind of trigger, and in the lock
+       case it gives the cycles from a lock drop on the pins to its trigger,
+       from the rise of viral. The recovery remap is off there, so the lane
+       relocks. Each test fails unless viral rises
+       in the cycle after that verdict and the control flit before it was
+       also taken in active. The flit counts as clean: the fence,
+       ``LINK_STATUS.LAST_CLEAN_SEQ`` in contain and in sync, and every resync
+       message of the block that the host decodes carry its sequence, and the
+       reference model takes the fence at that flit
 
 The builds and seeds are listed in the test fragment of the make flow. Each
 test runs on the default build (8 lanes, 128 slots). ``traffic`` also runs at
@@ -2028,6 +2044,10 @@ Cover points
    * - the host's own trigger meeting a restart of the block
      - ``sync_restart_trigger``, which fails unless one round had the
        restart and the host's trigger in one resync
+   * - a software request and a loss of lock in the verdict cycle of a clean
+       control flit received in active
+     - ``contain_sw_on_control`` and ``contain_lock_on_control``, which fail
+       unless viral rises in the cycle after that verdict
 
 Protocol counterexamples
 ------------------------
@@ -2134,8 +2154,9 @@ second attempt padded 3,743 such paths with 8,002 buffers, against 5,523 paths
 and 11,929 buffers in the first, by the same trace.
 
 Each column is one ``make pnr`` run of the default build. The release layout
-and both attempts ran on the release RTL, the last column on the RTL with the
-recovery-delay fix, with the settings of the second attempt. In the first
+and both attempts ran on the release RTL, the fourth column on the RTL with
+the recovery-delay fix and the last on the RTL with the last-clean-sequence
+fix, both with the settings of the second attempt. In the first
 attempt the sign-off hook stopped on a fault of its own after the layout was
 written, so its figures come from the same hook and the same equivalence job
 run by hand on that layout. The release layout was routed before the hook
@@ -2149,63 +2170,76 @@ come from the present hook run by hand on that layout.
      - release layout, ports on the ideal clock
      - inputs on the virtual clock, root buffer ``BUFx24``
      - also buffers ``BUFx16f`` and ``BUFx24``, hold margin 15 ps
-     - the same settings, final RTL
+     - the same settings, RTL with the recovery-delay fix
+     - the same settings, RTL with the last-clean-sequence fix
    * - cells (macros apart)
      - 200,170
      - 188,745
      - 183,796
      - 183,961
+     - 190,929
    * - hold buffers
      - 49,293
      - 36,522
      - 32,375
      - 31,005
+     - 39,868
    * - of them behind inputs, toward outputs, between registers
      - 20,778, 34, 28,481
      - 12,459, 26, 24,037
      - 13,112, 7, 19,256
      - 12,121, 15, 18,869
+     - 14,131, 6, 25,731
    * - area with the 10 macros
      - 27,510 um2
      - 26,393 um2
      - 26,011 um2
      - 25,928 um2
+     - 26,571 um2
    * - clock at the flops, WC
      - 308.9 to 363.4 ps
      - 272.8 to 338.8 ps
      - 259.8 to 311.7 ps
      - 293.0 to 352.4 ps
+     - 321.4 to 376.9 ps
    * - clock at the flops, BC
      - 178.5 to 219.6 ps
      - 153.3 to 203.4 ps
      - 153.7 to 193.9 ps
      - 179.6 to 222.1 ps
+     - 197.2 to 230.5 ps
    * - clock at the macros, WC
      - 137.3 to 241.6 ps
      - 224.1 to 255.0 ps
      - 225.0 to 244.5 ps
      - 223.7 to 272.6 ps
+     - 251.3 to 306.5 ps
    * - clock at the macros, BC
      - 87.1 to 143.6 ps
      - 136.7 to 157.8 ps
      - 137.3 to 155.4 ps
      - 138.6 to 170.4 ps
+     - 155.5 to 187.8 ps
    * - worst setup and hold slack, WC
      - +24.7 ps, +43.1 ps
      - +492.9 ps, +29.1 ps
      - +513.5 ps, +46.6 ps
      - +478.2 ps, +67.4 ps
+     - +377.3 ps, +53.0 ps
    * - worst setup and hold slack, BC
      - +833.7 ps, +6.1 ps
      - +853.4 ps, +10.8 ps
      - +853.6 ps, +7.0 ps
      - +830.3 ps, +7.8 ps
+     - +831.0 ps, +4.9 ps
    * - routed nets, router DRC violations
      - 202,544 of 202,544, 0
      - 191,129 of 191,129, 0
      - 186,180 of 186,180, 0
      - 186,346 of 186,346, 0
+     - 193,313 of 193,313, 0
    * - routed netlist against the RTL
+     - proved
      - proved
      - proved
      - proved
@@ -2213,7 +2247,8 @@ come from the present hook run by hand on that layout.
 
 The synthesized netlist of the release RTL had 133,256 cells under the
 constraints with the ports on the ideal clock and 133,557 under the virtual
-clock of the inputs, and that of the final RTL had 133,545 (``make synth``).
+clock of the inputs, that of the RTL with the recovery-delay fix had 133,545,
+and that of the shipped RTL has 133,772 (``make synth``).
 The hold buffers on the inputs are set mainly at WC. In the second attempt the
 latest flop there, at 312 ps, still lay 67 ps after the earliest input data at
 245 ps (145 ps of latency and the minimum input delay of 100 ps), before the
@@ -2417,6 +2452,13 @@ at x4 in both simulators. At x8 the host entered sync of the 49th episode
 after the block, so every control flit it sent carried the acknowledge and
 was lost, and both sides waited in sync until the losses stopped, as the
 protocol expects with every acknowledge lost.
+
+``contain_sw_on_control`` and ``contain_lock_on_control`` came after the run
+of every test above. They were run with ``make test`` and
+``make test SIM=verilator`` on the default build and passed in both, with the
+trigger in the verdict cycle of the control flit. In
+``contain_lock_on_control`` the loss of lock was taken as a trigger 3 cycles
+after block lock fell on the pins, in both simulators.
 
 ``random_start`` runs ``traffic`` in the simulator from a random initial
 state of ``fer_link``, and ``make test SIM=verilator`` starts every run from
