@@ -356,6 +356,12 @@ initial begin
     "media_errors_record": test_media_errors_record();
     "retries_counted_at_issue": test_retries_counted_at_issue();
     "drain_past_waiting_miss": test_drain_past_waiting_miss();
+    "pf_retry_waiting": test_pf_retry_waiting();
+    "pf_record_after_loss": test_pf_record_after_loss();
+    "pf_abort_after_drain": test_pf_abort_after_drain();
+    "pf_counters_record": test_pf_counters_record();
+    "pf_commit_wait": test_pf_commit_wait();
+    "pf_capacity_count": test_pf_capacity_count();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
@@ -367,6 +373,8 @@ initial begin
   $fatal(1, "watchdog: test %s did not end within %0d cycles", test_name, watchdog_cycles);
 end
 
-// The port tests come last, so that their probes leave the random streams of
-// the processes above unchanged.
+// These tests' processes come last, so that the random streams of the
+// processes above, and with them every seed of the random test, stay as they
+// were.
 `include "pdc_tests_ports.svh"
+`include "pdc_tests_sequence.svh"
