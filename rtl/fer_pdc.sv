@@ -341,6 +341,7 @@ module fer_pdc
       .idle_seen_o        (idle_seen),
       .head_i             (head),
       .commit_ptr_i       (commit_ptr),
+      .tail_i             (tail),
       .newer_valid_i      (newer_valid),
       .newer_entry_i      (newer_entry),
       .retire_valid_i     (retire_valid),

@@ -36,6 +36,7 @@ module fer_pdc_drain
     // buffer state
     input logic [  PtrW-1:0]             head_i,
     input logic [  PtrW-1:0]             commit_ptr_i,
+    input logic [  PtrW-1:0]             tail_i,
     input logic [ DEPTH-1:0]             newer_valid_i,
     input logic [ DEPTH-1:0][IndexW-1:0] newer_entry_i,
     input logic                          retire_valid_i,
@@ -133,6 +134,14 @@ module fer_pdc_drain
     return CountW'(to[IndexW-1:0]) + CountW'(DEPTH) - CountW'(from[IndexW-1:0]);
   endfunction
 
+  function automatic logic [CountW-1:0] entry_age(input logic [IndexW-1:0] from,
+                                                  input logic [IndexW-1:0] entry);
+    if (entry >= from) begin
+      return CountW'(entry) - CountW'(from);
+    end
+    return CountW'(entry) + CountW'(DEPTH) - CountW'(from);
+  endfunction
+
   // media idle after reset
   logic idle_seen_q;
 
@@ -209,6 +218,11 @@ module fer_pdc_drain
 
   assign finished_now = durable_q | lost_q;
 
+  // command taken back before its first offer, in the first cycle of a
+  // sequence
+  logic                 start_drop;
+  logic    [IndexW-1:0] command_entry;
+
   // The failed write is decided in the cycle after its acknowledge, so that
   // every outcome follows its acknowledge at a fixed latency. A younger write
   // supersedes it once its command has been loaded for the port. Nothing is
@@ -227,14 +241,22 @@ module fer_pdc_drain
   logic                 retry_allowed;
   logic                 decide_fire;
   decide_e              decide;
+  logic    [ DEPTH-1:0] waits_retry_q;
+  logic    [ DEPTH-1:0] waits_retry_d;
+  logic    [ DEPTH-1:0] retry_pending;
+  logic                 target_waits;
 
   assign decide_fire = ack_failed;
   assign newer_valid = newer_valid_i[ack_entry_q];
   assign newer = newer_entry_i[ack_entry_q];
-  assign newer_issued = newer_valid && offered_q[newer];
+  assign newer_issued = newer_valid && offered_q[newer] && !(start_drop && newer == command_entry);
   assign target = superseded_q[newer] && !finished_now[newer] ? successor_q[newer] : newer;
   assign target_durable = durable_q[target];
   assign target_lost = lost_q[target];
+  // whether the new successor still waits for its retry, read through the
+  // newer write's own flag when the newer write is superseded
+  assign target_waits = superseded_q[newer] && !finished_now[newer] ? waits_retry_q[newer]
+      : retry_pending[newer];
   // Retries decided and not yet taken count against the reserve too, so that
   // several failures close together cannot overrun it.
   assign pf_retries_spent = (CountW + 1)'(pf_retries_used_q) + (CountW + 1)'(retries_pending_q);
@@ -257,13 +279,16 @@ module fer_pdc_drain
     end
   end
 
-  // lines selected and not yet loaded, sent back by a retry
+  // lines selected and not yet loaded, sent back by a retry or by a spent
+  // reserve
   logic             rewind;
+  logic             spend;
   logic [      1:0] rewind_count;
   logic [DEPTH-1:0] rewind_issued;
   logic [DEPTH-1:0] rewind_retry;
 
-  assign rewind = decide_fire && decide == DECIDE_RETRY;
+  assign rewind = (decide_fire && decide == DECIDE_RETRY) || spend || start_drop;
+  assign retry_pending = retry_wait_q | rewind_retry;
 
   // pending retries, lowest index first
   logic              retry_valid;
@@ -280,6 +305,30 @@ module fer_pdc_drain
     end
   end
 
+  // command register and the read miss it holds back
+  logic            command_valid_q;
+  logic            command_gated_q;
+  logic            command_fresh_q;
+  logic            mc_retry_q;
+  logic            parked_q;
+  logic [PtrW-1:0] held_mark_q;
+  logic            miss_held;
+
+  assign miss_held = parked_q || (command_valid_q && command_gated_q);
+
+  // retry reserve
+  // From the first cycle of a sequence every retry sent counts against the
+  // reserve, and so does the retry in the command register. Once they reach
+  // it, no retry is read or loaded, and the next cycle loses every retry
+  // still waiting.
+  logic       command_retry;
+  logic [8:0] reserve_taken;
+  logic       reserve_full;
+
+  assign command_retry = command_valid_q && mc_retry_q;
+  assign reserve_taken = 9'(pf_retries_used_q) + 9'(command_retry);
+  assign reserve_full  = pf_drain_i && reserve_taken >= 9'(pf_retries_i);
+
   // issue and retry reads of the data ram
   logic [      PtrW-1:0] issue_q;
   logic                  read_pending_q;
@@ -293,36 +342,15 @@ module fer_pdc_drain
   logic                  issue_grant;
   logic                  retry_grant;
 
-  assign blocked = ack_failed || retry_valid;
-  // In a power failure only the first capacity lines go out at once. Each
-  // line after them waits until every line issued before it is durable or
-  // lost, so that the retry reserve is never spent on lines beyond the
-  // promise.
-  logic [CountW-1:0] pf_issued_q;
-  logic              issued_open;
-  logic              pf_wait;
-
-  assign issued_open = |(issued_q & ~finished_now);
-  assign pf_wait = pf_drain_i && pf_issued_q >= capacity_i && issued_open;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_issued_q <= '0;
-    end else if (!pf_drain_i) begin
-      pf_issued_q <= '0;
-    end else if (rewind) begin
-      pf_issued_q <= pf_issued_q > CountW'(rewind_count) ? pf_issued_q - CountW'(rewind_count) : '0;
-    end else if (issue_grant && pf_issued_q != '1) begin
-      pf_issued_q <= pf_issued_q + 1'b1;
-    end
-  end
-
+  assign blocked = ack_failed || retry_valid || spend || start_drop;
   assign issue_open = issue_q != commit_ptr_i
       && !(miss_mark_valid_i && issue_q == miss_mark_i)
-      && !pf_wait && !blocked;
+      && !(miss_held && issue_q == held_mark_q)
+      && !blocked;
   assign room = skid_count_q == '0 || (skid_count_q == SkidCountW'(1) && !read_pending_q);
 
-  assign drain_read_valid_o = idle_seen_q && !pf_halt_i && room && (retry_valid || issue_open);
+  assign drain_read_valid_o = idle_seen_q && !pf_halt_i && room
+      && ((retry_valid && !reserve_full && !spend) || issue_open);
   assign drain_read_entry_o = retry_valid ? retry_entry : issue_q[IndexW-1:0];
   assign read_grant = drain_read_valid_o && drain_read_ready_i;
   assign retry_grant = read_grant && retry_valid;
@@ -339,6 +367,7 @@ module fer_pdc_drain
         case (rewind_count)
           2'd1: issue_q <= ptr_prev(issue_q);
           2'd2: issue_q <= ptr_prev(ptr_prev(issue_q));
+          2'd3: issue_q <= ptr_prev(ptr_prev(ptr_prev(issue_q)));
           default: ;
         endcase
       end else if (issue_grant) begin
@@ -352,7 +381,7 @@ module fer_pdc_drain
     end
   end
 
-  // retries taken in the sequence
+  // retries sent in the sequence, and those decided and not yet sent
   logic sent_retry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -363,8 +392,12 @@ module fer_pdc_drain
       if (sent_retry && pf_drain_i && pf_retries_used_q != '1) begin
         pf_retries_used_q <= pf_retries_used_q + 8'd1;
       end
-      retries_pending_q <= retries_pending_q + CountW'(decide_fire && decide == DECIDE_RETRY)
-          - CountW'(sent_retry);
+      if (spend) begin
+        retries_pending_q <= CountW'(command_retry && !(mc_valid_o && mc_ready_i));
+      end else begin
+        retries_pending_q <= retries_pending_q + CountW'(decide_fire && decide == DECIDE_RETRY)
+            - CountW'(sent_retry);
+      end
     end
   end
 
@@ -374,13 +407,12 @@ module fer_pdc_drain
   logic                        arriving_valid;
   logic                        drain_ready;
   drain_line_t                 drain_line;
+  logic                        retry_in_skid;
   logic                        out_free;
   logic                        pick_record;
   logic                        pick_drain;
   logic                        pick_miss;
   logic                        miss_turn_q;
-  logic                        command_valid_q;
-  logic                        command_gated_q;
   logic                        drain_priority_q;
   logic                        skid_push;
   logic                        skid_pop;
@@ -391,18 +423,67 @@ module fer_pdc_drain
   assign arriving.line = ram_data_i;
   assign arriving_valid = read_pending_q && !pf_halt_i;
 
-  assign drain_ready = (skid_count_q != '0 || arriving_valid) && !ack_failed;
   assign drain_line = skid_count_q != '0 ? skid_q[0] : arriving;
+  assign retry_in_skid = (skid_count_q != '0 && skid_q[0].retry)
+      || (skid_count_q == SkidCountW'(2) && skid_q[1].retry) || (arriving_valid && arriving.retry);
+
+  assign spend = ack_sequence_q && !ack_halt_q && !pf_halt_i && !ack_failed
+      && reserve_taken >= 9'(pf_retries_i) && (retry_valid || retry_in_skid);
+
+  // In a power failure only the first capacity lines go out at once. A line
+  // counts from its first offer in the sequence, and each line after them
+  // waits until every line offered before it is durable or lost, so that the
+  // retry reserve is never spent on lines beyond the promise.
+  logic [CountW-1:0] pf_lines_q;
+  logic [  CountW:0] pf_lines;
+  logic              line_first_offer;
+  logic              offered_open;
+  logic              line_wait;
+
+  assign line_first_offer = command_valid_q && command_fresh_q && !mc_retry_q && !start_drop
+      && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_WRITE;
+  assign pf_lines = (CountW + 1)'(pf_lines_q) + (CountW + 1)'(line_first_offer);
+  assign offered_open = |(offered_q & ~finished_now);
+  assign line_wait = pf_drain_i && pf_lines >= (CountW + 1)'(capacity_i) && offered_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_lines_q <= '0;
+    end else if (!pf_drain_i) begin
+      pf_lines_q <= '0;
+    end else if (line_first_offer && pf_lines_q != '1) begin
+      pf_lines_q <= pf_lines_q + 1'b1;
+    end
+  end
+
+  assign drain_ready = (skid_count_q != '0 || arriving_valid) && !ack_failed && !spend
+      && (drain_line.retry ? !reserve_full : !line_wait);
+
+  // A read miss loaded without room at the media and left unoffered for a
+  // cycle gives the register up to the record or the drain. It waits in the
+  // park until room has been seen, which lasts, because no other read is
+  // sent while it waits.
+  logic              miss_stalled_q;
+  logic              preempt;
+  logic              park_room_q;
+  logic [ADDR_W-1:0] park_addr_q;
+  logic [ SlotW-1:0] park_slot_q;
+  logic              miss_source;
+
+  assign preempt = command_valid_q && command_gated_q && miss_stalled_q && idle_seen_q
+      && (record_valid_i || drain_ready);
+  assign miss_source = parked_q ? park_room_q : miss_valid_i;
 
   // media command arbitration
-  assign out_free = !command_valid_q || (mc_valid_o && mc_ready_i);
+  assign out_free = !command_valid_q || (mc_valid_o && mc_ready_i) || preempt;
   assign pick_record = out_free && idle_seen_q && record_valid_i;
   assign pick_drain = out_free && idle_seen_q && !record_valid_i && drain_ready
-      && (!miss_valid_i || drain_priority_q || !miss_turn_q);
-  assign pick_miss = out_free && idle_seen_q && !record_valid_i && miss_valid_i && !pick_drain;
+      && (preempt || !miss_source || drain_priority_q || !miss_turn_q);
+  assign pick_miss = out_free && idle_seen_q && !record_valid_i && miss_source && !pick_drain
+      && !preempt;
 
   assign record_ready_o = pick_record;
-  assign miss_ready_o = pick_miss;
+  assign miss_ready_o = pick_miss && !parked_q;
 
   assign skid_pop = pick_drain && skid_count_q != '0;
   assign skid_push = arriving_valid && !(pick_drain && skid_count_q == '0);
@@ -439,6 +520,14 @@ module fer_pdc_drain
         rewind_count += 2'd1;
       end
     end
+    if (start_drop) begin
+      if (mc_retry_q) begin
+        rewind_retry[command_entry] = 1'b1;
+      end else begin
+        rewind_issued[command_entry] = 1'b1;
+        rewind_count += 2'd1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -460,32 +549,95 @@ module fer_pdc_drain
     end
   end
 
+  // parked miss and the mark it holds
+  // A discard or a power-fail drop moves tail back, and the entries beyond
+  // it go to writes younger than the miss, so the mark follows tail back as
+  // the read unit's marks do.
+  logic [PtrW-1:0] tail_q;
+  logic            tail_back;
+  logic [PtrW-1:0] mark_taken;
+
+  assign tail_back  = tail_i != tail_q && tail_i != ptr_next(tail_q);
+  assign mark_taken = miss_ready_o ? miss_mark_i : held_mark_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q         <= '0;
+      held_mark_q    <= '0;
+      parked_q       <= 1'b0;
+      park_room_q    <= 1'b0;
+      miss_stalled_q <= 1'b0;
+    end else begin
+      tail_q <= tail_i;
+      if (tail_back && ptr_distance(head_i, mark_taken) > ptr_distance(head_i, tail_i)) begin
+        held_mark_q <= tail_i;
+      end else begin
+        held_mark_q <= mark_taken;
+      end
+      if (preempt) begin
+        parked_q    <= 1'b1;
+        park_room_q <= miss_room_i;
+      end else if (pick_miss) begin
+        parked_q    <= 1'b0;
+        park_room_q <= 1'b0;
+      end else if (parked_q && miss_room_i) begin
+        park_room_q <= 1'b1;
+      end
+      miss_stalled_q <= command_valid_q && command_gated_q && !mc_valid_o && !out_free;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (preempt) begin
+      park_addr_q <= mc_addr_o;
+      park_slot_q <= mc_id_o[SlotW-1:0];
+    end
+  end
+
   // command register
   logic [IdIndexW-1:0] write_index;
   logic [IdIndexW-1:0] miss_index;
-  logic                mc_retry_q;
+  logic [  ADDR_W-1:0] miss_addr;
 
   always_comb begin
     write_index = '0;
     miss_index = '0;
     write_index[IndexW-1:0] = drain_line.entry;
-    miss_index[SlotW-1:0] = miss_slot_i;
+    miss_index[SlotW-1:0] = parked_q ? park_slot_q : miss_slot_i;
   end
+
+  assign miss_addr = parked_q ? park_addr_q : miss_addr_i;
 
   // A read is first offered only in a cycle in which the media holds fewer
   // than READS reads, counting one whose data arrives in that cycle as gone.
   // The check is made at the offer rather than at the load, because the load
   // comes a cycle ahead of the arrival that makes room. Once offered, the
-  // read stays offered.
-  assign mc_valid_o = command_valid_q && (!command_gated_q || miss_room_i);
+  // read stays offered. A read given up to a write is not offered in that
+  // cycle, whatever the room.
+  assign mc_valid_o = command_valid_q && !start_drop
+      && (!command_gated_q || (miss_room_i && !preempt));
+
+  // A write loaded in the cycle before a sequence would first be offered in
+  // its first cycle. It is taken back when it is a new line and the capacity
+  // is zero, or a retry and the reserve is zero, so that it counts only if
+  // it was allowed.
+  assign command_entry = mc_id_o[IndexW-1:0];
+  assign start_drop = pf_drain_i && !ack_sequence_q && command_valid_q && command_fresh_q
+      && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_WRITE
+      && (mc_retry_q ? pf_retries_i == '0 : capacity_i == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       command_valid_q <= 1'b0;
       command_gated_q <= 1'b0;
+      command_fresh_q <= 1'b0;
     end else if (pick_record || pick_drain || pick_miss) begin
       command_valid_q <= 1'b1;
       command_gated_q <= pick_miss;
+      command_fresh_q <= 1'b1;
+    end else if (start_drop) begin
+      command_valid_q <= 1'b0;
+      command_fresh_q <= 1'b0;
     end else begin
       if (mc_valid_o && mc_ready_i) begin
         command_valid_q <= 1'b0;
@@ -493,6 +645,7 @@ module fer_pdc_drain
       if (mc_valid_o) begin
         command_gated_q <= 1'b0;
       end
+      command_fresh_q <= 1'b0;
     end
   end
 
@@ -501,7 +654,6 @@ module fer_pdc_drain
   always_ff @(posedge clk_i) begin
     if (pick_record) begin
       mc_write_o  <= 1'b1;
-      mc_retry_q  <= 1'b0;
       mc_id_o     <= {ID_RECORD, IdIndexW'(0)};
       mc_addr_o   <= record_addr_i;
       mc_data_o   <= record_line_i.data;
@@ -509,7 +661,6 @@ module fer_pdc_drain
       mc_poison_o <= record_line_i.poison;
     end else if (pick_drain) begin
       mc_write_o  <= 1'b1;
-      mc_retry_q  <= drain_line.retry;
       mc_id_o     <= {ID_WRITE, write_index};
       mc_addr_o   <= drain_line.addr;
       mc_data_o   <= drain_line.line.data;
@@ -517,12 +668,20 @@ module fer_pdc_drain
       mc_poison_o <= drain_line.line.poison;
     end else if (pick_miss) begin
       mc_write_o  <= 1'b0;
-      mc_retry_q  <= 1'b0;
       mc_id_o     <= {ID_READ, miss_index};
-      mc_addr_o   <= miss_addr_i;
+      mc_addr_o   <= miss_addr;
       mc_data_o   <= '0;
       mc_meta_o   <= '0;
       mc_poison_o <= 1'b0;
+    end
+  end
+
+  // the retry flag is control state, read by the reserve
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mc_retry_q <= 1'b0;
+    end else if (pick_record || pick_drain || pick_miss) begin
+      mc_retry_q <= pick_drain && drain_line.retry;
     end
   end
 
@@ -544,21 +703,30 @@ module fer_pdc_drain
   // entry state updates
   logic              sent_write;
   logic [IndexW-1:0] sent_entry;
+  logic              retry_loaded;
+  logic              retry_moved;
+  logic [IndexW-1:0] retry_moved_entry;
 
   assign sent_write = mc_valid_o && mc_ready_i && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_WRITE;
   assign sent_entry = mc_id_o[IndexW-1:0];
   assign sent_retry = sent_write && mc_retry_q;
+  assign retry_loaded = pick_drain && drain_line.retry;
+  // a retry leaves the waiting ones when loaded and rejoins them when taken
+  // back, and the two never fall in one cycle
+  assign retry_moved = retry_loaded || (start_drop && mc_retry_q);
+  assign retry_moved_entry = start_drop ? command_entry : drain_line.entry;
 
   always_comb begin
-    issued_d     = issued_q;
-    offered_d    = offered_q;
-    in_flight_d  = in_flight_q;
-    durable_d    = durable_q;
-    lost_d       = lost_q;
-    retry_wait_d = retry_wait_q;
-    superseded_d = superseded_q;
-    successor_d  = successor_q;
-    retries_d    = retries_q;
+    issued_d      = issued_q;
+    offered_d     = offered_q;
+    in_flight_d   = in_flight_q;
+    durable_d     = durable_q;
+    lost_d        = lost_q;
+    retry_wait_d  = retry_wait_q;
+    superseded_d  = superseded_q;
+    successor_d   = successor_q;
+    retries_d     = retries_q;
+    waits_retry_d = waits_retry_q;
 
     for (int entry = 0; entry < DEPTH; entry++) begin
       // entries that take a successor's outcome
@@ -570,9 +738,18 @@ module fer_pdc_drain
           case (decide)
             DECIDE_LOST, DECIDE_SUPERSEDED_LOST: lost_d[entry] = 1'b1;
             DECIDE_DURABLE: durable_d[entry] = 1'b1;
-            DECIDE_REPOINT: successor_d[entry] = target;
-            default: ;
+            DECIDE_REPOINT: begin
+              successor_d[entry]   = target;
+              waits_retry_d[entry] = target_waits;
+            end
+            default: waits_retry_d[entry] = 1'b1;
           endcase
+        end
+        if (retry_moved && successor_q[entry] == retry_moved_entry) begin
+          waits_retry_d[entry] = start_drop;
+        end
+        if (spend && waits_retry_q[entry]) begin
+          lost_d[entry] = 1'b1;
         end
       end
     end
@@ -611,49 +788,59 @@ module fer_pdc_drain
           lost_d[ack_entry_q]       = 1'b1;
         end
         default: begin
-          superseded_d[ack_entry_q] = 1'b1;
-          successor_d[ack_entry_q]  = target;
+          superseded_d[ack_entry_q]  = 1'b1;
+          successor_d[ack_entry_q]   = target;
+          waits_retry_d[ack_entry_q] = target_waits;
         end
       endcase
     end
     if (rewind) begin
-      issued_d     = issued_d & ~rewind_issued;
+      issued_d  = issued_d & ~rewind_issued;
+      offered_d = offered_d & ~rewind_issued;
+    end
+    if (spend) begin
+      lost_d       = lost_d | retry_pending;
+      retry_wait_d = retry_wait_d & ~retry_pending;
+    end else if (rewind) begin
       retry_wait_d = retry_wait_d | rewind_retry;
     end
 
     if (retire_valid_i) begin
-      issued_d[retire_entry_i]     = 1'b0;
-      offered_d[retire_entry_i]    = 1'b0;
-      in_flight_d[retire_entry_i]  = 1'b0;
-      durable_d[retire_entry_i]    = 1'b0;
-      lost_d[retire_entry_i]       = 1'b0;
-      retry_wait_d[retire_entry_i] = 1'b0;
-      superseded_d[retire_entry_i] = 1'b0;
-      retries_d[retire_entry_i]    = '0;
+      issued_d[retire_entry_i]      = 1'b0;
+      offered_d[retire_entry_i]     = 1'b0;
+      in_flight_d[retire_entry_i]   = 1'b0;
+      durable_d[retire_entry_i]     = 1'b0;
+      lost_d[retire_entry_i]        = 1'b0;
+      retry_wait_d[retire_entry_i]  = 1'b0;
+      superseded_d[retire_entry_i]  = 1'b0;
+      retries_d[retire_entry_i]     = '0;
+      waits_retry_d[retire_entry_i] = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issued_q     <= '0;
-      offered_q    <= '0;
-      in_flight_q  <= '0;
-      durable_q    <= '0;
-      lost_q       <= '0;
-      retry_wait_q <= '0;
-      superseded_q <= '0;
-      retries_q    <= '0;
-      lost_new_q   <= '0;
+      issued_q      <= '0;
+      offered_q     <= '0;
+      in_flight_q   <= '0;
+      durable_q     <= '0;
+      lost_q        <= '0;
+      retry_wait_q  <= '0;
+      superseded_q  <= '0;
+      retries_q     <= '0;
+      waits_retry_q <= '0;
+      lost_new_q    <= '0;
     end else begin
-      issued_q     <= issued_d;
-      offered_q    <= offered_d;
-      in_flight_q  <= in_flight_d;
-      durable_q    <= durable_d;
-      lost_q       <= lost_d;
-      retry_wait_q <= retry_wait_d;
-      superseded_q <= superseded_d;
-      retries_q    <= retries_d;
-      lost_new_q   <= lost_d & ~lost_q;
+      issued_q      <= issued_d;
+      offered_q     <= offered_d;
+      in_flight_q   <= in_flight_d;
+      durable_q     <= durable_d;
+      lost_q        <= lost_d;
+      retry_wait_q  <= retry_wait_d;
+      superseded_q  <= superseded_d;
+      retries_q     <= retries_d;
+      waits_retry_q <= waits_retry_d;
+      lost_new_q    <= lost_d & ~lost_q;
     end
   end
 
@@ -677,6 +864,9 @@ module fer_pdc_drain
     loss_decided_o = lost_q;
     if (loss_decided) begin
       loss_decided_o[ack_entry_q] = 1'b1;
+    end
+    if (spend) begin
+      loss_decided_o = loss_decided_o | retry_pending;
     end
   end
 
@@ -720,7 +910,7 @@ module fer_pdc_drain
   end
 
   assign loss_pending_o = (ma_valid_i && ma_error_i && ma_kind == ID_WRITE && idle_seen_q)
-      || loss_decided || |lost_new_q;
+      || loss_decided || spend || |lost_new_q;
 
   // address of each issued entry, read back for the error log
   logic              report_q;
@@ -755,7 +945,7 @@ module fer_pdc_drain
   end
 
   assign event_write_error_o = ack_failed;
-  assign event_retry_o = decide_fire && decide == DECIDE_RETRY;
+  assign event_retry_o = sent_retry;
   assign event_superseded_o = decide_fire && (decide == DECIDE_DURABLE
       || decide == DECIDE_SUPERSEDED_LOST || decide == DECIDE_REPOINT);
 
@@ -775,6 +965,21 @@ module fer_pdc_drain
   `FER_ASSERT_IMPLY(retry_no_younger_issued_a, retry_grant,
                     !(newer_valid_i[retry_entry] && offered_q[newer_entry_i[retry_entry]]))
   `FER_ASSERT_IMPLY(no_issue_while_deciding_a, ack_failed, !issue_grant && !pick_drain)
+  `FER_ASSERT_IMPLY(no_read_while_spending_a, spend, !read_grant && !pick_drain)
+  `FER_ASSERT_IMPLY(spend_leaves_no_retry_a, spend, ##1 retry_wait_q == '0 && !retry_in_skid)
+  `FER_ASSERT_IMPLY(retry_within_reserve_a, retry_loaded && pf_drain_i,
+                    reserve_taken < 9'(pf_retries_i))
+  `FER_ASSERT_IMPLY(
+      line_within_capacity_a,
+      pick_drain && !drain_line.retry && pf_drain_i && pf_lines >= (CountW + 1)'(capacity_i),
+      !offered_open)
+  `FER_ASSERT_IMPLY(issue_before_held_mark_a, issue_grant && miss_held, ptr_distance(
+                    head_i, issue_q) < ptr_distance(head_i, held_mark_q))
+  `FER_ASSERT_IMPLY(line_before_held_mark_a, pick_drain && miss_held, entry_age(
+                    head_i[IndexW-1:0], drain_line.entry) < ptr_distance(head_i, held_mark_q))
+  `FER_ASSERT_IMPLY(preempt_unoffered_read_a, preempt,
+                    !mc_valid_o && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_READ)
+  `FER_ASSERT_IMPLY(one_miss_held_a, parked_q, !(command_valid_q && command_gated_q))
   `FER_ASSERT(offered_were_issued_a, (offered_q & ~issued_q) == '0)
   `FER_ASSERT_IMPLY(no_issue_while_retry_a, retry_valid, !issue_grant)
   `FER_ASSERT_IMPLY(retry_pending_counted_a, retry_valid, retries_pending_q != '0)
