@@ -12,6 +12,7 @@ module tb_pdc_drain;
   localparam int unsigned IdW = IdIndexW + 2;
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned NoSeq = 32'hffff_ffff;
+  localparam int unsigned CaseCapacities[3] = '{0, 1, 3};
 
   logic clk;
   logic rst_n;
@@ -67,6 +68,7 @@ module tb_pdc_drain;
   logic                                         record_ack;
   logic                                         record_ack_error;
   logic                                         over_capacity;
+  logic          [      CountW-1:0]             capacity;
   logic                                         pf_drain;
   logic                                         pf_halt;
   logic          [             7:0]             pf_retries;
@@ -101,6 +103,7 @@ module tb_pdc_drain;
       .idle_seen_o        (idle_seen),
       .head_i             (head),
       .commit_ptr_i       (commit_ptr),
+      .tail_i             (tail),
       .newer_valid_i      (newer_valid),
       .newer_entry_i      (newer_entry),
       .retire_valid_i     (retire_valid),
@@ -131,7 +134,7 @@ module tb_pdc_drain;
       .record_ack_o       (record_ack),
       .record_ack_error_o (record_ack_error),
       .over_capacity_i    (over_capacity),
-      .capacity_i         (CountW'(DEPTH)),
+      .capacity_i         (capacity),
       .pf_drain_i         (pf_drain),
       .pf_halt_i          (pf_halt),
       .pf_retries_i       (pf_retries),
@@ -149,7 +152,19 @@ module tb_pdc_drain;
   int unsigned              ready_percent;
   int unsigned              grant_percent;
   int unsigned              error_percent;
+  int unsigned              ack_latency_min;
   int unsigned              ack_latency_max;
+  // failures forced on the first sends of a write, by its sequence number
+  int unsigned              force_fail                      [int unsigned];
+  logic                     room_forced;
+  logic                     room_value;
+  // writes first offered during a power failure, and acknowledges seen in it
+  int unsigned              pf_new_offers;
+  int unsigned              pf_offers_before_ack;
+  int unsigned              pf_acks;
+  int unsigned              max_loss_event;
+  // retries sent in a power failure, with one on the port, reached the reserve
+  logic                     reserve_reached;
   int unsigned              address_pool;
   logic                     checking_alternation;
   logic                     checking_priority;
@@ -399,16 +414,30 @@ module tb_pdc_drain;
                    "write seq %0d passed the waiting miss of slot %0d", seq, misses[index].slot));
             end
           end
+          // a miss taken from the read unit and not yet sent holds its mark too
+          foreach (picked[index]) begin
+            if (seq >= picked[index].mark_seq) begin
+              fail($sformatf(
+                   "write seq %0d passed the taken miss of slot %0d", seq, picked[index].slot));
+            end
+          end
         end else begin
           if (failures[seq] != sends[seq])
             fail($sformatf("seq %0d sent again without a failure", seq));
           resends++;
           if (pf_drain) pf_resends++;
         end
-        sends[seq]++;
         if (pf_halt_seen) fail("write issued after the halt");
-        acks.push_back('{mc_id, cycle + $urandom_range(1, ack_latency_max),
-                       $urandom_range(0, 99) < error_percent});
+        acks.push_back('{mc_id, cycle + $urandom_range(ack_latency_min, ack_latency_max),
+                       $urandom_range(
+                           0, 99
+                       ) <
+                       error_percent
+                       || (
+                       force_fail.exists(seq) && sends[seq] < force_fail[seq]
+                       )
+                       });
+        sends[seq]++;
       end
       ID_READ: begin
         if (picked.size() == 0 || picked[0].slot != mc_id[SlotW-1:0]
@@ -427,7 +456,7 @@ module tb_pdc_drain;
         record_sent++;
         if (mc_addr != record_addr || mc_data != record_line.data)
           fail("record sent with wrong fields");
-        acks.push_back('{mc_id, cycle + $urandom_range(1, ack_latency_max), 1'b0});
+        acks.push_back('{mc_id, cycle + $urandom_range(ack_latency_min, ack_latency_max), 1'b0});
       end
       default: fail("command with a reserved id kind");
     endcase
@@ -450,9 +479,10 @@ module tb_pdc_drain;
     // A younger write sent in the cycle after the failure or earlier had been
     // loaded for the port by the failure and supersedes it. One sent later may
     // have waited on the port or not, so either outcome is accepted.
-    if (newer_valid[entry] && sends.exists(entry_seq[newer_entry[entry]]) &&
-        (first_sent_cycle[entry_seq[newer_entry[entry]]] <= fail_cycle[seq] + 1 ||
-         finished[newer_entry[entry]] && lost[entry] == lost[newer_entry[entry]])) begin
+    if (newer_valid[entry] && sends.exists(
+            entry_seq[newer_entry[entry]]
+        ) && (first_sent_cycle[entry_seq[newer_entry[entry]]] <= fail_cycle[seq] + 1 ||
+              finished[newer_entry[entry]] && lost[entry] == lost[newer_entry[entry]])) begin
       newer = newer_entry[entry];
       superseded_seen++;
       if (!finished[newer])
@@ -470,7 +500,7 @@ module tb_pdc_drain;
     end
     if (!lost[entry])
       fail($sformatf("entry %0d durable without a clean acknowledge or a successor", entry));
-    if (failures[seq] != 32'(retry_limit) + 1 && !(pf_drain && pf_resends >= 32'(pf_retries))) begin
+    if (failures[seq] != 32'(retry_limit) + 1 && !reserve_reached) begin
       fail($sformatf(
            "entry %0d lost after %0d failures, limit %0d", entry, failures[seq], retry_limit));
     end
@@ -501,6 +531,20 @@ module tb_pdc_drain;
             "cycle %0d mc %b/%b id %0h miss %b slot %0d ready %b queue %0d read %b/%b entry %0d",
             cycle, mc_valid, mc_ready, mc_id, miss_valid, miss_slot, miss_ready, misses.size(),
             read_valid, read_ready, read_entry);
+      end
+      if (pf_drain && pf_resends + 32'(mc_valid && id_kind_e'(mc_id[IdW-1-:2]) == ID_WRITE
+          && sends.exists(
+              entry_seq[mc_id[IndexW-1:0]]
+          )) >= 32'(pf_retries)) begin
+        reserve_reached = 1'b1;
+      end
+      // a new line first offered in a power failure
+      if (mc_valid && !(mc_valid_q && !mc_ready_q) && pf_drain
+          && id_kind_e'(mc_id[IdW-1-:2]) == ID_WRITE && !sends.exists(
+              entry_seq[mc_id[IndexW-1:0]]
+          )) begin
+        pf_new_offers++;
+        if (pf_acks == 0) pf_offers_before_ack++;
       end
       if (mc_valid && mc_ready) begin
         command_sent();
@@ -542,6 +586,7 @@ module tb_pdc_drain;
       record_taken = record_valid && record_ready;
 
       // acknowledges
+      if (ma_valid && idle_seen && id_kind_e'(ma_id[IdW-1-:2]) == ID_WRITE && pf_drain) pf_acks++;
       if (ma_valid && idle_seen && id_kind_e'(ma_id[IdW-1-:2]) == ID_WRITE) begin
         int unsigned seq;
         seq = entry_seq[ma_id[IndexW-1:0]];
@@ -575,6 +620,7 @@ module tb_pdc_drain;
         end
       end
       if (event_writes_lost != '0) writes_lost_events += event_writes_lost;
+      if (event_writes_lost > max_loss_event) max_loss_event = event_writes_lost;
       loss_valid_q <= loss_valid;
       loss_entry_q <= loss_entry;
       loss_addr_q <= entry_addr[loss_entry];
@@ -710,16 +756,16 @@ module tb_pdc_drain;
 
   // the read unit's room for a read at the media, full now and then
   always @(posedge clk) room_bit <= $urandom_range(0, 3) != 0;
-  assign miss_room = checking_rate || room_bit;
+  assign miss_room = room_forced ? room_value : checking_rate || checking_alternation || room_bit;
 
   initial begin : watchdog
     repeat (WatchdogCycles) @(posedge clk);
     $fatal(1, "watchdog: the test did not end within %0d cycles", WatchdogCycles);
   end
 
-  initial begin
-    int unsigned drained;
-    errors = 0;
+  // testbench state from scratch, with the block held in reset
+  task automatic reset_all();
+    rst_n = 1'b0;
     cycle = 0;
     finished_q = '0;
     lost_q = '0;
@@ -742,7 +788,6 @@ module tb_pdc_drain;
     commit_percent = 0;
     miss_percent = 0;
     for (int entry = 0; entry < DEPTH; entry++) entry_seq[entry] = 0;
-    rst_n = 1'b0;
     head = '0;
     commit_ptr = '0;
     tail = '0;
@@ -792,6 +837,288 @@ module tb_pdc_drain;
     discard_percent = 0;
     set_traffic(100, 100, 0, 64, 0, 0, 0);
     writes_on = 1'b0;
+    capacity = CountW'(DEPTH);
+    ack_latency_min = 1;
+    room_forced = 1'b0;
+    room_value = 1'b0;
+    pf_new_offers = 0;
+    pf_offers_before_ack = 0;
+    pf_acks = 0;
+    max_loss_event = 0;
+    reserve_reached = 1'b0;
+    acks.delete();
+    id_busy.delete();
+    last_seq_at.delete();
+    sends.delete();
+    failures.delete();
+    last_ok.delete();
+    first_sent_cycle.delete();
+    fail_cycle.delete();
+    dropped.delete();
+    force_fail.delete();
+    misses.delete();
+    picked.delete();
+    present_miss();
+  endtask
+
+  // directed cases, each from a reset of its own
+
+  task automatic restart(input string name);
+    $display("case: %s", name);
+    reset_all();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    mc_idle = 1'b1;
+    mc_idle_seen_tb = 1'b1;
+    wait_cycles(1);
+    mc_idle = 1'b0;
+    set_traffic(100, 100, 0, 64, 0, 0, 0);
+    writes_on = 1'b0;
+    wait_cycles(2);
+  endtask
+
+  task automatic release_all();
+    commit_ptr   = tail;
+    released_seq = next_seq;
+  endtask
+
+  task automatic wait_for(input string what, input int unsigned limit, ref int unsigned value,
+                          input int unsigned target);
+    int unsigned waited = 0;
+    while (value < target && waited < limit) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (value < target)
+      fail($sformatf("%s: %0d of %0d after %0d cycles", what, value, target, limit));
+  endtask
+
+  task automatic wait_drained(input int unsigned limit);
+    int unsigned waited = 0;
+    while (head != tail && waited < limit) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (head != tail) fail($sformatf("buffer not drained after %0d cycles", limit));
+  endtask
+
+  // P writes each fail `fails` times; their retries are decided behind a
+  // stalled port and wait when the sequence starts with a reserve of R. The
+  // port takes nothing from before the failing acknowledges until five
+  // cycles into the sequence.
+  task automatic case_reserve(input int unsigned reserve, input int unsigned writes,
+                              input int unsigned fails);
+    logic pre_offered;
+    int unsigned first_round;
+    int unsigned second_round;
+    int unsigned lost_expected;
+    restart($sformatf("reserve %0d, %0d writes failing %0d times", reserve, writes, fails));
+    retry_limit = 4'd3;
+    pf_retries = 8'(reserve);
+    ack_latency_min = 5;
+    ack_latency_max = 5;
+    for (int write = 0; write < writes; write++) begin
+      force_fail[next_seq] = fails;
+      allocate(ADDR_W'(32'h300 + write));
+    end
+    release_all();
+    wait_for("first sends", 40, next_first_seq, writes);
+    ready_percent = 0;
+    wait_for("failing acknowledges", 40, error_acks, writes);
+    wait_cycles(20);
+    // a retry already offered goes out whatever the reserve
+    pre_offered = mc_valid && sends.exists(entry_seq[mc_id[IndexW-1:0]]);
+    pf_drain = 1'b1;
+    pf_resends = 0;
+    wait_cycles(5);
+    ready_percent = 100;
+    wait_drained(400);
+    first_round = writes < (reserve > 32'(pre_offered) ? reserve : 32'(pre_offered))
+        ? writes : (reserve > 32'(pre_offered) ? reserve : 32'(pre_offered));
+    second_round = fails < 2 ? 0 : (reserve > first_round ? (reserve - first_round < first_round
+        ? reserve - first_round : first_round) : 0);
+    lost_expected = writes - first_round + (fails < 2 ? 0 : first_round - second_round);
+    if (pf_resends != first_round + second_round || lost_total != lost_expected) begin
+      fail($sformatf(
+           "reserve %0d, %0d writes, %0d failures each, %0s: %0d retries and %0d lost in the sequence, expected %0d and %0d",
+           reserve,
+           writes,
+           fails,
+           pre_offered ? "a retry offered" : "none offered",
+           pf_resends,
+           lost_total,
+           first_round + second_round,
+           lost_expected
+           ));
+    end
+    if (writes - first_round > 1 && max_loss_event < writes - first_round)
+      fail($sformatf(
+           "%0d waiting retries not lost at once (largest loss event %0d)",
+           writes - first_round,
+           max_loss_event
+           ));
+    if (writes_lost_events != lost_total)
+      fail($sformatf("%0d losses counted, %0d seen", writes_lost_events, lost_total));
+    if (event_count_retry != resends)
+      fail($sformatf("%0d retries counted, %0d sent", event_count_retry, resends));
+    pf_drain = 1'b0;
+  endtask
+
+  // Thirty released lines wait behind a stalled port when the sequence
+  // starts, or stream out for a few cycles before it, with a write latency
+  // of 60 cycles. Only the first `capacity` lines first offered in the
+  // sequence may go out before an acknowledge.
+  task automatic case_lines(input int unsigned lines, input int offset);
+    restart($sformatf("capacity %0d, sequence %0d cycles after the port opens", lines, offset));
+    capacity = CountW'(lines);
+    pf_retries = 8'd0;
+    ack_latency_min = 60;
+    ack_latency_max = 60;
+    ready_percent = 0;
+    for (int line = 0; line < 30; line++) allocate(ADDR_W'(32'h400 + line));
+    release_all();
+    wait_cycles(10);
+    if (offset < 0) begin
+      pf_drain = 1'b1;
+      wait_cycles(-offset);
+      ready_percent = 100;
+    end else begin
+      ready_percent = 100;
+      wait_cycles(offset);
+      pf_drain = 1'b1;
+    end
+    wait_cycles(50);
+    if (pf_offers_before_ack != lines)
+      fail($sformatf(
+           "capacity %0d: %0d new lines first offered in the sequence before an acknowledge",
+           lines,
+           pf_offers_before_ack
+           ));
+    wait_drained(4000);
+    if (lost_total != 0) fail("lines lost with no media error");
+    pf_drain = 1'b0;
+  endtask
+
+  // a retry counts once its command is taken, and never when a halt stops it
+  task automatic case_retry_count(input int halt_offset);
+    restart(halt_offset < 0 ? "retry counted when sent" : $sformatf(
+            "retry stopped by a halt %0d cycles after its failure", halt_offset));
+    retry_limit = 4'd3;
+    ack_latency_min = 6;
+    ack_latency_max = 6;
+    force_fail[next_seq] = 1;
+    allocate(ADDR_W'(32'h500));
+    release_all();
+    wait_for("first send", 20, next_first_seq, 1);
+    if (halt_offset < 0) begin
+      ready_percent = 0;
+      wait_for("failing acknowledge", 20, error_acks, 1);
+      wait_cycles(60);
+      if (event_count_retry != 0)
+        fail($sformatf("%0d retries counted while the retry waits for the port", event_count_retry
+             ));
+      ready_percent = 100;
+      wait_drained(100);
+      if (event_count_retry != 1 || resends != 1)
+        fail($sformatf(
+             "%0d retries counted, %0d sent, expected one each", event_count_retry, resends));
+    end else begin
+      while (!(ma_valid && ma_error)) wait_cycles(1);
+      if (halt_offset > 0) wait_cycles(halt_offset);
+      pf_drain = 1'b1;
+      pf_halt  = 1'b1;
+      wait_cycles(2);
+      pf_halt_seen = 1'b1;
+      wait_cycles(60);
+      if (event_count_retry != 0 || resends != 0)
+        fail($sformatf("%0d retries counted and %0d sent after a halt", event_count_retry, resends
+             ));
+    end
+  endtask
+
+  // A miss without room at the media waits in the command register. Writes
+  // accepted before it go out within the commit budget, writes accepted
+  // after it wait for it, and it goes once room comes.
+  task automatic case_miss_room(input logic in_power_fail);
+    int unsigned commit_cycle;
+    int unsigned first_offer;
+    restart(in_power_fail ? "miss without room, power failure" : "miss without room");
+    room_forced = 1'b1;
+    room_value  = 1'b0;
+    for (int line = 0; line < 4; line++) allocate(ADDR_W'(32'h600 + line));
+    add_miss();
+    for (int line = 4; line < 6; line++) allocate(ADDR_W'(32'h600 + line));
+    wait_cycles(10);
+    if (misses.size() != 0) fail("miss not taken by the drain");
+    if (in_power_fail) pf_drain = 1'b1;
+    release_all();
+    commit_cycle = cycle;
+    first_offer  = 0;
+    for (int wait_count = 0; wait_count < 40; wait_count++) begin
+      if (first_offer == 0 && mc_valid && id_kind_e'(mc_id[IdW-1-:2]) == ID_WRITE)
+        first_offer = cycle;
+      wait_cycles(1);
+    end
+    if (first_offer == 0) fail("no write offered within 40 cycles of the release");
+    else if (first_offer - commit_cycle > 4)
+      fail($sformatf("first write offered %0d cycles after the release", first_offer - commit_cycle
+           ));
+    if (next_first_seq != 4 || misses_sent != 0)
+      fail($sformatf(
+           "%0d writes and %0d reads sent while the read had no room, expected 4 and 0",
+           next_first_seq,
+           misses_sent
+           ));
+    room_value = 1'b1;
+    wait_drained(100);
+    wait_cycles(4);
+    if (next_first_seq != 6 || misses_sent != 1)
+      fail($sformatf("%0d writes and %0d reads sent, expected 6 and 1", next_first_seq, misses_sent
+           ));
+    pf_drain = 1'b0;
+  endtask
+
+  task automatic run_case(input string name);
+    case (name)
+      "reserve": begin
+        for (int reserve = 0; reserve <= 2; reserve++)
+        for (int writes = 1; writes <= 3; writes++)
+        for (int fails = 1; fails <= 2; fails++) case_reserve(reserve, writes, fails);
+      end
+      "lines": begin
+        foreach (CaseCapacities[index]) begin
+          case_lines(CaseCapacities[index], -5);
+          case_lines(CaseCapacities[index], 0);
+          case_lines(CaseCapacities[index], 3);
+          case_lines(CaseCapacities[index], 7);
+        end
+      end
+      "retry_count": begin
+        case_retry_count(-1);
+        case_retry_count(0);
+        case_retry_count(1);
+        case_retry_count(2);
+      end
+      "miss_room": begin
+        case_miss_room(1'b0);
+        case_miss_room(1'b1);
+      end
+      default: fail($sformatf("unknown case %s", name));
+    endcase
+  endtask
+
+  initial begin
+    int unsigned drained;
+    string case_name;
+    errors = 0;
+    reset_all();
+    if ($value$plusargs("case=%s", case_name)) begin
+      run_case(case_name);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
