@@ -222,6 +222,7 @@ module fer_pdc_drain
   // sequence
   logic                 start_drop;
   logic    [IndexW-1:0] command_entry;
+  logic                 mc_retry_q;
 
   // The failed write is decided in the cycle after its acknowledge, so that
   // every outcome follows its acknowledge at a fixed latency. A younger write
@@ -249,14 +250,15 @@ module fer_pdc_drain
   assign decide_fire = ack_failed;
   assign newer_valid = newer_valid_i[ack_entry_q];
   assign newer = newer_entry_i[ack_entry_q];
-  assign newer_issued = newer_valid && offered_q[newer] && !(start_drop && newer == command_entry);
+  assign newer_issued = newer_valid && offered_q[newer]
+      && !(start_drop && !mc_retry_q && newer == command_entry);
   assign target = superseded_q[newer] && !finished_now[newer] ? successor_q[newer] : newer;
   assign target_durable = durable_q[target];
   assign target_lost = lost_q[target];
   // whether the new successor still waits for its retry, read through the
   // newer write's own flag when the newer write is superseded
-  assign target_waits = superseded_q[newer] && !finished_now[newer] ? waits_retry_q[newer]
-      : retry_pending[newer];
+  assign target_waits = (superseded_q[newer] && !finished_now[newer] ? waits_retry_q[newer]
+      : retry_pending[newer]) || (start_drop && mc_retry_q && target == command_entry);
   // Retries decided and not yet taken count against the reserve too, so that
   // several failures close together cannot overrun it.
   assign pf_retries_spent = (CountW + 1)'(pf_retries_used_q) + (CountW + 1)'(retries_pending_q);
@@ -309,7 +311,6 @@ module fer_pdc_drain
   logic            command_valid_q;
   logic            command_gated_q;
   logic            command_fresh_q;
-  logic            mc_retry_q;
   logic            parked_q;
   logic [PtrW-1:0] held_mark_q;
   logic            miss_held;
