@@ -144,6 +144,7 @@ module fer_pdc_drain_fv
       .idle_seen_o        (idle_seen),
       .head_i             (head_q),
       .commit_ptr_i       (commit_q),
+      .tail_i             (tail_q),
       .newer_valid_i      (newer_valid_q),
       .newer_entry_i      (newer_entry_q),
       .retire_valid_i     (retire),
@@ -274,6 +275,8 @@ module fer_pdc_drain_fv
   logic init_q = 1'b1;
   logic halt_q;
   logic record_held_q;
+  logic drain_q;
+  logic [7:0] retries_q;
 
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
@@ -281,9 +284,13 @@ module fer_pdc_drain_fv
     if (!rst_ni) begin
       halt_q        <= 1'b0;
       record_held_q <= 1'b0;
+      drain_q       <= 1'b0;
+      retries_q     <= '0;
     end else begin
       halt_q        <= pf_halt_i;
       record_held_q <= record_valid_i && !record_ready;
+      drain_q       <= pf_drain_i;
+      retries_q     <= pf_retries_i;
     end
   end
 
@@ -299,6 +306,10 @@ module fer_pdc_drain_fv
     ) && !linked_q[link_entry_i]));
     assume (!record_held_q || record_valid_i);
     assume (!halt_q || pf_halt_i);
+    // a sequence runs to reset, with the retry reserve it started with, and
+    // a halt comes only in a sequence
+    assume (!drain_q || (pf_drain_i && pf_retries_i == retries_q));
+    assume (!pf_halt_i || pf_drain_i);
   end
 
   // the environment's own state, proof helpers

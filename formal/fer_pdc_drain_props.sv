@@ -54,7 +54,26 @@ module fer_pdc_drain_props
     input logic                          idle_seen_q,
     input logic                          miss_room_i,
     input logic [ DEPTH-1:0]             newer_valid_i,
-    input logic [ DEPTH-1:0][IndexW-1:0] newer_entry_i
+    input logic [ DEPTH-1:0][IndexW-1:0] newer_entry_i,
+    input logic [  PtrW-1:0]             tail_i,
+    input logic                          start_drop,
+    input logic                          spend,
+    input logic                          retry_in_skid,
+    input logic                          retry_loaded,
+    input logic                          drain_line_retry,
+    input logic [       8:0]             reserve_taken,
+    input logic [       7:0]             pf_retries_i,
+    input logic [       7:0]             pf_retries_used_q,
+    input logic                          pf_drain_i,
+    input logic                          line_first_offer,
+    input logic [fer_pdc_pkg::CountW-1:0] pf_lines_q,
+    input logic [  fer_pdc_pkg::CountW:0] pf_lines,
+    input logic [fer_pdc_pkg::CountW-1:0] capacity_i,
+    input logic                          offered_open,
+    input logic                          miss_held,
+    input logic                          tail_back,
+    input logic [  PtrW-1:0]             held_mark_q,
+    input logic [ DEPTH-1:0]             waits_retry_q
 );
 
   localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
@@ -83,9 +102,9 @@ module fer_pdc_drain_props
   logic              retry_behind_new_line;
   logic              order_wrong;
 
-  assign command_write = mc_valid_o && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_WRITE;
+  assign command_write = command_valid_q && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_WRITE;
   assign command_entry = mc_id_o[IndexW-1:0];
-  assign sent = command_write && mc_ready_i;
+  assign sent = command_write && mc_valid_o && mc_ready_i;
 
   // a read miss first offered in this cycle
   logic read_offered_q;
@@ -210,6 +229,54 @@ module fer_pdc_drain_props
     end
   end
 
+  // retry reserve, power-fail lines and read misses held by the drain
+  logic             pf_drain_q;
+  logic             pre_retry_q;
+  logic             pre_retry;
+  logic [      8:0] pf_retry_sends_q;
+  logic [      8:0] reserve_bound;
+  logic             spend_q;
+  logic [DEPTH-1:0] retry_on_way;
+  logic             line_past_held_mark;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_drain_q       <= 1'b0;
+      pre_retry_q      <= 1'b0;
+      pf_retry_sends_q <= '0;
+      spend_q          <= 1'b0;
+    end else begin
+      pf_drain_q <= pf_drain_i;
+      spend_q    <= spend;
+      pre_retry_q <= pre_retry;
+      if (pf_drain_i && sent && mc_retry_q && pf_retry_sends_q != 9'd255) begin
+        pf_retry_sends_q <= pf_retry_sends_q + 9'd1;
+      end
+    end
+  end
+
+  // a retry already offered when the sequence starts goes out whatever the
+  // reserve
+  assign pre_retry = pf_drain_i && !pf_drain_q ? command_write && mc_valid_o && mc_retry_q
+      : pre_retry_q;
+  assign reserve_bound = 9'(pf_retries_i) > 9'(pre_retry) ? 9'(pf_retries_i) : 9'(pre_retry);
+
+  always_comb begin
+    retry_on_way = '0;
+    if (read_pending_q && read_retry_q) retry_on_way[read_entry_q] = 1'b1;
+    if (skid_count_q >= 2'd1 && skid_retry_0) retry_on_way[skid_entry_0] = 1'b1;
+    if (skid_count_q >= 2'd2 && skid_retry_1) retry_on_way[skid_entry_1] = 1'b1;
+    line_past_held_mark = 1'b0;
+    if (miss_held) begin
+      if (read_pending_q && !read_retry_q && age(read_entry_q, head_i) >= span(held_mark_q, head_i))
+        line_past_held_mark = 1'b1;
+      if (skid_count_q >= 2'd1 && !skid_retry_0 && age(skid_entry_0, head_i) >= span(held_mark_q, head_i))
+        line_past_held_mark = 1'b1;
+      if (skid_count_q >= 2'd2 && !skid_retry_1 && age(skid_entry_1, head_i) >= span(held_mark_q, head_i))
+        line_past_held_mark = 1'b1;
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       head_issue_commit_order :
@@ -241,7 +308,7 @@ module fer_pdc_drain_props
       assert (!retry_grant || !newer_valid_i[retry_entry] || !offered_q[newer_entry_i[retry_entry]]);
       read_offered_with_room : assert (!read_first_offer || miss_room_i);
       only_reads_wait_for_room :
-      assert (!command_valid_q || mc_valid_o || id_kind_e'(mc_id_o[IdW-1-:2]) == ID_READ);
+      assert (!command_valid_q || mc_valid_o || start_drop || id_kind_e'(mc_id_o[IdW-1-:2]) == ID_READ);
       entries_in_range :
       assert ((!command_write || 32'(command_entry) < DEPTH) && (!read_pending_q || 32'(read_entry_q) < DEPTH)
               && (skid_count_q < 2'd1 || 32'(skid_entry_0) < DEPTH) && (skid_count_q < 2'd2 || 32'(skid_entry_1) < DEPTH)
@@ -249,6 +316,29 @@ module fer_pdc_drain_props
       no_line_read_after_halt : assert (!halted_q || (!read_pending_q && skid_count_q == '0));
       nothing_before_media_idle :
       assert (idle_seen_q || (issued_q == '0 && !command_valid_q && !read_pending_q && skid_count_q == '0));
+      retries_sent_counted : assert (pf_retry_sends_q == 9'(pf_retries_used_q));
+      retries_counted_only_in_sequence : assert (pf_drain_q || pf_retry_sends_q == '0);
+      retry_flag_only_on_writes :
+      assert (!(command_valid_q && mc_retry_q) || id_kind_e'(mc_id_o[IdW-1-:2]) == ID_WRITE);
+      retries_sent_within_reserve :
+      assert (!pf_drain_i || pf_retry_sends_q + 9'(sent && mc_retry_q) <= reserve_bound);
+      reserve_taken_within_bound : assert (!pf_drain_q || reserve_taken <= reserve_bound);
+      retry_loaded_within_reserve :
+      assert (!(retry_loaded && pf_drain_i) || reserve_taken < 9'(pf_retries_i));
+      no_retry_waits_after_spend : assert (!spend_q || (retry_wait_q == '0 && !retry_in_skid));
+      line_loaded_within_capacity :
+      assert (!(pick_drain && !drain_line_retry && pf_drain_i
+                && pf_lines >= (fer_pdc_pkg::CountW + 1)'(capacity_i)) || !offered_open);
+      no_issue_at_or_after_held_mark :
+      assert (!(issue_grant && miss_held) || span(issue_q, head_i) < span(held_mark_q, head_i));
+      held_mark_in_range :
+      assert (!miss_held || (span(issue_q, head_i) <= span(held_mark_q, head_i)
+              && (tail_back || span(held_mark_q, head_i) <= span(tail_i, head_i))
+              && 32'(held_mark_q[IndexW-1:0]) < DEPTH));
+      new_lines_before_held_mark : assert (!line_past_held_mark);
+      new_write_sent_before_held_mark :
+      assert (!(miss_held && sent && !ever_sent_q[command_entry])
+              || age(command_entry, head_i) < span(held_mark_q, head_i));
     end
   end
 
@@ -296,6 +386,10 @@ module fer_pdc_drain_props
         in_flight_only_issued : assert (!in_flight_q[entry] || issued_q[entry]);
         offered_exactly_loaded_or_sent :
         assert (offered_q[entry] == (ever_sent_q[entry] || (command_write && command_entry == entry)));
+        follower_flag_exact :
+        assert (!(superseded_q[entry] && !durable_q[entry] && !lost_q[entry]) || halted_q
+                || waits_retry_q[entry] == (retry_wait_q[successor_q[entry]]
+                                            || retry_on_way[successor_q[entry]]));
         retry_behind_no_offered_younger :
         assert (!(retry_wait_q[entry] || retry_held[entry]) || !newer_valid_i[entry]
                 || !offered_q[newer_entry_i[entry]]);
@@ -314,5 +408,6 @@ bind fer_pdc_drain fer_pdc_drain_props #(
     .skid_entry_1(skid_q[1].entry),
     .skid_retry_0(skid_q[0].retry),
     .skid_retry_1(skid_q[1].retry),
+    .drain_line_retry(drain_line.retry),
     .*
 );
