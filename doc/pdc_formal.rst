@@ -89,9 +89,19 @@ followed one has been answered.
        acknowledge. While a write waits for its retry or its retry is in the
        pipeline, the next younger write to its line has not been offered, so
        a retry never overtakes it. The successor of a superseded entry is an
-       offered, younger entry that is not itself superseded. A read miss is
-       first offered only when ``miss_room_i`` is high, and only reads wait
-       for it. Nothing is read or loaded before ``mc_idle_i`` is seen.
+       offered, younger entry that is not itself superseded, and its flag of
+       a successor waiting for a retry is exact. A read miss is first offered
+       only when ``miss_room_i`` is high, and only reads, and a write taken
+       back at the start of a sequence, wait unoffered in the command
+       register. Nothing is read or loaded before ``mc_idle_i`` is seen. A
+       sequence sends at most ``PF_RETRIES`` retries, or one if a retry was
+       already offered at its start, no retry is loaded once the retries sent
+       and the one in the command register reach the reserve, and none waits
+       after the reserve is spent. In a sequence a new line past the capacity
+       is loaded only when every line offered before it has finished. While
+       the drain holds a read miss taken from the read unit and not yet
+       offered, its mark lies between the issue pointer and tail, and no new
+       line at or beyond it is read, held in the pipeline or sent.
 
 Each proof assumes only what the neighbouring units guarantee:
 
@@ -122,8 +132,10 @@ Each proof assumes only what the neighbouring units guarantee:
        in flight or the record. A read miss waits from the third cycle after
        its accept, with the tail of its accept cycle as its mark and no write
        accepted beside it, at most two misses wait, and a drop pulls marks
-       back to the new tail. The media's room for reads (``miss_room_i``) is
-       free. The halt, once raised, stays.
+       back to the new tail. The media's room for reads (``miss_room_i``) and
+       the capacity are free. A power-fail sequence, once started, stays and
+       keeps its ``PF_RETRIES``, and the halt comes only in a sequence and,
+       once raised, stays.
 
 ``make formal`` runs these jobs with the link's. A job listed in the known
 failures is excused only by a counterexample. The induction depth is 4, and

@@ -143,11 +143,29 @@ It stores that entry, or that entry's own successor if it is superseded, as
 its successor. When an entry becomes durable or lost, or is superseded,
 every entry whose successor it is takes the outcome or the new successor in
 one parallel compare across the entries. Otherwise the entry is retried
-while its count is below ``RETRY_LIMIT`` and, for a failure during a power
-failure, the retries taken in the sequence plus those still waiting are
-below ``PF_RETRIES``, and it is lost when not. A retry empties the skid and
-moves the issue pointer back over the new lines in it, so that it reaches
-the port ahead of any younger write to its line.
+while its count is below ``RETRY_LIMIT`` and, for a failure during a
+power-fail sequence, the retries sent in the sequence plus those decided and
+not yet sent are below ``PF_RETRIES``, and it is lost when not. A retry
+empties the skid and moves the issue pointer back over the new lines in it,
+so that it reaches the port ahead of any younger write to its line. The
+retry event that ``CNT_RETRIES`` counts marks a retry taken on the command
+port, so a retry that waits for the port is not yet counted and one that a
+halt stops never is.
+
+From the first cycle of a power-fail sequence every retry taken on the port
+counts against ``PF_RETRIES``, and so does a retry in the command register.
+Once these reach ``PF_RETRIES``, no retry is read from the data RAM or
+loaded, and in the next cycle every write still waiting for a retry, in the
+wait flags or in the skid, is lost at once. The skid is emptied as for a
+retry. The losses form one loss event with the usual count, log and flush
+failures. A superseded write whose successor is among them is lost too. Each
+superseded entry keeps a flag that says whether its successor waits for a
+retry, set and cleared by the same parallel compares as the outcomes, so no
+search by index is needed. A retry already offered when the sequence starts
+stays offered and counts when it goes out, so with ``PF_RETRIES`` 0 it is
+the only retry of the sequence. A retry loaded in the cycle before the
+sequence, which would first be offered in its first cycle, is taken back to
+the waiting retries there when ``PF_RETRIES`` is 0, and is lost with them.
 
 A loss clears the newest flags of the failed entry at the end of its
 deciding cycle, so a read accepted after the acknowledge misses. The flush
@@ -170,9 +188,16 @@ The command port takes, in order of priority, the record, then the drain or
 a read miss. The drain and the misses alternate when both wait, and the drain
 goes first while more than ``DRAIN_HIGH`` released entries wait, the usage is
 above the capacity, or a power-fail sequence runs. Nothing is offered before
-``mc_idle_i`` is seen after reset. In a power-fail sequence the first
-``CAPACITY`` lines go out without waiting, and each later line waits until
-every line issued before it is durable or lost.
+``mc_idle_i`` is seen after reset.
+
+In a power-fail sequence a new line counts from its first offer in the
+sequence, retries apart. The first ``CAPACITY`` lines go out without
+waiting. A later line is not loaded into the command register until every
+line offered before it, in the sequence or earlier, is durable or lost, and
+the capacity in effect at its load applies. Lines read into the skid before
+the sequence wait there like any other. A new line loaded in the cycle
+before the sequence is taken back, with the issue pointer, before its first
+offer when ``CAPACITY`` is 0.
 
 The read unit loads a miss while at most ``READS`` reads are at the media or
 waiting in the command register. It counts the reads the media has taken,
@@ -181,6 +206,19 @@ and a loaded miss is first offered only while that count is below
 offer because the load comes a cycle before the arrival that makes room,
 and a check at the load would cost one read in every ``READS + 1`` cycles at
 a media latency of ``READS``.
+
+A loaded miss that has gone a full cycle without being offered gives the
+command register up to the record or to a ready drain line, whatever the
+turn, and waits in a park register with its address and slot. In the cycle
+it gives way it is not offered, whatever the room. The parked miss is
+loaded again, on its turn, once room has been seen. No other read is sent
+while it waits, so the room lasts. A miss that the drain has taken from the
+read unit and not yet offered keeps its mark in the drain, which pulls it
+back with tail as the read unit does, and no line at or beyond that mark is
+read until the miss is offered. The lines already in the skid were read
+before the miss was taken and lie ahead of its mark. A write released behind
+a waiting miss is therefore offered within the commit budget, and during a
+power failure the drain lines go ahead of the parked miss.
 
 Data RAM and response buffer
 ----------------------------
