@@ -223,6 +223,12 @@ module fer_pdc_drain
   logic                 start_drop;
   logic    [IndexW-1:0] command_entry;
   logic                 mc_retry_q;
+  logic                 retry_moved;
+  logic    [IndexW-1:0] retry_moved_entry;
+  logic    [ DEPTH-1:0] follows_moved;
+  logic    [ DEPTH-1:0] offered_kept;
+  logic    [ DEPTH-1:0] waits_now;
+  logic    [ DEPTH-1:0] chain_waits;
 
   // The failed write is decided in the cycle after its acknowledge, so that
   // every outcome follows its acknowledge at a fixed latency. A younger write
@@ -250,15 +256,31 @@ module fer_pdc_drain
   assign decide_fire = ack_failed;
   assign newer_valid = newer_valid_i[ack_entry_q];
   assign newer = newer_entry_i[ack_entry_q];
-  assign newer_issued = newer_valid && offered_q[newer]
-      && !(start_drop && !mc_retry_q && newer == command_entry);
+  assign newer_issued = newer_valid && offered_kept[newer];
   assign target = superseded_q[newer] && !finished_now[newer] ? successor_q[newer] : newer;
   assign target_durable = durable_q[target];
   assign target_lost = lost_q[target];
-  // whether the new successor still waits for its retry, read through the
-  // newer write's own flag when the newer write is superseded
-  assign target_waits = (superseded_q[newer] && !finished_now[newer] ? waits_retry_q[newer]
-      : retry_pending[newer]) || (start_drop && mc_retry_q && target == command_entry);
+  assign target_waits = chain_waits[newer];
+
+  // The decision reads these vectors by index, so the take-back at the start
+  // of a sequence is applied to them from registers, ahead of the index.
+  always_comb begin
+    offered_kept = offered_q;
+    if (start_drop && !mc_retry_q) begin
+      offered_kept[command_entry] = 1'b0;
+    end
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      follows_moved[entry] = successor_q[entry] == retry_moved_entry;
+    end
+    waits_now = waits_retry_q | ({DEPTH{start_drop && mc_retry_q}} & follows_moved);
+    // whether an entry, taken as the newer write of a failure, leads to a
+    // successor that waits for its retry
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      chain_waits[entry] = superseded_q[entry] && !finished_now[entry] ? waits_now[entry]
+          : retry_pending[entry];
+    end
+  end
+
   // Retries decided and not yet taken count against the reserve too, so that
   // several failures close together cannot overrun it.
   assign pf_retries_spent = (CountW + 1)'(pf_retries_used_q) + (CountW + 1)'(retries_pending_q);
@@ -281,8 +303,8 @@ module fer_pdc_drain
     end
   end
 
-  // lines selected and not yet loaded, sent back by a retry or by a spent
-  // reserve
+  // lines selected and not yet offered, sent back by a retry, a spent
+  // reserve or a take-back at the start of a sequence
   logic             rewind;
   logic             spend;
   logic [      1:0] rewind_count;
@@ -556,10 +578,22 @@ module fer_pdc_drain
   // the read unit's marks do.
   logic [PtrW-1:0] tail_q;
   logic            tail_back;
-  logic [PtrW-1:0] mark_taken;
+  logic [PtrW-1:0] mark_new;
+  logic [PtrW-1:0] mark_kept;
 
-  assign tail_back  = tail_i != tail_q && tail_i != ptr_next(tail_q);
-  assign mark_taken = miss_ready_o ? miss_mark_i : held_mark_q;
+  assign tail_back = tail_i != tail_q && tail_i != ptr_next(tail_q);
+  // both candidates are pulled back ahead of the select, which comes late
+  // in the cycle from the read room
+  assign mark_new = tail_back && ptr_distance(
+      head_i, miss_mark_i
+  ) > ptr_distance(
+      head_i, tail_i
+  ) ? tail_i : miss_mark_i;
+  assign mark_kept = tail_back && ptr_distance(
+      head_i, held_mark_q
+  ) > ptr_distance(
+      head_i, tail_i
+  ) ? tail_i : held_mark_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -570,11 +604,7 @@ module fer_pdc_drain
       miss_stalled_q <= 1'b0;
     end else begin
       tail_q <= tail_i;
-      if (tail_back && ptr_distance(head_i, mark_taken) > ptr_distance(head_i, tail_i)) begin
-        held_mark_q <= tail_i;
-      end else begin
-        held_mark_q <= mark_taken;
-      end
+      held_mark_q <= miss_ready_o ? mark_new : mark_kept;
       if (preempt) begin
         parked_q    <= 1'b1;
         park_room_q <= miss_room_i;
@@ -705,8 +735,6 @@ module fer_pdc_drain
   logic              sent_write;
   logic [IndexW-1:0] sent_entry;
   logic              retry_loaded;
-  logic              retry_moved;
-  logic [IndexW-1:0] retry_moved_entry;
 
   assign sent_write = mc_valid_o && mc_ready_i && id_kind_e'(mc_id_o[IdW-1-:2]) == ID_WRITE;
   assign sent_entry = mc_id_o[IndexW-1:0];
@@ -746,7 +774,7 @@ module fer_pdc_drain
             default: waits_retry_d[entry] = 1'b1;
           endcase
         end
-        if (retry_moved && successor_q[entry] == retry_moved_entry) begin
+        if (retry_moved && follows_moved[entry]) begin
           waits_retry_d[entry] = start_drop;
         end
         if (spend && waits_retry_q[entry]) begin
