@@ -121,14 +121,14 @@ endtask
 
 // The test thread runs at the falling edge, so the first cycle with
 // pf_active_o high is the one under way when it is seen.
-task automatic wait_pf_active();
+task automatic sequence_wait_active();
   while (pf_active !== 1'b1) tick();
   if (seq_pf_start < 0) seq_pf_start = cycle;
 endtask
 
 task automatic sequence_start();
   apb_write(RegCommand, CommandPfStart);
-  wait_pf_active();
+  sequence_wait_active();
 endtask
 
 // Retries waiting at the start of a sequence count against PF_RETRIES. P
@@ -402,7 +402,7 @@ task automatic test_pf_counters_record();
     if (scenario == 0) begin
       charge_supply();
       power_fail();
-      wait_pf_active();
+      sequence_wait_active();
     end else sequence_start();
     if (scenario == 1) discard();
     if (scenario != 2) u_media.set_ready_pace(PaceAlways);
