@@ -350,7 +350,7 @@ write and read error rates) and the response port pattern, and offers 100 to
 another can start with a discard after a cold start. It ends in one of three
 ways: the sources stop and everything settles, a reset in mid-traffic with
 the media keeping its commands, or a power failure with writes unreleased or
-released and errors on, then a reset. ``pdc_random_reset_retry_d64`` runs
+released and errors on, then a reset. ``pdc_random_seed13_d64`` runs
 seed 13 of the build with ``DEPTH`` 64, which resets the controller with a
 retry decided and not yet issued. ``make pdc-regress`` runs the same test
 over a range of seeds and lists every failing one, for example
@@ -457,7 +457,7 @@ model dropped the retry at the reset but kept the write marked as waiting
 for it, so it failed the first later write to the line, in cycle 1728, for
 passing that retry. A reset loses every write the controller holds, and
 the model now clears the mark at a reset. The seed is kept as
-``pdc_random_reset_retry_d64``, a test of a reset with a retry pending, and
+``pdc_random_seed13_d64``, now a test of a reset with a retry pending, and
 passes in both simulators, as do ``pdc_random``, ``pdc_random_d64`` and
 ``pdc_random_d256``. With the fixed model seeds 1 to 20 of the build with
 ``DEPTH`` 64 passed (``make pdc-regress PDC_REGRESS_DEPTH=64

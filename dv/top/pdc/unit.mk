@@ -95,7 +95,7 @@ $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued
 $(call pdc_add,pdc_random,random,1 2 3 4,128)
 $(call pdc_add,pdc_random_d64,random,1 2 3,64)
 # seed 13 of the 64-entry sweep resets the block with a retry decided and not yet issued
-$(call pdc_add,pdc_random_reset_retry_d64,random,13,64)
+$(call pdc_add,pdc_random_seed13_d64,random,13,64)
 $(call pdc_add,pdc_random_d256,random,1 2,256)
 
 # The random test over many seeds, outside CI, lists every failing seed:
