@@ -721,11 +721,16 @@ The sequence runs as follows.
    the sequence included, so that the sequence never issues more than
    ``PF_RETRIES`` retries. When more retries wait at the start of the stop
    step than the reserve holds, which of them are issued is free, and the
-   others are lost at once, their loss decided in the first cycle of the stop
-   step. A write whose failing acknowledge comes later and finds the reserve
-   spent is lost at that acknowledge unless it is superseded. ``RETRY_LIMIT``
-   still applies to each write. Read misses that wait are issued as usual,
-   and reads already issued complete.
+   others are lost together without being issued. Their loss is decided in
+   the first cycle of the stop or drain step, from the second cycle of the
+   stop step on, in which the retries taken on ``mc_*`` in the sequence and a
+   retry offered in that cycle number ``PF_RETRIES`` or more, skipping a cycle
+   that follows a failing write acknowledge. With ``PF_RETRIES`` at 0 this is
+   the second cycle of the stop step unless the first had a failing write
+   acknowledge. A write whose failing acknowledge comes later and finds the
+   reserve spent is lost at that acknowledge unless it is superseded.
+   ``RETRY_LIMIT`` still applies to each write. Read misses that wait are
+   issued as usual, and reads already issued complete.
 5. Responses owed are still offered, and flushes still complete by their
    rules, but nothing in the sequence waits for the response port.
 6. The drain step ends when every released write is durable or lost, at

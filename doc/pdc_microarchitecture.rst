@@ -158,20 +158,27 @@ Once these reach ``PF_RETRIES``, no retry is read from the data RAM or
 loaded, and in the next cycle every write still waiting for a retry, in the
 wait flags or in the skid, is lost at once. The skid is emptied as for a
 retry. The losses form one loss event with the usual count, log and flush
-failures. A superseded write whose successor is among them is lost too. Each
-superseded entry keeps a flag that says whether its successor waits for a
-retry, set and cleared by the same parallel compares as the outcomes, so no
-search by index is needed. A retry already offered when the sequence starts
-stays offered and counts when it goes out, so with ``PF_RETRIES`` 0 it is
-the only retry of the sequence. A retry loaded in the cycle before the
-sequence, which would first be offered in its first cycle, is taken back to
-the waiting retries there when ``PF_RETRIES`` is 0, and is lost with them.
+failures. A superseded write whose successor is among them is lost too. The
+cycle in which the reserve is found spent decides these losses
+(*Persistence-domain controller interface*, section *Power failure*), while
+a losing acknowledge decides its loss in its own cycle and the drain acts on
+it a cycle later. The drain therefore holds the spent reserve's losses in its
+new-loss flags for one more cycle, where they join the losses of that cycle,
+and their loss event comes three cycles after the deciding cycle, as it does
+after a losing acknowledge. Each superseded entry keeps a flag that says
+whether its successor waits for a retry, set and cleared by the same
+parallel compares as the outcomes, so no search by index is needed. A retry
+already offered when the sequence starts stays offered and counts when it
+goes out, so with ``PF_RETRIES`` 0 it is the only retry of the sequence. A
+retry loaded in the cycle before the sequence, which would first be offered
+in its first cycle, is taken back to the waiting retries there when
+``PF_RETRIES`` is 0, and is lost with them.
 
-A loss clears the newest flags of the failed entry at the end of its
-deciding cycle, so a read accepted after the acknowledge misses. The flush
-unit receives the loss event two cycles later and fails only the flushes
-that had been waiting for at least that long, which are those accepted in
-or before the cycle of the acknowledge.
+A loss clears the newest flags of the failed entry at the end of the cycle
+in which the drain decides it, so a read accepted after the acknowledge
+misses. The flush unit receives the loss event two cycles later and fails
+only the flushes that had been waiting for at least that long, which are
+those accepted in or before the cycle of the acknowledge.
 
 A read miss is never passed by a write accepted after it. The read unit
 presents the mark of its oldest waiting miss, and the drain selects nothing
@@ -334,7 +341,8 @@ unit's read data with ``md_error_i`` and the drain's flag for the record's
 acknowledge with ``ma_error_i``.
 
 The error log orders errors by the cycle that decided them. A write loss
-reaches the register block 4 cycles after its deciding acknowledge, through
+reaches the register block 4 cycles after the cycle that decides it (its
+acknowledge, or the cycle in which the retry reserve is found spent), through
 the drain's decision, its loss event and the read of the issued address. A
 read error arrives 1 cycle after its read data and a failed record in its
 deciding cycle, so these two pass delay registers of 3 and 4 cycles. All

@@ -305,9 +305,9 @@ module fer_pdc_csr
   end
 
   // error alignment
-  // A write loss arrives 4 cycles after the acknowledge that decides it, a
-  // read error 1 cycle after its read data and a failed record in the cycle
-  // that decides it. The read and record reports are delayed to the loss's
+  // A write loss arrives 4 cycles after the cycle that decides it, a read
+  // error 1 cycle after its read data and a failed record in the cycle that
+  // decides it. The read and record reports are delayed to the loss's
   // latency, so that the log orders every error by its deciding cycle.
   localparam int unsigned LossLatency = 4;
   localparam int unsigned ReadErrorDelay = LossLatency - 1;
@@ -531,10 +531,12 @@ module fer_pdc_csr
                                                                               ReadErrorDelay))
   `FER_ASSERT_IMPLY(record_error_delay_a, record_error.valid, record_error == $past
                     (record_error_i, RecordErrorDelay))
-  // every loss is decided by a failing acknowledge, which is counted as a
-  // media error in the cycle after it
-  `FER_ASSERT_IMPLY(loss_latency_a, write_error_i.valid, $past(events_i.media_errors != '0,
-                                                               LossLatency - 1))
+  // Outside a power-fail sequence every loss is decided by a failing
+  // acknowledge, counted as a media error in the cycle after it. A spent
+  // retry reserve decides losses with no acknowledge, in a sequence only.
+  `FER_ASSERT_IMPLY(loss_latency_a, write_error_i.valid && !pf_active_i,
+                    $past(events_i.media_errors != '0, LossLatency - 1))
+  `FER_ASSERT_IMPLY(loss_counted_a, write_error_i.valid, $past(events_i.writes_lost != '0))
   for (genvar c = 0; c < Counters; c++) begin : g_counter_checks
     logic counter_written;
 

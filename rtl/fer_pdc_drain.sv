@@ -214,6 +214,7 @@ module fer_pdc_drain
   logic [DEPTH-1:0][IndexW-1:0] successor_d;
   logic [DEPTH-1:0][RetryW-1:0] retries_d;
   logic [DEPTH-1:0]             lost_new_q;
+  logic                         spend_q;
   logic [DEPTH-1:0]             finished_now;
 
   assign finished_now = durable_q | lost_q;
@@ -859,6 +860,7 @@ module fer_pdc_drain
       retries_q     <= '0;
       waits_retry_q <= '0;
       lost_new_q    <= '0;
+      spend_q       <= 1'b0;
     end else begin
       issued_q      <= issued_d;
       offered_q     <= offered_d;
@@ -869,7 +871,8 @@ module fer_pdc_drain
       superseded_q  <= superseded_d;
       retries_q     <= retries_d;
       waits_retry_q <= waits_retry_d;
-      lost_new_q    <= lost_d & ~lost_q;
+      lost_new_q    <= (lost_d & ~lost_q) | (lost_new_q & {DEPTH{spend_q}});
+      spend_q       <= spend;
     end
   end
 
@@ -926,15 +929,20 @@ module fer_pdc_drain
     end
   end
 
+  // A loss by an acknowledge is decided in the acknowledge's cycle and
+  // reaches lost_d a cycle later, but a loss by a spent reserve reaches it in
+  // its deciding cycle. The spend's losses are therefore held a cycle longer
+  // in lost_new_q and join the next cycle's event, so that every loss reaches
+  // the error log 4 cycles after its deciding cycle, as a read error does.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loss_valid_o        <= 1'b0;
       loss_entry_o        <= '0;
       event_writes_lost_o <= '0;
     end else begin
-      loss_valid_o        <= |lost_new_q;
+      loss_valid_o        <= |lost_new_q && !spend_q;
       loss_entry_o        <= upper_found ? upper_entry : any_entry;
-      event_writes_lost_o <= lost_count;
+      event_writes_lost_o <= spend_q ? '0 : lost_count;
     end
   end
 
@@ -1014,6 +1022,9 @@ module fer_pdc_drain
   `FER_ASSERT_IMPLY(retry_pending_counted_a, retry_valid, retries_pending_q != '0)
   `FER_ASSERT_IMPLY(retry_sent_was_pending_a, sent_retry, retries_pending_q != '0)
   `FER_ASSERT_IMPLY(loss_event_latency_a, loss_decided, ##2 loss_valid_o)
+  `FER_ASSERT_IMPLY(spend_event_latency_a, spend, ##3 loss_valid_o)
+  `FER_ASSERT_IMPLY(spend_apart_a, spend, !decide_fire && !spend_q)
+  `FER_ASSERT_IMPLY(loss_event_cause_a, loss_valid_o, $past(loss_decided, 2) || $past(spend, 3))
   `FER_ASSERT_IMPLY(ack_in_flight_a, ack_write, in_flight_q[ma_id_i[IndexW-1:0]])
   `FER_ASSERT_IMPLY(skid_no_overflow_a, skid_push && !skid_pop, 32'(skid_count_q) < SkidDepth)
   `FER_ASSERT_IMPLY(skid_no_underflow_a, skid_pop, skid_count_q != '0)
