@@ -136,8 +136,8 @@ between. Entries waiting for a retry are read ahead of new selections,
 lowest index first, and nothing new is selected while one waits.
 
 Every acknowledge is decided in the cycle after it, so that an outcome
-follows its acknowledge by a fixed two cycles (durable) or three (lost, to
-the loss event). In that cycle nothing is selected or loaded. A failed entry
+follows its acknowledge by a fixed two cycles, durable or lost, and a loss
+event by three. In that cycle nothing is selected or loaded. A failed entry
 whose newer link names an entry already loaded for the port is superseded.
 It stores that entry, or that entry's own successor if it is superseded, as
 its successor. When an entry becomes durable or lost, or is superseded,
@@ -287,11 +287,14 @@ operator. The quotient is clamped at ``DEPTH + PF_RETRIES`` early, so at most
 16 cycles are needed. A fit flag, clear from reset, records that zero lines
 meet the inequality, and protection needs it.
 
-The usage is the released count from the buffer less the entries that the
-drain reports as finished and which have not yet retired. The drain reports
-a durable write two cycles after its acknowledge and a lost one three cycles
-after, once its loss event is out. New durable and lost outcomes of a cycle
-are counted by one population count each.
+The usage is the released count from the buffer less the entries with an
+outcome that have not yet retired. The energy unit takes the drain's outcome
+flags as they are decided, so durable and lost writes both count two cycles
+after their acknowledge, a loss a cycle ahead of its loss event. The buffer
+retires a lost entry only from the cycle of its loss event, because the
+flush unit compares the lost entry with its barriers as distances from head.
+New durable and lost outcomes of a cycle are counted by one population count
+each, against one flag per entry that holds the outcomes already seen.
 
 The sequencer synchronizes ``pf_i`` and ``holdup_low_i`` with ``fer_sync``,
 filters each with a counter, arms the start once the filtered ``pf_i`` has
@@ -307,23 +310,24 @@ which it is used.
 
 The drain step ends in the cycle in which the usage equals the new outcomes
 of that cycle, once the drop at its start has been counted. This end is
-taken ahead of an abort in the same cycle. When the last outcome is a
-durable acknowledge in cycle ``A``, the drain step ends in ``A + 2``, the
-record step starts in ``A + 3`` and offers the record at once, and the
-command register presents it in ``A + 4``. When it is a loss, each of these
-comes a cycle later, so the record follows a losing acknowledge by 5 cycles.
-An abort in cycle ``X`` finds the drain ended if its last acknowledge was
-durable and came in ``X - 2`` or earlier, or was a loss and came in ``X - 3``
-or earlier.
+taken ahead of an abort in the same cycle. When the last outcome comes from
+an acknowledge in cycle ``A``, durable or lost, the drain step ends in
+``A + 2``, the record step starts in ``A + 3`` and offers the record at once,
+and the command register presents it in ``A + 4``
+(``make test TESTS_ONLY=pdc_pf_record_after_loss``). An abort in cycle ``X``
+therefore finds the drain ended if the last acknowledge came in ``X - 2`` or
+earlier.
 
-Lines written count the durable outcomes reported from the third cycle of
-the sequence on, and lines failed the losses reported from its fourth cycle
-on, so both take the outcomes of acknowledges from its first cycle. Drops are
-counted from a register a cycle after the buffer reports them. All three
-counts stop in the cycle in which the record is first offered, and the record
-is formed in that cycle from them and from the usage, which gives lines left
-unwritten. ``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED`` take the same increments
-one cycle later.
+Lines written and lines failed count the outcomes reported from the third
+cycle of the sequence on, so both take the outcomes of acknowledges from its
+first cycle. The losses of a spent retry reserve are reported a cycle after
+the cycle that decides them, which is the second cycle at the earliest, so
+lines failed counts them too. Drops are counted from a register a cycle
+after the buffer reports them. All three counts stop in the cycle in which
+the record is first offered, and the record is formed in that cycle from
+them and from the usage, which gives lines left unwritten.
+``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED`` take the same increments one cycle
+later.
 
 The record's CRC is linear in its fields, so it is a constant for the fixed
 bytes combined with an XOR network over the status and count bytes. It is

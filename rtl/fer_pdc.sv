@@ -157,6 +157,8 @@ module fer_pdc
   // drain outcomes
   logic           [      DEPTH-1:0]             finished;
   logic           [      DEPTH-1:0]             lost;
+  logic           [      DEPTH-1:0]             outcome_durable;
+  logic           [      DEPTH-1:0]             outcome_lost;
   logic           [      DEPTH-1:0]             loss_decided;
   logic                                         loss_valid;
   logic           [     IndexW-1:0]             loss_entry;
@@ -357,6 +359,8 @@ module fer_pdc
       .ram_addr_i         (ram_addr),
       .finished_o         (finished),
       .lost_o             (lost),
+      .outcome_durable_o  (outcome_durable),
+      .outcome_lost_o     (outcome_lost),
       .loss_decided_o     (loss_decided),
       .loss_valid_o       (loss_valid),
       .loss_entry_o       (loss_entry),
@@ -488,8 +492,8 @@ module fer_pdc
       .protect_i      (config_q.protect),
       .pf_active_i    (pf_active_o),
       .released_i     (released_count),
-      .finished_i     (finished),
-      .lost_i         (lost),
+      .durable_i      (outcome_durable),
+      .lost_i         (outcome_lost),
       .retire_valid_i (retire_valid),
       .usage_o        (usage),
       .durable_count_o(durable_count),

@@ -52,6 +52,8 @@ module fer_pdc_drain
     // outcomes
     output logic [ DEPTH-1:0] finished_o,
     output logic [ DEPTH-1:0] lost_o,
+    output logic [ DEPTH-1:0] outcome_durable_o,
+    output logic [ DEPTH-1:0] outcome_lost_o,
     output logic [ DEPTH-1:0] loss_decided_o,
     output logic              loss_valid_o,
     output logic [IndexW-1:0] loss_entry_o,
@@ -885,6 +887,10 @@ module fer_pdc_drain
   // cannot pass it before the flush unit has compared its barriers with it.
   assign finished_o = durable_q | (lost_q & ~lost_new_q);
   assign lost_o = lost_q & ~lost_new_q;
+
+  // outcomes as decided, ahead of the loss event
+  assign outcome_durable_o = durable_q;
+  assign outcome_lost_o = lost_q;
 
   // A loss stops reads from hitting the write from the cycle after its
   // acknowledge, ahead of the loss event.

@@ -15,7 +15,7 @@ module fer_pdc_energy
 
     // released entries not yet retired, and the outcomes of entries
     input logic [CountW-1:0] released_i,
-    input logic [ DEPTH-1:0] finished_i,
+    input logic [ DEPTH-1:0] durable_i,
     input logic [ DEPTH-1:0] lost_i,
     input logic              retire_valid_i,
 
@@ -53,33 +53,33 @@ module fer_pdc_energy
   logic                            feasible_q;
 
   // usage
-  // Entries that have finished but not yet retired still count in the
-  // released entries, so they are counted here and taken off.
-  logic           [     DEPTH-1:0] finished_seen_q;
-  logic           [     DEPTH-1:0] finished_rose;
+  // Entries with an outcome that have not yet retired still count in the
+  // released entries, so they are counted here and taken off. A loss counts
+  // from its decision, a cycle ahead of its loss event and its retirement.
+  logic           [     DEPTH-1:0] outcome_seen_q;
   logic           [    CountW-1:0] durable_count;
   logic           [    CountW-1:0] lost_count;
   logic           [    CountW-1:0] waiting_q;
   logic           [    CountW-1:0] usage;
 
-  assign finished_rose = finished_i & ~finished_seen_q;
-
+  // One seen flag serves both counts, because an entry never holds both
+  // outcomes.
   always_comb begin
     durable_count = '0;
     lost_count    = '0;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      durable_count += CountW'(finished_rose[entry] && !lost_i[entry]);
-      lost_count += CountW'(finished_rose[entry] && lost_i[entry]);
+      durable_count += CountW'(durable_i[entry] && !outcome_seen_q[entry]);
+      lost_count += CountW'(lost_i[entry] && !outcome_seen_q[entry]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      finished_seen_q <= '0;
-      waiting_q       <= '0;
+      outcome_seen_q <= '0;
+      waiting_q      <= '0;
     end else begin
-      finished_seen_q <= finished_i;
-      waiting_q       <= waiting_q + durable_count + lost_count - CountW'(retire_valid_i);
+      outcome_seen_q <= durable_i | lost_i;
+      waiting_q      <= waiting_q + durable_count + lost_count - CountW'(retire_valid_i);
     end
   end
 
@@ -185,6 +185,7 @@ module fer_pdc_energy
   `FER_ASSERT(step_bounded_a, step_q <= StepW'(QuotientW))
   `FER_ASSERT(waiting_within_released_a, waiting_q <= released_i)
   `FER_ASSERT(usage_within_depth_a, usage <= CountW'(DEPTH))
+  `FER_ASSERT(outcome_exclusive_a, (durable_i & lost_i) == '0)
 
   // The energy rule, checked with a multiply that only simulation evaluates.
 `ifndef FER_NO_ASSERT

@@ -270,18 +270,18 @@ module fer_pdc_pfail
     end
   end
 
-  // The drain reports a write durable two cycles after the acknowledge that
-  // decides it and lost three cycles after, so each count starts that many
-  // cycles into the sequence and takes only acknowledges from its first cycle
-  // on. The counts stop in the cycle the record is first offered, because the
-  // record is formed from the registered counts of that cycle, and the
-  // counters of the register block take the same increments.
-  localparam int unsigned DurableLatency = 2;
-  localparam int unsigned LostLatency = 3;
+  // The drain reports a write durable or lost two cycles after the
+  // acknowledge that decides it, so the counts start two cycles into the
+  // sequence and take only acknowledges from its first cycle on. A spent
+  // retry reserve loses its writes from the second cycle on, which the drain
+  // reports a cycle later, so those losses are counted too. The counts stop
+  // in the cycle the record is first offered, because the record is formed
+  // from the registered counts of that cycle, and the counters of the
+  // register block take the same increments.
+  localparam int unsigned OutcomeLatency = 2;
 
   logic              counting;
-  logic              counting_durable;
-  logic              counting_lost;
+  logic              counting_outcomes;
   logic [       1:0] sequence_age_q;
   logic [CountW-1:0] written_add;
   logic [CountW-1:0] failed_add;
@@ -292,17 +292,16 @@ module fer_pdc_pfail
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sequence_age_q <= '0;
-    end else if (sequence_on && sequence_age_q != 2'(LostLatency)) begin
+    end else if (sequence_on && sequence_age_q != 2'(OutcomeLatency)) begin
       sequence_age_q <= sequence_age_q + 1'b1;
     end
   end
 
   assign counting = sequence_on && !record_formed_q && !record_valid_o;
-  assign counting_durable = counting && sequence_age_q >= 2'(DurableLatency);
-  assign counting_lost = counting && sequence_age_q >= 2'(LostLatency);
+  assign counting_outcomes = counting && sequence_age_q >= 2'(OutcomeLatency);
 
-  assign written_add = counting_durable ? durable_count_i : '0;
-  assign failed_add = counting_lost ? lost_count_i : '0;
+  assign written_add = counting_outcomes ? durable_count_i : '0;
+  assign failed_add = counting_outcomes ? lost_count_i : '0;
   assign dropped_add = (counting && drop_seen_q) ? drop_seen_count_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
