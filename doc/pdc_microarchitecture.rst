@@ -136,8 +136,8 @@ between. Entries waiting for a retry are read ahead of new selections,
 lowest index first, and nothing new is selected while one waits.
 
 Every acknowledge is decided in the cycle after it, so that an outcome
-follows its acknowledge by a fixed two cycles (durable) or three (lost, to
-the loss event). In that cycle nothing is selected or loaded. A failed entry
+follows its acknowledge by a fixed two cycles, durable or lost, and a loss
+event by three. In that cycle nothing is selected or loaded. A failed entry
 whose newer link names an entry already loaded for the port is superseded.
 It stores that entry, or that entry's own successor if it is superseded, as
 its successor. When an entry becomes durable or lost, or is superseded,
@@ -158,20 +158,27 @@ Once these reach ``PF_RETRIES``, no retry is read from the data RAM or
 loaded, and in the next cycle every write still waiting for a retry, in the
 wait flags or in the skid, is lost at once. The skid is emptied as for a
 retry. The losses form one loss event with the usual count, log and flush
-failures. A superseded write whose successor is among them is lost too. Each
-superseded entry keeps a flag that says whether its successor waits for a
-retry, set and cleared by the same parallel compares as the outcomes, so no
-search by index is needed. A retry already offered when the sequence starts
-stays offered and counts when it goes out, so with ``PF_RETRIES`` 0 it is
-the only retry of the sequence. A retry loaded in the cycle before the
-sequence, which would first be offered in its first cycle, is taken back to
-the waiting retries there when ``PF_RETRIES`` is 0, and is lost with them.
+failures. A superseded write whose successor is among them is lost too. The
+cycle in which the reserve is found spent decides these losses
+(*Persistence-domain controller interface*, section *Power failure*), while
+a losing acknowledge decides its loss in its own cycle and the drain acts on
+it a cycle later. The drain therefore holds the spent reserve's losses in its
+new-loss flags for one more cycle, where they join the losses of that cycle,
+and their loss event comes three cycles after the deciding cycle, as it does
+after a losing acknowledge. Each superseded entry keeps a flag that says
+whether its successor waits for a retry, set and cleared by the same
+parallel compares as the outcomes, so no search by index is needed. A retry
+already offered when the sequence starts stays offered and counts when it
+goes out, so with ``PF_RETRIES`` 0 it is the only retry of the sequence. A
+retry loaded in the cycle before the sequence, which would first be offered
+in its first cycle, is taken back to the waiting retries there when
+``PF_RETRIES`` is 0, and is lost with them.
 
-A loss clears the newest flags of the failed entry at the end of its
-deciding cycle, so a read accepted after the acknowledge misses. The flush
-unit receives the loss event two cycles later and fails only the flushes
-that had been waiting for at least that long, which are those accepted in
-or before the cycle of the acknowledge.
+A loss clears the newest flags of the failed entry at the end of the cycle
+in which the drain decides it, so a read accepted after the acknowledge
+misses. The flush unit receives the loss event two cycles later and fails
+only the flushes that had been waiting for at least that long, which are
+those accepted in or before the cycle of the acknowledge.
 
 A read miss is never passed by a write accepted after it. The read unit
 presents the mark of its oldest waiting miss, and the drain selects nothing
@@ -280,11 +287,14 @@ operator. The quotient is clamped at ``DEPTH + PF_RETRIES`` early, so at most
 16 cycles are needed. A fit flag, clear from reset, records that zero lines
 meet the inequality, and protection needs it.
 
-The usage is the released count from the buffer less the entries that the
-drain reports as finished and which have not yet retired. The drain reports
-a durable write two cycles after its acknowledge and a lost one three cycles
-after, once its loss event is out. New durable and lost outcomes of a cycle
-are counted by one population count each.
+The usage is the released count from the buffer less the entries with an
+outcome that have not yet retired. The energy unit takes the drain's outcome
+flags as they are decided, so durable and lost writes both count two cycles
+after their acknowledge, a loss a cycle ahead of its loss event. The buffer
+retires a lost entry only from the cycle of its loss event, because the
+flush unit compares the lost entry with its barriers as distances from head.
+New durable and lost outcomes of a cycle are counted by one population count
+each, against one flag per entry that holds the outcomes already seen.
 
 The sequencer synchronizes ``pf_i`` and ``holdup_low_i`` with ``fer_sync``,
 filters each with a counter, arms the start once the filtered ``pf_i`` has
@@ -300,23 +310,24 @@ which it is used.
 
 The drain step ends in the cycle in which the usage equals the new outcomes
 of that cycle, once the drop at its start has been counted. This end is
-taken ahead of an abort in the same cycle. When the last outcome is a
-durable acknowledge in cycle ``A``, the drain step ends in ``A + 2``, the
-record step starts in ``A + 3`` and offers the record at once, and the
-command register presents it in ``A + 4``. When it is a loss, each of these
-comes a cycle later, so the record follows a losing acknowledge by 5 cycles.
-An abort in cycle ``X`` finds the drain ended if its last acknowledge was
-durable and came in ``X - 2`` or earlier, or was a loss and came in ``X - 3``
-or earlier.
+taken ahead of an abort in the same cycle. When the last outcome comes from
+an acknowledge in cycle ``A``, durable or lost, the drain step ends in
+``A + 2``, the record step starts in ``A + 3`` and offers the record at once,
+and the command register presents it in ``A + 4``
+(``make test TESTS_ONLY=pdc_pf_record_after_loss``). An abort in cycle ``X``
+therefore finds the drain ended if the last acknowledge came in ``X - 2`` or
+earlier.
 
-Lines written count the durable outcomes reported from the third cycle of
-the sequence on, and lines failed the losses reported from its fourth cycle
-on, so both take the outcomes of acknowledges from its first cycle. Drops are
-counted from a register a cycle after the buffer reports them. All three
-counts stop in the cycle in which the record is first offered, and the record
-is formed in that cycle from them and from the usage, which gives lines left
-unwritten. ``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED`` take the same increments
-one cycle later.
+Lines written and lines failed count the outcomes reported from the third
+cycle of the sequence on, so both take the outcomes of acknowledges from its
+first cycle. The losses of a spent retry reserve are reported a cycle after
+the cycle that decides them, which is the second cycle at the earliest, so
+lines failed counts them too. Drops are counted from a register a cycle
+after the buffer reports them. All three counts stop in the cycle in which
+the record is first offered, and the record is formed in that cycle from
+them and from the usage, which gives lines left unwritten.
+``CNT_PF_DRAINED`` and ``CNT_PF_DROPPED`` take the same increments one cycle
+later.
 
 The record's CRC is linear in its fields, so it is a constant for the fixed
 bytes combined with an XOR network over the status and count bytes. It is
@@ -334,7 +345,8 @@ unit's read data with ``md_error_i`` and the drain's flag for the record's
 acknowledge with ``ma_error_i``.
 
 The error log orders errors by the cycle that decided them. A write loss
-reaches the register block 4 cycles after its deciding acknowledge, through
+reaches the register block 4 cycles after the cycle that decides it (its
+acknowledge, or the cycle in which the retry reserve is found spent), through
 the drain's decision, its loss event and the read of the issued address. A
 read error arrives 1 cycle after its read data and a failed record in its
 deciding cycle, so these two pass delay registers of 3 and 4 cycles. All
