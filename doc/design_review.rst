@@ -416,7 +416,7 @@ found by the Murphi models of *Persistence-domain controller models* and
 fixed in the specification and the RTL. The controller's RTL,
 testbench and models had not run when the rows up to P16 were written. The last
 column names the model of *Persistence-domain controller models* and the
-top-level tests of ``make test`` that are to cover each case.
+top-level and unit tests of ``make test`` that are to cover each case.
 
 .. list-table::
    :header-rows: 1
@@ -441,7 +441,9 @@ top-level tests of ``make test`` that are to cover each case.
        writes it has passed on without waiting for a later request.
      - message model (*Persistence-domain controller models*),
        ``pdc_p1_unreleased_burst`` (unreleased bursts longer than the capacity,
-       than ``DEPTH`` and than ``FLUSHES``, each ending in a commit)
+       than ``DEPTH`` and than ``FLUSHES``, each ending in a commit),
+       ``pdc_flush_outstanding_limit`` (a full flush queue behind an
+       unreleased write, completed by a commit)
    * - P2
      - A read of X misses and waits for the media port. A later write to X is
        released, the drain wins the port, and the write reaches the media
@@ -451,7 +453,9 @@ top-level tests of ``make test`` that are to cover each case.
        the drain selects nothing at or beyond the oldest mark until that miss
        is issued.
      - pipeline model, ``pdc_p2_miss_order`` (a miss, a write to its line and
-       media back-pressure, at every arbitration phase), invariant monitor
+       media back-pressure, at every arbitration phase), invariant monitor,
+       ``pdc_drain_miss_room`` (later writes held behind a miss without room
+       at the media)
    * - P3
      - Write-through. W1(X), a flush, W2(X) and a commit. Both writes are
        issued and W1 fails. Retired as superseded, W1 either leaves the flush
@@ -552,7 +556,7 @@ top-level tests of ``make test`` that are to cover each case.
        of unrelated lines.
      - medium
      - A loss clears the newest flags of the lost entry, so reads accepted
-       after the deciding acknowledge miss and get the media's error.
+       after the cycle that decides the loss miss and get the media's error.
      - ``pdc_p12_read_lost_inflight``
    * - P13
      - W1(X) fails in a cycle in which W2(X) is offered on the media port but
@@ -607,10 +611,13 @@ top-level tests of ``make test`` that are to cover each case.
        drain issues all three at once, the line over the capacity takes the
        last energy, and the promised line whose write fails is never retried.
      - high
-     - In a power failure only the first ``CAPACITY`` lines go out at once.
-       Each later line waits until every line issued before it is durable or
-       lost, so the retry reserve serves the promised lines first.
-     - message model (``PF_OVER_CAPACITY_WAITS``)
+     - In a power failure a line counts from its first offer in the
+       sequence, and only the first ``CAPACITY`` lines so counted go out at
+       once. Each later line waits until every line offered before it is
+       durable or lost, so the retry reserve serves the promised lines first.
+     - message model (``PF_OVER_CAPACITY_WAITS``),
+       ``pdc_cex_pf_over_capacity_waits``, ``pdc_pf_capacity_count``,
+       ``pdc_drain_lines``
    * - P19
      - Two reads hit one entry, a discard drops it, the first hit's data
        clears a one-bit hold, the entry is reused and the second hit reads the
@@ -623,7 +630,11 @@ top-level tests of ``make test`` that are to cover each case.
        does not count against ``PF_RETRIES``, so the reserve covers one retry
        fewer than the energy rule assumes.
      - medium
-     - Retries count against the reserve when they are issued, from the first
-       cycle of the stop step.
+     - From the first cycle of the stop step every retry issued or waiting to
+       be issued counts against the reserve, one decided before the sequence
+       included. Once the reserve is spent, every write still waiting for a
+       retry is lost at once, with its loss event, count, log entry and flush
+       failures.
      - message model (``PF_RETRY_CAP``), ``pdc_p4_retry_reserve``,
-       ``pdc_cex_pf_retry_cap``
+       ``pdc_cex_pf_retry_cap``, ``pdc_pf_retry_waiting``,
+       ``pdc_drain_reserve``
