@@ -564,8 +564,9 @@ top-level and unit tests of ``make test`` that are to cover each case.
        cannot be withdrawn, so W2 reaches the media first and the retry
        overwrites it with older data.
      - high
-     - A write counts as issued from the cycle the drain selects it, and a
-       retry is always offered before any younger write to its line.
+     - A younger write counts as issued from the cycle before its command is
+       first offered, and a retry is always offered before any younger write
+       to its line.
      - ``pdc_p13_retry_offered``, message model
    * - P14
      - At power-up ``pf_i`` is still high when reset ends. A sequence starts
