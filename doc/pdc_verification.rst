@@ -357,6 +357,47 @@ over a range of seeds and lists every failing one, for example
 ``make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100
 PDC_REGRESS_DEPTH=64``.
 
+Unit testbenches
+----------------
+
+The buffer, drain and read units also have testbenches of their own in
+``dv/unit``, which drive the unit's ports directly: ``pdc_buffer_64`` to
+``pdc_buffer_192``, ``pdc_drain`` to ``pdc_drain_256`` and ``pdc_read`` to
+``pdc_read_64``. The drain's testbench runs phases of streaming,
+arbitration, marks, discards, priority, errors, a power failure and a halt
+on three seeds. It also runs the directed cases below, each from a reset of
+its own, in the default build and, with the suffix ``_64``, at ``DEPTH`` 64
+and ``READS`` 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+   * - ``pdc_drain_reserve``
+     - One to three writes fail once or twice, their retries decided behind a
+       stalled port, and a sequence starts with ``PF_RETRIES`` 0, 1 or 2,
+       the port freeing five cycles into it. A retry already offered goes out
+       and counts against the reserve. The retries sent in the sequence must
+       not pass the reserve, every other waiting write must be lost in one
+       loss event, and the retry event must match the retries sent.
+   * - ``pdc_drain_lines``
+     - Thirty released lines behind a stalled port with a write latency of
+       60, ``CAPACITY`` 0, 1 and 3, and the sequence starting 5 cycles before
+       the port opens, with it, or 3 or 7 cycles after. Exactly ``CAPACITY``
+       lines first offered in the sequence must go out before an
+       acknowledge.
+   * - ``pdc_drain_retry_count``
+     - A retry held 60 cycles behind a stalled port must not raise the retry
+       event until it is sent, and a halt 0, 1 or 2 cycles after the failing
+       acknowledge must leave the retry unsent and uncounted.
+   * - ``pdc_drain_miss_room``
+     - A read miss with no room at the media, between four earlier and two
+       later writes, in normal operation and in a sequence. The earlier
+       writes must be offered within 4 cycles of their release while the
+       miss waits, and once room returns the miss must go ahead of the later
+       writes.
+
 Budgets
 -------
 
