@@ -485,68 +485,104 @@ reports itself protected with a usage above the capacity.
 Results
 -------
 
-On the final RTL every controller test and unit test was run on the default
-build and the builds with ``DEPTH`` 64 and 256, in the simulator with
-``make pdc-test`` and in Verilator with ``make pdc-test SIM=verilator``.
-All 111 runs passed in each simulator. The random test was swept with
-``make pdc-regress`` in the simulator: seeds 1 to 50 of the default build
-and 1 to 20 of the build with ``DEPTH`` 256 passed, and of seeds 1 to 20 of
-the build with ``DEPTH`` 64 seed 13 failed on a fault of the model. Write 186
-to line 10013 had an error acknowledge in cycle 618, and the controller was
-reset a few cycles later with its retry decided and not yet issued. The
-model dropped the retry at the reset but kept the write marked as waiting
-for it, so it failed the first later write to the line, in cycle 1728, for
-passing that retry. A reset loses every write the controller holds, and
-the model now clears the mark at a reset. The seed is kept as
-``pdc_random_seed13_d64``, now a test of a reset with a retry pending, and
-passes in both simulators, as do ``pdc_random``, ``pdc_random_d64`` and
-``pdc_random_d256``. With the fixed model seeds 1 to 20 of the build with
-``DEPTH`` 64 passed (``make pdc-regress PDC_REGRESS_DEPTH=64
-PDC_REGRESS_SEEDS=20``). The sweep was not run in Verilator.
+On the controller's RTL before the repairs recorded below, every controller
+test and unit test then in the suite was run on the default build and the
+builds with ``DEPTH`` 64 and 256, in the simulator with ``make pdc-test``
+and in Verilator with ``make pdc-test SIM=verilator``. All 111 runs passed
+in each simulator. The random test was swept with ``make pdc-regress`` in
+the simulator: seeds 1 to 50 of the default build and 1 to 20 of the build
+with ``DEPTH`` 256 passed, and of seeds 1 to 20 of the build with ``DEPTH``
+64 seed 13 failed on a fault of the model. Write 186 to line 10013 had an
+error acknowledge in cycle 618, and the controller was reset a few cycles
+later with its retry decided and not yet issued. The model dropped the
+retry at the reset but kept the write marked as waiting for it, so it failed
+the first later write to the line, in cycle 1728, for passing that retry. A
+reset loses every write the controller holds, and the model now clears the
+mark at a reset. The seed is kept as ``pdc_random_seed13_d64``, now a test
+of a reset with a retry pending. With the fixed model it passed in both
+simulators, as did ``pdc_random``, ``pdc_random_d64`` and
+``pdc_random_d256``, and seeds 1 to 20 of the build with ``DEPTH`` 64
+passed (``make pdc-regress PDC_REGRESS_DEPTH=64 PDC_REGRESS_SEEDS=20``).
+The sweep was not run in Verilator.
 
-The tests from ``pdc_flush_outstanding_limit`` to
-``pdc_drain_past_waiting_miss`` in the list above were written for faults
-seen at the ports, and each fails on the RTL of this version as below, in
-the simulator and in Verilator. Cycles are those of the simulator's run.
+The twelve tests from ``pdc_pf_retry_waiting`` to ``pdc_pf_capacity_count``
+and from ``pdc_flush_outstanding_limit`` to ``pdc_drain_past_waiting_miss``
+in the list above were written for faults seen at the ports. Each was run in
+the simulator on that RTL and failed as below. The six port tests, from
+``pdc_flush_outstanding_limit`` on, also failed there in Verilator.
 
 .. list-table::
    :header-rows: 1
 
    * - test
-     - case
      - expected
      - seen
+   * - ``pdc_pf_retry_waiting``
+     - with ``PF_RETRIES`` 0, a retry waiting at the start of the sequence
+       is lost and counted in the record's lines failed
+     - the retry issued, and the record's counts did not match
+   * - ``pdc_pf_record_after_loss``
+     - the record offered at most 4 cycles after the last drain acknowledge
+     - 5 cycles after a losing acknowledge
+   * - ``pdc_pf_abort_after_drain``
+     - a durable acknowledge 2 cycles before a deadline abort gives
+       ``RECORD_CLEAN`` with the write counted written
+     - ``RECORD_DEADLINE``
+   * - ``pdc_pf_counters_record``
+     - ``CNT_PF_DRAINED`` equal to the record's lines written
+     - 1 against 0 lines written, for an acknowledge 1 cycle before the abort
+   * - ``pdc_pf_commit_wait``
+     - ``commit_ready_o`` high for ``COMMIT_WAIT`` cycles of the stop step
+     - 2 cycles for ``COMMIT_WAIT`` 1, and one cycle too many for the other
+       values
+   * - ``pdc_pf_capacity_count``
+     - with ``CAPACITY`` 0, no write first offered in the sequence taken
+       before the first acknowledge
+     - 2 taken
    * - ``pdc_flush_outstanding_limit``
-     - 16 flushes behind one write completed by the commit, cycle 123
-     - at most 16 flushes accepted, then one for each response taken
+     - at most ``FLUSHES`` (16) flushes accepted with no response taken, then
+       one for each response taken
      - 18 accepted, and 19 and 20 after one and two responses
    * - ``pdc_flush_free_any_entry``
-     - one flush waiting, 15 entries free, a flush offered in cycle 164
-     - accepted
-     - refused until cycle 264 and later, the request port stalled
+     - a flush offered with 1 of 16 entries in use accepted at once
+     - not accepted within 100 cycles, the request port stalled
    * - ``pdc_log_first_by_decision``
-     - loss in cycle 314, read error in 314 (d 0), likewise d 1 and 2
-     - write lost, line 0x1025D
-     - read error, line 0x101F4
+     - for d of 0, the log holds kind 0 (write lost) and the lost write's line
+     - kind 1 (read error) and the read's line, and likewise for d of 1 and 2
    * - ``pdc_media_errors_record``
-     - the record's error acknowledge, ``CNT_MEDIA_ERRORS`` checked in cycle
-       123
-     - 1
+     - ``CNT_MEDIA_ERRORS`` 1 after the record's error acknowledge
      - 0
    * - ``pdc_retries_counted_at_issue``
-     - retry held behind ``mc_ready_i`` low since cycle 61, checked in cycle
-       102, and error acknowledges in cycle 230 and in the abort cycle 355 of
-       two sequences
-     - 0 retries counted in each
+     - ``CNT_RETRIES`` 0 for a retry waiting behind ``mc_ready_i`` low, and 0
+       for a retry stopped by an abort
      - 1 in each, with no retry taken on the port
    * - ``pdc_drain_past_waiting_miss``
-     - commit in cycle 115, 32 misses at the media and one waiting
-     - first write offered by cycle 119
-     - no write offered before the first read data in cycle 472, and the
-       same with ``COMMAND.PF_START``
+     - commit to ``mc_valid_o`` within the specification's limit of 4 cycles,
+       and all 24 released writes taken before read data frees room at the
+       media
+     - 358 cycles, and 0 of 24 taken, also with ``COMMAND.PF_START``
 
-The cases below were found by these tests on earlier RTL, and each was
-fixed in the controller. Every test that showed one passes now.
+The controller was then repaired. The flush queue is a pool, the error log
+is ordered by the deciding cycle, ``CNT_MEDIA_ERRORS`` counts the record's
+error acknowledge and ``CNT_RETRIES`` a retry taken on the port, the stop
+step lasts ``COMMIT_WAIT`` cycles, the drain step ends in the cycle its last
+outcome shows, and the record's counts and the power-fail counters come from
+one registered set. The drain counts the retries waiting at the start of a
+sequence against ``PF_RETRIES`` and a line from its first offer in the
+sequence, and a read miss without room at the media no longer holds drain
+writes behind it. On the RTL with these repairs every one of the twelve
+tests passes except four. In ``pdc_pf_record_after_loss``,
+``pdc_pf_abort_after_drain`` and ``pdc_pf_counters_record`` a loss in the
+drain step still reaches the record a cycle later than a durable outcome,
+so the record follows a losing acknowledge by 5 cycles, and a loss 2 to 4
+cycles before an abort is counted unwritten. ``pdc_pf_retry_waiting`` stops
+on an assertion of the register block that takes every loss to follow an
+acknowledge, which a loss by the retry reserve does not. No result of the
+drain's directed unit cases is recorded here.
+
+The cases below were found by the random test and a budget test on earlier
+RTL. Each was fixed in the controller, and the test that showed it passed
+after the fix.
 
 .. list-table::
    :header-rows: 1
