@@ -626,21 +626,25 @@ after the fix.
 Limits of the testbench
 -----------------------
 
-The model accepts some behaviour that the interface does not allow, where
-the ports do not show which of two outcomes the controller chose:
+The testbench falls short of the interface in the places below, mostly
+where the ports do not show which of two outcomes the controller chose:
 
 * While a capacity computation may run, the model applies the new capacity
   from the cycle after the shadow commit, so a flush completed on the
   protected rule during the computation is not caught.
 * A flush that reaches the ports before the model has settled a loss (two
   cycles after its acknowledge) is not checked against that loss.
-* In a power failure the drain may select up to two lines before the
-  sequence behind a stalled port, so the model's check of the one-at-a-time
-  drain past the capacity allows two lines more than the capacity. The
-  counterexample test of that rule checks it exactly, because nothing is
-  selected before its failure.
-* A pending retry that the power-fail reserve leaves unissued is taken as
-  lost.
+* In a power failure the model lets two lines more than ``CAPACITY`` go out
+  before a line must wait for the outcomes ahead of it. The margin covers
+  lines read before the sequence behind a stalled port, but by the
+  specification a line counts from its first offer in the sequence, so the
+  model would pass a controller that sent up to two lines too many. ``pdc_pf_capacity_count``
+  and ``pdc_cex_pf_over_capacity_waits`` check the count exactly.
+* The model cannot tell which waiting retries the controller issues when
+  more wait at the start of a sequence than ``PF_RETRIES`` covers. It takes
+  the others as lost in the first cycle of the stop step once the covered
+  retries have been taken on the port, and does not check the cycle in
+  which the controller decides those losses.
 * A failed write that cannot be retried and whose younger write is first
   offered behind a stalled port may be lost or superseded. The model takes it
   as superseded, and then accepts the failed flushes and read errors that the
@@ -650,13 +654,17 @@ the ports do not show which of two outcomes the controller chose:
   a stall. A younger write first offered after a later stall could still
   supersede it by the letter of the rule, though the drain could not have
   selected it by the acknowledge.
-* ``pdc_budget_pf_stop`` takes the filtered ``pf_i`` one cycle earlier than
-  ``pdc_pf_holdup_timing`` takes the filtered ``holdup_low_i``, although both
-  pass the same synchronizer and filter. By the reading of the filter that
-  ``pdc_pf_holdup_timing`` checks, the measured stop latency is one cycle, and
-  the budget test would fail a controller that took the two cycles allowed.
+* ``pdc_budget_pf_stop`` takes the filtered ``pf_i`` to rise one cycle
+  before the specification's filter rule makes it rise, in the cycle after
+  the synchronized input has been high for ``PF_FILTER`` cycles.
+  ``pdc_pf_holdup_timing`` follows the rule for ``holdup_low_i``, which
+  passes the same synchronizer and filter. The budget test's figure is
+  therefore one cycle above the latency by the rule (1 cycle for the 2
+  measured), and it would fail a controller that took the two cycles
+  allowed.
 * The invariant monitor checks read ordering only for reads of lines with
   no write since reset, which cannot hit.
 
-The tests were not run with coverage, from a random initial state, or on a
-netlist.
+Line and branch coverage of the controller was taken only from its tests'
+runs in Verilator on earlier RTL. The tests were not run from a random
+initial state or on a netlist.
