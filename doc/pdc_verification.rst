@@ -178,6 +178,13 @@ idle, unless it ends in a power failure.
        flushes, with the counters read back.
    * - ``pdc_registers``
      - Reset value and read-back of every register.
+   * - ``pdc_counter_clear``, ``pdc_irq_clear``, ``pdc_budget_exact``,
+       ``pdc_pf_abort_stop``
+     - A counter cleared only in the bits written as 1, an interrupt cause
+       cleared by a 1 and set again only by a new event, a budget that meets
+       the energy rule with no line and one unit less, and hold-up low while
+       the stop step waits for a commit, which ends in the record with
+       ``RECORD_HOLDUP_LOW`` and the unreleased writes dropped.
    * - ``pdc_p1_unreleased_burst``
      - Unreleased bursts longer than the capacity, than ``DEPTH`` and than
        ``FLUSHES``, each ending in a commit, with the source committing what
