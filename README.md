@@ -418,8 +418,7 @@ Each line is a weakness that is known and not yet fixed.
   bits of `md_id_i` to `mc_valid_o`, so that a read offered in the cycle its
   predecessor's data arrives keeps one read per cycle at the media. It is
   timed with the ports' 30% budgets on each side (`make synth
-  SYNTH_BLOCK=pdc`). A miss waiting in the command register for room at the
-  media also holds drain writes behind it for up to one media latency.
+  SYNTH_BLOCK=pdc`).
 - *Persistence-domain controller interface* states the power-fail filter as
   a level held for `PF_FILTER` consecutive cycles. The testbench reads this
   as completed cycles and the controller matches it, but
