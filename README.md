@@ -419,11 +419,11 @@ Each line is a weakness that is known and not yet fixed.
   predecessor's data arrives keeps one read per cycle at the media. It is
   timed with the ports' 30% budgets on each side (`make synth
   SYNTH_BLOCK=pdc`).
-- *Persistence-domain controller interface* states the power-fail filter as
-  a level held for `PF_FILTER` consecutive cycles. The testbench reads this
-  as completed cycles and the controller matches it, but
-  `pdc_budget_pf_stop` measures with the other reading, one cycle earlier,
-  so it would pass a controller one cycle later than its own reading allows.
+- `pdc_budget_pf_stop` takes the filtered `pf_i` to rise one cycle before
+  the filter rule of *Persistence-domain controller interface* (Power
+  failure) makes it rise. Its figure is therefore one cycle above the stop
+  latency by that rule, and it would fail a controller that took the two
+  cycles allowed.
 - An acknowledge in the abort cycle or the two cycles before it may count
   as failed or as left unwritten in the record. The specification states
   one cycle.
