@@ -411,9 +411,11 @@ Each line is a weakness that is known and not yet fixed.
   written as failed, accepts any flush completed on the protected rule from
   the cycle after a shadow commit, and does not check a flush that reaches
   the port before the model settles a loss, two cycles after its
-  acknowledge. The invariant monitor checks the read-miss order only for
-  lines with no write since reset (*Persistence-domain controller
-  verification*, Limits).
+  acknowledge. It lets two lines more than `CAPACITY` go out in a power
+  failure before a line must wait, and it does not check the cycle of a
+  loss by the retry reserve. The invariant monitor checks the read-miss
+  order only for lines with no write since reset (*Persistence-domain
+  controller verification*, Limits of the testbench).
 - The read-miss path has a combinational path from `md_valid_i` and the kind
   bits of `md_id_i` to `mc_valid_o`, so that a read offered in the cycle its
   predecessor's data arrives keeps one read per cycle at the media. It is
@@ -446,3 +448,32 @@ Each line is a weakness that is known and not yet fixed.
   so no command is affected.
 - The controller's proofs run at 4 to 8 entries, below the shipped 64 to
   256, and the read, energy, power-fail and register units have none.
+- `pdc_pf_record_after_loss`, `pdc_pf_abort_after_drain` and
+  `pdc_pf_counters_record` fail. A loss in the drain step reaches the record
+  a cycle later than a durable outcome, so the record follows a losing
+  acknowledge by 5 cycles against the specification's limit of 4, and a
+  loss 2 to 4 cycles before an abort can be counted as left unwritten.
+- `pdc_pf_retry_waiting` fails on an assertion of the register block that
+  takes every loss to follow an acknowledge. A write lost because the retry
+  reserve is spent at the start of a sequence has none.
+- A retry already offered on the command port when a sequence starts counts
+  against `PF_RETRIES` in the drain (*Persistence-domain controller
+  microarchitecture*, Drain), but not by the power-fail cases of
+  *Persistence-domain controller interface*, which the reference model
+  follows. With `PF_RETRIES` of 1 or more and other retries waiting, the
+  controller then retries one write fewer than the interface allows and
+  loses it, and a top-level run that met the case would fail on the record.
+  No top-level test starts a sequence with a retry on the port. This was
+  found by reasoning, and `pdc_drain_reserve` checks the drain's own rule.
+- The `READ_ERROR` interrupt cause can be set up to 3 cycles before the
+  error log shows the read error. Read errors pass a 3-cycle delay in the
+  register block so that the log is ordered by decision cycle, and the
+  causes are set without it.
+- An error decided in the 3 cycles before a clear of the error log can be
+  logged after the clear, and so can one decided in the clear's own cycle,
+  which *Persistence-domain controller registers* (Error log) has the clear
+  win over. The log sees every error 4 cycles after its decision, and the
+  clear wins only over the error that arrives with it.
+- The controller has no layout, so the recovery and removal of its reset are
+  not timed. The paths from `rst_ni` through logic to the ready outputs are
+  timed in synthesis against an estimate of the unbuffered reset net.
