@@ -403,6 +403,9 @@ Each line is a weakness that is known and not yet fixed.
   cannot come up. `LOST` and the `LANE_LOST` interrupt report it.
 - The random mix starts a flapping lane at every fourth reset on the 8-lane
   build only.
+- `top_clean_past_stop` may pass by timing alone, because the host model's
+  restart can race the check that the test makes of it. This comes from a
+  review of the test, not from a failing run.
 
 ### Persistence-domain controller
 
