@@ -178,6 +178,13 @@ idle, unless it ends in a power failure.
        flushes, with the counters read back.
    * - ``pdc_registers``
      - Reset value and read-back of every register.
+   * - ``pdc_counter_clear``, ``pdc_irq_clear``, ``pdc_budget_exact``,
+       ``pdc_pf_abort_stop``
+     - A counter cleared only in the bits written as 1, an interrupt cause
+       cleared by a 1 and set again only by a new event, a budget that meets
+       the energy rule with no line and one unit less, and hold-up low while
+       the stop step waits for a commit, which ends in the record with
+       ``RECORD_HOLDUP_LOW`` and the unreleased writes dropped.
    * - ``pdc_p1_unreleased_burst``
      - Unreleased bursts longer than the capacity, than ``DEPTH`` and than
        ``FLUSHES``, each ending in a commit, with the source committing what
@@ -357,6 +364,47 @@ over a range of seeds and lists every failing one, for example
 ``make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100
 PDC_REGRESS_DEPTH=64``.
 
+Unit testbenches
+----------------
+
+The buffer, drain and read units also have testbenches of their own in
+``dv/unit``, which drive the unit's ports directly: ``pdc_buffer_64`` to
+``pdc_buffer_192``, ``pdc_drain`` to ``pdc_drain_256`` and ``pdc_read`` to
+``pdc_read_64``. The drain's testbench runs phases of streaming,
+arbitration, marks, discards, priority, errors, a power failure and a halt
+on three seeds. It also runs the directed cases below, each from a reset of
+its own, in the default build and, with the suffix ``_64``, at ``DEPTH`` 64
+and ``READS`` 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+   * - ``pdc_drain_reserve``
+     - One to three writes fail once or twice, their retries decided behind a
+       stalled port, and a sequence starts with ``PF_RETRIES`` 0, 1 or 2,
+       the port freeing five cycles into it. A retry already offered goes out
+       and counts against the reserve. The retries sent in the sequence must
+       not pass the reserve, every other waiting write must be lost in one
+       loss event, and the retry event must match the retries sent.
+   * - ``pdc_drain_lines``
+     - Thirty released lines behind a stalled port with a write latency of
+       60, ``CAPACITY`` 0, 1 and 3, and the sequence starting 5 cycles before
+       the port opens, with it, or 3 or 7 cycles after. Exactly ``CAPACITY``
+       lines first offered in the sequence must go out before an
+       acknowledge.
+   * - ``pdc_drain_retry_count``
+     - A retry held 60 cycles behind a stalled port must not raise the retry
+       event until it is sent, and a halt 0, 1 or 2 cycles after the failing
+       acknowledge must leave the retry unsent and uncounted.
+   * - ``pdc_drain_miss_room``
+     - A read miss with no room at the media, between four earlier and two
+       later writes, in normal operation and in a sequence. The earlier
+       writes must be offered within 4 cycles of their release while the
+       miss waits, and once room returns the miss must go ahead of the later
+       writes.
+
 Budgets
 -------
 
@@ -444,68 +492,104 @@ reports itself protected with a usage above the capacity.
 Results
 -------
 
-On the final RTL every controller test and unit test was run on the default
-build and the builds with ``DEPTH`` 64 and 256, in the simulator with
-``make pdc-test`` and in Verilator with ``make pdc-test SIM=verilator``.
-All 111 runs passed in each simulator. The random test was swept with
-``make pdc-regress`` in the simulator: seeds 1 to 50 of the default build
-and 1 to 20 of the build with ``DEPTH`` 256 passed, and of seeds 1 to 20 of
-the build with ``DEPTH`` 64 seed 13 failed on a fault of the model. Write 186
-to line 10013 had an error acknowledge in cycle 618, and the controller was
-reset a few cycles later with its retry decided and not yet issued. The
-model dropped the retry at the reset but kept the write marked as waiting
-for it, so it failed the first later write to the line, in cycle 1728, for
-passing that retry. A reset loses every write the controller holds, and
-the model now clears the mark at a reset. The seed is kept as
-``pdc_random_seed13_d64``, now a test of a reset with a retry pending, and
-passes in both simulators, as do ``pdc_random``, ``pdc_random_d64`` and
-``pdc_random_d256``. With the fixed model seeds 1 to 20 of the build with
-``DEPTH`` 64 passed (``make pdc-regress PDC_REGRESS_DEPTH=64
-PDC_REGRESS_SEEDS=20``). The sweep was not run in Verilator.
+On the controller's RTL before the repairs recorded below, every controller
+test and unit test then in the suite was run on the default build and the
+builds with ``DEPTH`` 64 and 256, in the simulator with ``make pdc-test``
+and in Verilator with ``make pdc-test SIM=verilator``. All 111 runs passed
+in each simulator. The random test was swept with ``make pdc-regress`` in
+the simulator: seeds 1 to 50 of the default build and 1 to 20 of the build
+with ``DEPTH`` 256 passed, and of seeds 1 to 20 of the build with ``DEPTH``
+64 seed 13 failed on a fault of the model. Write 186 to line 10013 had an
+error acknowledge in cycle 618, and the controller was reset a few cycles
+later with its retry decided and not yet issued. The model dropped the
+retry at the reset but kept the write marked as waiting for it, so it failed
+the first later write to the line, in cycle 1728, for passing that retry. A
+reset loses every write the controller holds, and the model now clears the
+mark at a reset. The seed is kept as ``pdc_random_seed13_d64``, now a test
+of a reset with a retry pending. With the fixed model it passed in both
+simulators, as did ``pdc_random``, ``pdc_random_d64`` and
+``pdc_random_d256``, and seeds 1 to 20 of the build with ``DEPTH`` 64
+passed (``make pdc-regress PDC_REGRESS_DEPTH=64 PDC_REGRESS_SEEDS=20``).
+The sweep was not run in Verilator.
 
-The tests from ``pdc_flush_outstanding_limit`` to
-``pdc_drain_past_waiting_miss`` in the list above were written for faults
-seen at the ports, and each fails on the RTL of this version as below, in
-the simulator and in Verilator. Cycles are those of the simulator's run.
+The twelve tests from ``pdc_pf_retry_waiting`` to ``pdc_pf_capacity_count``
+and from ``pdc_flush_outstanding_limit`` to ``pdc_drain_past_waiting_miss``
+in the list above were written for faults seen at the ports. Each was run in
+the simulator on that RTL and failed as below. The six port tests, from
+``pdc_flush_outstanding_limit`` on, also failed there in Verilator.
 
 .. list-table::
    :header-rows: 1
 
    * - test
-     - case
      - expected
      - seen
+   * - ``pdc_pf_retry_waiting``
+     - with ``PF_RETRIES`` 0, a retry waiting at the start of the sequence
+       is lost and counted in the record's lines failed
+     - the retry issued, and the record's counts did not match
+   * - ``pdc_pf_record_after_loss``
+     - the record offered at most 4 cycles after the last drain acknowledge
+     - 5 cycles after a losing acknowledge
+   * - ``pdc_pf_abort_after_drain``
+     - a durable acknowledge 2 cycles before a deadline abort gives
+       ``RECORD_CLEAN`` with the write counted written
+     - ``RECORD_DEADLINE``
+   * - ``pdc_pf_counters_record``
+     - ``CNT_PF_DRAINED`` equal to the record's lines written
+     - 1 against 0 lines written, for an acknowledge 1 cycle before the abort
+   * - ``pdc_pf_commit_wait``
+     - ``commit_ready_o`` high for ``COMMIT_WAIT`` cycles of the stop step
+     - 2 cycles for ``COMMIT_WAIT`` 1, and one cycle too many for the other
+       values
+   * - ``pdc_pf_capacity_count``
+     - with ``CAPACITY`` 0, no write first offered in the sequence taken
+       before the first acknowledge
+     - 2 taken
    * - ``pdc_flush_outstanding_limit``
-     - 16 flushes behind one write completed by the commit, cycle 123
-     - at most 16 flushes accepted, then one for each response taken
+     - at most ``FLUSHES`` (16) flushes accepted with no response taken, then
+       one for each response taken
      - 18 accepted, and 19 and 20 after one and two responses
    * - ``pdc_flush_free_any_entry``
-     - one flush waiting, 15 entries free, a flush offered in cycle 164
-     - accepted
-     - refused until cycle 264 and later, the request port stalled
+     - a flush offered with 1 of 16 entries in use accepted at once
+     - not accepted within 100 cycles, the request port stalled
    * - ``pdc_log_first_by_decision``
-     - loss in cycle 314, read error in 314 (d 0), likewise d 1 and 2
-     - write lost, line 0x1025D
-     - read error, line 0x101F4
+     - for d of 0, the log holds kind 0 (write lost) and the lost write's line
+     - kind 1 (read error) and the read's line, and likewise for d of 1 and 2
    * - ``pdc_media_errors_record``
-     - the record's error acknowledge, ``CNT_MEDIA_ERRORS`` checked in cycle
-       123
-     - 1
+     - ``CNT_MEDIA_ERRORS`` 1 after the record's error acknowledge
      - 0
    * - ``pdc_retries_counted_at_issue``
-     - retry held behind ``mc_ready_i`` low since cycle 61, checked in cycle
-       102, and error acknowledges in cycle 230 and in the abort cycle 355 of
-       two sequences
-     - 0 retries counted in each
+     - ``CNT_RETRIES`` 0 for a retry waiting behind ``mc_ready_i`` low, and 0
+       for a retry stopped by an abort
      - 1 in each, with no retry taken on the port
    * - ``pdc_drain_past_waiting_miss``
-     - commit in cycle 115, 32 misses at the media and one waiting
-     - first write offered by cycle 119
-     - no write offered before the first read data in cycle 472, and the
-       same with ``COMMAND.PF_START``
+     - commit to ``mc_valid_o`` within the specification's limit of 4 cycles,
+       and all 24 released writes taken before read data frees room at the
+       media
+     - 358 cycles, and 0 of 24 taken, also with ``COMMAND.PF_START``
 
-The cases below were found by these tests on earlier RTL, and each was
-fixed in the controller. Every test that showed one passes now.
+The controller was then repaired. The flush queue is a pool, the error log
+is ordered by the deciding cycle, ``CNT_MEDIA_ERRORS`` counts the record's
+error acknowledge and ``CNT_RETRIES`` a retry taken on the port, the stop
+step lasts ``COMMIT_WAIT`` cycles, the drain step ends in the cycle its last
+outcome shows, and the record's counts and the power-fail counters come from
+one registered set. The drain counts the retries waiting at the start of a
+sequence against ``PF_RETRIES`` and a line from its first offer in the
+sequence, and a read miss without room at the media no longer holds drain
+writes behind it. On the RTL with these repairs every one of the twelve
+tests passes except four. In ``pdc_pf_record_after_loss``,
+``pdc_pf_abort_after_drain`` and ``pdc_pf_counters_record`` a loss in the
+drain step still reaches the record a cycle later than a durable outcome,
+so the record follows a losing acknowledge by 5 cycles, and a loss 2 to 4
+cycles before an abort is counted unwritten. ``pdc_pf_retry_waiting`` stops
+on an assertion of the register block that takes every loss to follow an
+acknowledge, which a loss by the retry reserve does not. No result of the
+drain's directed unit cases is recorded here.
+
+The cases below were found by the random test and a budget test on earlier
+RTL. Each was fixed in the controller, and the test that showed it passed
+after the fix.
 
 .. list-table::
    :header-rows: 1
@@ -549,21 +633,25 @@ fixed in the controller. Every test that showed one passes now.
 Limits of the testbench
 -----------------------
 
-The model accepts some behaviour that the interface does not allow, where
-the ports do not show which of two outcomes the controller chose:
+The testbench falls short of the interface in the places below, mostly
+where the ports do not show which of two outcomes the controller chose:
 
 * While a capacity computation may run, the model applies the new capacity
   from the cycle after the shadow commit, so a flush completed on the
   protected rule during the computation is not caught.
 * A flush that reaches the ports before the model has settled a loss (two
   cycles after its acknowledge) is not checked against that loss.
-* In a power failure the drain may select up to two lines before the
-  sequence behind a stalled port, so the model's check of the one-at-a-time
-  drain past the capacity allows two lines more than the capacity. The
-  counterexample test of that rule checks it exactly, because nothing is
-  selected before its failure.
-* A pending retry that the power-fail reserve leaves unissued is taken as
-  lost.
+* In a power failure the model lets two lines more than ``CAPACITY`` go out
+  before a line must wait for the outcomes ahead of it. The margin covers
+  lines read before the sequence behind a stalled port, but by the
+  specification a line counts from its first offer in the sequence, so the
+  model would pass a controller that sent up to two lines too many. ``pdc_pf_capacity_count``
+  and ``pdc_cex_pf_over_capacity_waits`` check the count exactly.
+* The model cannot tell which waiting retries the controller issues when
+  more wait at the start of a sequence than ``PF_RETRIES`` covers. It takes
+  the others as lost in the first cycle of the stop step once the covered
+  retries have been taken on the port, and does not check the cycle in
+  which the controller decides those losses.
 * A failed write that cannot be retried and whose younger write is first
   offered behind a stalled port may be lost or superseded. The model takes it
   as superseded, and then accepts the failed flushes and read errors that the
@@ -573,13 +661,17 @@ the ports do not show which of two outcomes the controller chose:
   a stall. A younger write first offered after a later stall could still
   supersede it by the letter of the rule, though the drain could not have
   selected it by the acknowledge.
-* ``pdc_budget_pf_stop`` takes the filtered ``pf_i`` one cycle earlier than
-  ``pdc_pf_holdup_timing`` takes the filtered ``holdup_low_i``, although both
-  pass the same synchronizer and filter. By the reading of the filter that
-  ``pdc_pf_holdup_timing`` checks, the measured stop latency is one cycle, and
-  the budget test would fail a controller that took the two cycles allowed.
+* ``pdc_budget_pf_stop`` takes the filtered ``pf_i`` to rise one cycle
+  before the specification's filter rule makes it rise, in the cycle after
+  the synchronized input has been high for ``PF_FILTER`` cycles.
+  ``pdc_pf_holdup_timing`` follows the rule for ``holdup_low_i``, which
+  passes the same synchronizer and filter. The budget test's figure is
+  therefore one cycle above the latency by the rule (1 cycle for the 2
+  measured), and it would fail a controller that took the two cycles
+  allowed.
 * The invariant monitor checks read ordering only for reads of lines with
   no write since reset, which cannot hit.
 
-The tests were not run with coverage, from a random initial state, or on a
-netlist.
+Line and branch coverage of the controller was taken only from its tests'
+runs in Verilator on earlier RTL. The tests were not run from a random
+initial state or on a netlist.
