@@ -103,6 +103,8 @@ module fer_pdc_drain
     line_t             line;
   } drain_line_t;
 
+  typedef logic [IndexW-1:0] entry_t;
+
   typedef enum logic [2:0] {
     DECIDE_RETRY,
     DECIDE_LOST,
@@ -229,6 +231,7 @@ module fer_pdc_drain
   logic    [ DEPTH-1:0] offered_kept;
   logic    [ DEPTH-1:0] waits_now;
   logic    [ DEPTH-1:0] chain_waits;
+  entry_t  [ DEPTH-1:0] target_of;
 
   // The failed write is decided in the cycle after its acknowledge, so that
   // every outcome follows its acknowledge at a fixed latency. A younger write
@@ -241,7 +244,7 @@ module fer_pdc_drain
   logic                 newer_issued;
   logic    [IndexW-1:0] target;
   logic                 target_durable;
-  logic                 target_lost;
+  logic                 target_finished;
   logic    [       7:0] pf_retries_used_q;
   logic    [CountW-1:0] retries_pending_q;
   logic    [  CountW:0] pf_retries_spent;
@@ -257,13 +260,14 @@ module fer_pdc_drain
   assign newer_valid = newer_valid_i[ack_entry_q];
   assign newer = newer_entry_i[ack_entry_q];
   assign newer_issued = newer_valid && offered_kept[newer];
-  assign target = superseded_q[newer] && !finished_now[newer] ? successor_q[newer] : newer;
+  assign target = target_of[newer];
   assign target_durable = durable_q[target];
-  assign target_lost = lost_q[target];
+  assign target_finished = finished_now[target];
   assign target_waits = chain_waits[newer];
 
-  // The decision reads these vectors by index, so the take-back at the start
-  // of a sequence is applied to them from registers, ahead of the index.
+  // The decision reads these vectors by index, so they are formed from
+  // registers ahead of the index, the take-back at the start of a sequence
+  // included.
   always_comb begin
     offered_kept = offered_q;
     if (start_drop && !mc_retry_q) begin
@@ -273,11 +277,13 @@ module fer_pdc_drain
       follows_moved[entry] = successor_q[entry] == retry_moved_entry;
     end
     waits_now = waits_retry_q | ({DEPTH{start_drop && mc_retry_q}} & follows_moved);
-    // whether an entry, taken as the newer write of a failure, leads to a
-    // successor that waits for its retry
+    // the write that an entry leads to as the newer write of a failure, and
+    // whether that write waits for its retry
     for (int entry = 0; entry < DEPTH; entry++) begin
       chain_waits[entry] = superseded_q[entry] && !finished_now[entry] ? waits_now[entry]
           : retry_pending[entry];
+      target_of[entry] = superseded_q[entry] && !finished_now[entry] ? successor_q[entry]
+          : IndexW'(entry);
     end
   end
 
@@ -289,12 +295,12 @@ module fer_pdc_drain
 
   always_comb begin
     if (newer_issued) begin
-      if (target_durable) begin
-        decide = DECIDE_DURABLE;
-      end else if (target_lost) begin
-        decide = DECIDE_SUPERSEDED_LOST;
-      end else begin
+      if (!target_finished) begin
         decide = DECIDE_REPOINT;
+      end else if (target_durable) begin
+        decide = DECIDE_DURABLE;
+      end else begin
+        decide = DECIDE_SUPERSEDED_LOST;
       end
     end else if (retry_allowed) begin
       decide = DECIDE_RETRY;
