@@ -163,6 +163,8 @@ module fer_pdc_drain
   logic                  ack_valid_q;
   logic                  ack_error_q;
   logic     [IndexW-1:0] ack_entry_q;
+  logic     [ DEPTH-1:0] ack_select_q;
+  logic     [ DEPTH-1:0] ack_select_d;
   logic                  ack_sequence_q;
   logic                  ack_halt_q;
   logic                  ack_durable;
@@ -175,11 +177,20 @@ module fer_pdc_drain
   assign record_ack_o = ma_valid_i && idle_seen_q && ma_kind == ID_RECORD;
   assign record_ack_error_o = record_ack_o && ma_error_i;
 
+  // The entry is also kept one-hot, so that the decision selects the newer
+  // link without a decode of the entry in its cycle.
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      ack_select_d[entry] = ma_id_i[IndexW-1:0] == IndexW'(entry);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_valid_q    <= 1'b0;
       ack_error_q    <= 1'b0;
       ack_entry_q    <= '0;
+      ack_select_q   <= DEPTH'(1);
       ack_sequence_q <= 1'b0;
       ack_halt_q     <= 1'b0;
     end else begin
@@ -188,7 +199,8 @@ module fer_pdc_drain
       ack_sequence_q <= pf_drain_i;
       ack_halt_q     <= pf_halt_i;
       if (ack_write) begin
-        ack_entry_q <= ma_id_i[IndexW-1:0];
+        ack_entry_q  <= ma_id_i[IndexW-1:0];
+        ack_select_q <= ack_select_d;
       end
     end
   end
@@ -257,8 +269,18 @@ module fer_pdc_drain
   logic                 target_waits;
 
   assign decide_fire = ack_failed;
-  assign newer_valid = newer_valid_i[ack_entry_q];
-  assign newer = newer_entry_i[ack_entry_q];
+
+  always_comb begin
+    newer_valid = 1'b0;
+    newer = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (ack_select_q[entry]) begin
+        newer_valid |= newer_valid_i[entry];
+        newer |= newer_entry_i[entry];
+      end
+    end
+  end
+
   assign newer_issued = newer_valid && offered_kept[newer];
   assign target = target_of[newer];
   assign target_durable = durable_q[target];
@@ -1021,6 +1043,7 @@ module fer_pdc_drain
   `FER_ASSERT_IMPLY(retry_sent_was_pending_a, sent_retry, retries_pending_q != '0)
   `FER_ASSERT_IMPLY(loss_event_latency_a, loss_decided, ##2 loss_valid_o)
   `FER_ASSERT_IMPLY(ack_in_flight_a, ack_write, in_flight_q[ma_id_i[IndexW-1:0]])
+  `FER_ASSERT(ack_select_matches_a, ack_select_q == DEPTH'(1) << ack_entry_q)
   `FER_ASSERT_IMPLY(skid_no_overflow_a, skid_push && !skid_pop, 32'(skid_count_q) < SkidDepth)
   `FER_ASSERT_IMPLY(skid_no_underflow_a, skid_pop, skid_count_q != '0)
   `FER_ASSERT_IMPLY(retire_finished_a, retire_valid_i, finished_o[retire_entry_i])
