@@ -236,8 +236,8 @@ otherwise, in the simulator.
 | drain issue rate in a power failure, media always ready, first `CAPACITY` lines | one line per cycle | 1.000 | `make test` (`pdc_budget_pf_drain_rate`) |
 | last drain acknowledge to the record command | at most 4 cycles | 4 | `make test` (`pdc_budget_record_latency`) |
 | energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | 279 of 681 units left, never below zero | `make test` (`pdc_energy_ledger`) |
-| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +129.0 ps | `make synth SYNTH_BLOCK=pdc` |
-| cells and area before placement | | 88,572 cells and 21 register-file macros, 18,584 um2 | `make synth SYNTH_BLOCK=pdc` |
+| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +100.2 ps | `make synth SYNTH_BLOCK=pdc` |
+| cells and area before placement | | 95,235 cells and 21 register-file macros, 19,152 um2 | `make synth SYNTH_BLOCK=pdc` |
 | line and branch coverage of the controller's RTL alone, its own runs in Verilator on RTL before the last drain and read fixes | 90% | 96.6% of lines (1,182 of 1,223), 95.6% of branches (6,088 of 6,371) | `make coverage` (controller tests only) |
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
