@@ -105,6 +105,8 @@ module fer_pdc_drain
     line_t             line;
   } drain_line_t;
 
+  typedef logic [IndexW-1:0] entry_t;
+
   typedef enum logic [2:0] {
     DECIDE_RETRY,
     DECIDE_LOST,
@@ -163,6 +165,8 @@ module fer_pdc_drain
   logic                  ack_valid_q;
   logic                  ack_error_q;
   logic     [IndexW-1:0] ack_entry_q;
+  logic     [ DEPTH-1:0] ack_select_q;
+  logic     [ DEPTH-1:0] ack_select_d;
   logic                  ack_sequence_q;
   logic                  ack_halt_q;
   logic                  ack_durable;
@@ -175,11 +179,20 @@ module fer_pdc_drain
   assign record_ack_o = ma_valid_i && idle_seen_q && ma_kind == ID_RECORD;
   assign record_ack_error_o = record_ack_o && ma_error_i;
 
+  // The entry is also kept one-hot, so that the decision selects the newer
+  // link without a decode of the entry in its cycle.
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      ack_select_d[entry] = ma_id_i[IndexW-1:0] == IndexW'(entry);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_valid_q    <= 1'b0;
       ack_error_q    <= 1'b0;
       ack_entry_q    <= '0;
+      ack_select_q   <= DEPTH'(1);
       ack_sequence_q <= 1'b0;
       ack_halt_q     <= 1'b0;
     end else begin
@@ -188,7 +201,8 @@ module fer_pdc_drain
       ack_sequence_q <= pf_drain_i;
       ack_halt_q     <= pf_halt_i;
       if (ack_write) begin
-        ack_entry_q <= ma_id_i[IndexW-1:0];
+        ack_entry_q  <= ma_id_i[IndexW-1:0];
+        ack_select_q <= ack_select_d;
       end
     end
   end
@@ -232,6 +246,7 @@ module fer_pdc_drain
   logic    [ DEPTH-1:0] offered_kept;
   logic    [ DEPTH-1:0] waits_now;
   logic    [ DEPTH-1:0] chain_waits;
+  entry_t  [ DEPTH-1:0] target_of;
 
   // The failed write is decided in the cycle after its acknowledge, so that
   // every outcome follows its acknowledge at a fixed latency. A younger write
@@ -244,7 +259,7 @@ module fer_pdc_drain
   logic                 newer_issued;
   logic    [IndexW-1:0] target;
   logic                 target_durable;
-  logic                 target_lost;
+  logic                 target_finished;
   logic    [       7:0] pf_retries_used_q;
   logic    [CountW-1:0] retries_pending_q;
   logic    [  CountW:0] pf_retries_spent;
@@ -257,16 +272,27 @@ module fer_pdc_drain
   logic                 target_waits;
 
   assign decide_fire = ack_failed;
-  assign newer_valid = newer_valid_i[ack_entry_q];
-  assign newer = newer_entry_i[ack_entry_q];
+
+  always_comb begin
+    newer_valid = 1'b0;
+    newer = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (ack_select_q[entry]) begin
+        newer_valid |= newer_valid_i[entry];
+        newer |= newer_entry_i[entry];
+      end
+    end
+  end
+
   assign newer_issued = newer_valid && offered_kept[newer];
-  assign target = superseded_q[newer] && !finished_now[newer] ? successor_q[newer] : newer;
+  assign target = target_of[newer];
   assign target_durable = durable_q[target];
-  assign target_lost = lost_q[target];
+  assign target_finished = finished_now[target];
   assign target_waits = chain_waits[newer];
 
-  // The decision reads these vectors by index, so the take-back at the start
-  // of a sequence is applied to them from registers, ahead of the index.
+  // The decision reads these vectors by index, so they are formed from
+  // registers ahead of the index, the take-back at the start of a sequence
+  // included.
   always_comb begin
     offered_kept = offered_q;
     if (start_drop && !mc_retry_q) begin
@@ -276,11 +302,13 @@ module fer_pdc_drain
       follows_moved[entry] = successor_q[entry] == retry_moved_entry;
     end
     waits_now = waits_retry_q | ({DEPTH{start_drop && mc_retry_q}} & follows_moved);
-    // whether an entry, taken as the newer write of a failure, leads to a
-    // successor that waits for its retry
+    // the write that an entry leads to as the newer write of a failure, and
+    // whether that write waits for its retry
     for (int entry = 0; entry < DEPTH; entry++) begin
       chain_waits[entry] = superseded_q[entry] && !finished_now[entry] ? waits_now[entry]
           : retry_pending[entry];
+      target_of[entry] = superseded_q[entry] && !finished_now[entry] ? successor_q[entry]
+          : IndexW'(entry);
     end
   end
 
@@ -292,12 +320,12 @@ module fer_pdc_drain
 
   always_comb begin
     if (newer_issued) begin
-      if (target_durable) begin
-        decide = DECIDE_DURABLE;
-      end else if (target_lost) begin
-        decide = DECIDE_SUPERSEDED_LOST;
-      end else begin
+      if (!target_finished) begin
         decide = DECIDE_REPOINT;
+      end else if (target_durable) begin
+        decide = DECIDE_DURABLE;
+      end else begin
+        decide = DECIDE_SUPERSEDED_LOST;
       end
     end else if (retry_allowed) begin
       decide = DECIDE_RETRY;
@@ -1032,6 +1060,7 @@ module fer_pdc_drain
   `FER_ASSERT_IMPLY(spend_apart_a, spend, !decide_fire && !spend_q)
   `FER_ASSERT_IMPLY(loss_event_cause_a, loss_valid_o, $past(loss_decided, 2) || $past(spend, 3))
   `FER_ASSERT_IMPLY(ack_in_flight_a, ack_write, in_flight_q[ma_id_i[IndexW-1:0]])
+  `FER_ASSERT(ack_select_matches_a, ack_select_q == DEPTH'(1) << ack_entry_q)
   `FER_ASSERT_IMPLY(skid_no_overflow_a, skid_push && !skid_pop, 32'(skid_count_q) < SkidDepth)
   `FER_ASSERT_IMPLY(skid_no_underflow_a, skid_pop, skid_count_q != '0)
   `FER_ASSERT_IMPLY(retire_finished_a, retire_valid_i, finished_o[retire_entry_i])
