@@ -432,11 +432,11 @@ module fer_pdc_buffer
   assign drain_read_ready_o = drain_grant;
   assign ram_read_entry = hit_grant ? hit_read_entry_i : drain_read_entry_i;
 
-  // the address is picked after the grant, from the entry registered with it
+  // The address is picked after the grant, from the entry registered with it.
+  // The register loads every cycle, because only the cycle after a grant
+  // reads it, and an enable would add to the late grant path.
   always_ff @(posedge clk_i) begin
-    if (hit_grant || drain_grant) begin
-      ram_read_entry_q <= ram_read_entry;
-    end
+    ram_read_entry_q <= ram_read_entry;
   end
 
   assign ram_addr_o = addr_q[ram_read_entry_q];
