@@ -348,13 +348,25 @@ module fer_pdc_csr
 
   assign log_clear = write_to(RegErrLog) && write_bits[0];
 
+  // An error arrives LossLatency cycles after the cycle that decides it, so
+  // one decided at or before a clear can arrive after it. Such an error is
+  // dropped, as it would have been logged and then cleared.
+  logic [LossLatency-1:0] clear_recent_q;
+  logic                   cleared_since;
+
+  assign cleared_since = |clear_recent_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_q <= '0;
-    end else if (log_clear) begin
-      log_q.valid <= 1'b0;
-    end else if (!log_q.valid && first_error.valid) begin
-      log_q <= first_error;
+      clear_recent_q <= '0;
+      log_q          <= '0;
+    end else begin
+      clear_recent_q <= {clear_recent_q[LossLatency-2:0], log_clear};
+      if (log_clear) begin
+        log_q.valid <= 1'b0;
+      end else if (!log_q.valid && first_error.valid && !cleared_since) begin
+        log_q <= first_error;
+      end
     end
   end
 
@@ -525,7 +537,8 @@ module fer_pdc_csr
 
   // invariants
   `FER_ASSERT_IMPLY(log_holds_first_a, $past(log_q.valid) && !$past(log_clear), $stable(log_q))
-  `FER_ASSERT_IMPLY(loss_logged_first_a, write_error_i.valid && !log_q.valid && !log_clear,
+  `FER_ASSERT_IMPLY(loss_logged_first_a,
+                    write_error_i.valid && !log_q.valid && !log_clear && !cleared_since,
                     ##1 log_q.valid && log_q.kind == ERROR_WRITE_LOST)
   `FER_ASSERT_IMPLY(read_error_delay_a, read_error.valid, read_error == $past(read_error_i,
                                                                               ReadErrorDelay))
