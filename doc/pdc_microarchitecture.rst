@@ -340,7 +340,8 @@ read error arrives 1 cycle after its read data and a failed record in its
 deciding cycle, so these two pass delay registers of 3 and 4 cycles. All
 three then arrive 4 cycles after their decision, and one compare in one
 cycle picks the earliest, with the write loss ahead of the read error and
-the read error ahead of the record when they share a cycle. A clear wins
-over an error that arrives in the cycle of the clear, one decided 4 cycles
-before it. The interrupt causes are set from the reports as they
-arrive, without the delay.
+the read error ahead of the record when they share a cycle. The block keeps
+the clears of the last 4 cycles and drops an arriving error decided in the
+cycle of one of them or before it, so that an error decided at or before a
+clear is never logged after it. The interrupt causes are set from the
+reports as they arrive, without the delay.
