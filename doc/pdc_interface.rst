@@ -712,20 +712,24 @@ The sequence runs as follows.
 4. The drain issues every released write in acceptance order. A write counts
    as issued in the sequence when its command is first offered in it. The
    first ``CAPACITY`` writes issued in the sequence go out without waiting,
-   with the ``CAPACITY`` in effect in the cycle of each first offer, which is
-   the old value until a computation begun before the sequence ends. Each
+   with the ``CAPACITY`` in effect in the cycle of each first offer, which
+   is the old value until a computation begun before the sequence ends. Each
    later one waits until every write issued before it is durable or lost, so
    that the retry reserve is spent on the promised writes first. From the
-   first cycle of the stop step every retry first offered in the sequence or
-   waiting to be offered counts against the reserve, a retry decided before
-   the sequence included, so that the sequence never issues more than
-   ``PF_RETRIES`` retries. When more retries wait at the start of the stop
-   step than the reserve holds, which of them are issued is free, and the
-   others are lost at once, their loss decided in the first cycle of the stop
-   step. A write whose failing acknowledge comes later and finds the reserve
-   spent is lost at that acknowledge unless it is superseded. ``RETRY_LIMIT``
-   still applies to each write. Read misses that wait are issued as usual,
-   and reads already issued complete.
+   first cycle of the stop step every retry taken on the port, a retry
+   already offered at its start included, and every retry waiting to be
+   offered counts against the reserve, a retry decided before the sequence
+   included. The sequence therefore issues at most ``PF_RETRIES`` retries,
+   and with ``PF_RETRIES`` 0 only a retry already offered at its start,
+   because an offered command is never withdrawn. When more retries wait
+   than the reserve holds, which of them are issued is free, and the others
+   are lost at once. Their loss is decided in the cycle after the retries
+   counted reach ``PF_RETRIES``, which is the second cycle of the stop step
+   for a reserve of 0, and each failing acknowledge decided in that cycle
+   puts it off by a cycle. A write whose failing acknowledge comes later and
+   finds the reserve spent is lost at that acknowledge unless it is
+   superseded. ``RETRY_LIMIT`` still applies to each write. Read misses that
+   wait are issued as usual, and reads already issued complete.
 5. Responses owed are still offered, and flushes still complete by their
    rules, but nothing in the sequence waits for the response port.
 6. The drain step ends when every released write is durable or lost, at
@@ -777,9 +781,11 @@ The power-fail cases below follow from these rules.
    * - a retry waiting to be issued
      - the retry counts against the reserve, and it is issued if the reserve
        covers it and lost at once if not (step 4)
-   * - a retry already offered or in flight
-     - the retry is taken or completes as usual and does not count against
-       the reserve
+   * - a retry already offered
+     - the retry stays offered, is taken as usual and counts against the
+       reserve when it is taken
+   * - a retry in flight
+     - the retry completes as usual and does not count against the reserve
    * - a media stall (``mc_ready_i`` low)
      - the drain waits, and if the stall lasts the deadline aborts the drain
        and the record waits behind the command on the port until
