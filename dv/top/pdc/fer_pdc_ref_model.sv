@@ -406,18 +406,15 @@ module fer_pdc_ref_model
     end
   endfunction
 
-  // A retry first offered before the sequence was issued before it, so it
-  // does not count against the reserve.
+  // A retry first offered before the sequence cannot be withdrawn. It counts
+  // against the reserve and is never lost to it.
   function automatic bit offered_before_pf(int serial);
     return writes[serial].retry_offer >= 0 && writes[serial].retry_offer < pf_start_cycle;
   endfunction
 
   // waiting retries that count against the reserve
   function automatic int counted_retries();
-    int count;
-    count = 0;
-    foreach (retry_q[i]) if (!offered_before_pf(retry_q[i])) count++;
-    return count;
+    return retry_q.size();
   endfunction
 
   // Retries that waited past the reserve at the start of the sequence are lost
@@ -655,11 +652,13 @@ module fer_pdc_ref_model
       writes[serial].retries++;
       writes[serial].retry_wait = 1'b0;
       retries_seen++;
-      if (in_pf && !offered_before_pf(serial)) pf_retries_used++;
-      writes[serial].retry_offer = -1;
-      if (in_pf && pf_retries_used > pf_retries)
+      if (in_pf) pf_retries_used++;
+      // with a reserve of 0 a retry offered before the sequence still goes out
+      if (in_pf && pf_retries_used > pf_retries && !(offered_before_pf(serial)
+          && pf_retries_used == 1))
         fail($sformatf("retry %0d of the power-fail sequence issued for write %0d, past PF_RETRIES %0d",
                        pf_retries_used, serial, pf_retries));
+      writes[serial].retry_offer = -1;
       if (pf_retry_excess > 0 && pf_retries_used >= pf_retries) lose_excess_retries();
       if (writes[serial].retries > retry_limit)
         fail($sformatf("write %0d retried %0d times, limit %0d", serial, writes[serial].retries,
