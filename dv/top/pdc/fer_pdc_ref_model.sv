@@ -356,7 +356,9 @@ module fer_pdc_ref_model
     end
   endfunction
 
-  // superseded writes take the outcome of the end of their chain
+  // Superseded writes take the outcome of the end of their chain, decided by
+  // the later of their own failing acknowledge and the successor's outcome,
+  // not by the cycle in which the model settles it.
   function automatic void resolve_superseded();
     bit changed;
     do begin
@@ -364,13 +366,16 @@ module fer_pdc_ref_model
       for (int i = superseded_q.size() - 1; i >= 0; i--) begin
         int serial;
         int next;
+        longint decided;
         serial = superseded_q[i];
         next = writes[serial].successor;
         if (writes[next].superseded && !is_final(writes[next].state)) begin
           writes[serial].successor = writes[next].successor;
           changed = 1'b1;
         end else if (writes[next].state == WriteDurable || writes[next].state == WriteLost) begin
-          finish(serial, writes[next].state);
+          decided = writes[next].final_cycle;
+          if (writes[serial].fail_cycle > decided) decided = writes[serial].fail_cycle;
+          finish(serial, writes[next].state, decided);
           superseded_q.delete(i);
           changed = 1'b1;
         end else if (writes[next].state == WriteReset) begin
@@ -449,10 +454,10 @@ module fer_pdc_ref_model
 
   function automatic void write_failed(int serial);
     int younger;
+    writes[serial].fail_cycle = cycle;
     younger = youngest_issued(serial);
     if (younger >= 0) supersede(serial, younger);
     else if (may_retry(serial)) begin
-      writes[serial].fail_cycle = cycle;
       writes[serial].retry_wait = 1'b1;
       retry_q.push_back(serial);
     end else begin

@@ -97,6 +97,9 @@ $(call pdc_add,pdc_random_d64,random,1 2 3,64)
 # seed 13 of the 64-entry sweep resets the block with a retry decided and not yet issued
 $(call pdc_add,pdc_random_seed13_d64,random,13,64)
 $(call pdc_add,pdc_random_d256,random,1 2,256)
+# seed 10 of the 256-entry sweep accepts a flush three cycles after a write
+# is lost through its superseding successor
+$(call pdc_add,pdc_random_seed10_d256,random,10,256)
 
 # The random test over many seeds, outside CI, lists every failing seed:
 # make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100 PDC_REGRESS_DEPTH=128
