@@ -423,7 +423,8 @@ module fer_pdc_ref_model
   endfunction
 
   // Retries that waited past the reserve at the start of the sequence are lost
-  // as of its first cycle, once the retries the reserve covers are issued.
+  // in its second cycle. Which ones is the block's choice, so the model marks
+  // them once the retries the reserve covers have been taken on the port.
   function automatic void lose_excess_retries();
     for (int i = retry_q.size() - 1; i >= 0; i--) begin
       int serial;
@@ -432,7 +433,7 @@ module fer_pdc_ref_model
       retry_q.delete(i);
       writes[serial].reserve_lost = 1'b1;
       if (trace) $display("model: cycle %0d write %0d lost by the retry reserve", cycle, serial);
-      finish(serial, WriteLost, pf_start_cycle);
+      finish(serial, WriteLost, pf_start_cycle + 1);
     end
     pf_retry_excess = 0;
   endfunction
