@@ -353,6 +353,7 @@ initial begin
     "flush_outstanding_limit": test_flush_outstanding_limit();
     "flush_free_any_entry": test_flush_free_any_entry();
     "log_first_by_decision": test_log_first_by_decision();
+    "log_clear_by_decision": test_log_clear_by_decision();
     "media_errors_record": test_media_errors_record();
     "retries_counted_at_issue": test_retries_counted_at_issue();
     "drain_past_waiting_miss": test_drain_past_waiting_miss();

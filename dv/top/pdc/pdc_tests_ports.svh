@@ -7,6 +7,8 @@ int port_flush_responses;
 // cycles in which an error completion was sampled
 longint port_write_error_at;
 longint port_read_error_at;
+// cycle of the access phase of the last clear of ERR_LOG
+longint port_clear_at;
 
 // released writes after a probed commit
 bit port_commit_armed;
@@ -23,6 +25,7 @@ initial begin
   port_flush_responses = 0;
   port_write_error_at = -1;
   port_read_error_at = -1;
+  port_clear_at = -1;
   port_commit_armed = 1'b0;
   port_commit_at = -1;
   port_first_write_offer = -1;
@@ -47,6 +50,8 @@ always @(posedge clk) begin
 
     if (ma_valid === 1'b1 && ma_error) port_write_error_at = cycle;
     if (md_valid === 1'b1 && md_error) port_read_error_at = cycle;
+    if (psel && penable && pready && pwrite && paddr == RegErrLog && pwdata[0] && pstrb[0])
+      port_clear_at = cycle;
 
     if (port_commit_at >= 0 && mc_valid === 1'b1 && mc_write
         && 64'(mc_addr) != u_model.record_addr) begin
@@ -271,6 +276,94 @@ task automatic test_log_first_by_decision();
     check(log[0] && int'(log[2:1]) == expected_kind && seen_line == 64'(expected_line),
           $sformatf("d %0d: ERR_LOG valid %b kind %0d line %h, expected kind %0d line %h", d,
                     log[0], log[2:1], seen_line, expected_kind, expected_line));
+  end
+endtask
+
+// A clear of ERR_LOG wins over an error decided in its cycle, and an error
+// decided before it was either logged and cleared or behind an older one. A
+// write lost by its acknowledge in cycle L, then read data with md_error_i in
+// cycle L, each against a clear in cycle c for L - c from -5 to 6. The log
+// must be empty for L <= c and hold the error for L > c.
+task automatic test_log_clear_by_decision();
+  logic [ADDR_W-1:0] bad_line;
+  int round;
+  needs = NeedReads | NeedWrites | NeedErrors;
+  set_capacity(DEPTH);
+  apb_write(RegRetryLimit, 0);
+
+  // a line left in error by a lost write
+  bad_line = line_at(700);
+  u_media.fail_writes(bad_line, 1);
+  write(bad_line);
+  commit();
+  wait_settled("line in error");
+
+  round = 0;
+  for (int read_error = 0; read_error < 2; read_error++)
+  for (int offset = -5; offset <= 6; offset++) begin
+    logic [ADDR_W-1:0] line;
+    logic [63:0] seen_line;
+    logic [31:0] log;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    longint decided_at;
+    longint error_at;
+    bit logged;
+    int moved;
+    int writes;
+    int reads;
+    string what;
+    what = $sformatf("%s decided %0d cycles after the clear", read_error ? "read error" : "write loss",
+                     offset);
+    apb_write(RegErrLog, 1);
+    apb_check(RegErrLog, 0, 32'h1);
+
+    line = read_error ? bad_line : line_at(720 + round);
+    writes = u_media.writes;
+    reads = u_media.reads;
+    u_media.set_latency(400, 400);
+    if (read_error) read(line);
+    else begin
+      u_media.fail_writes(line, 1);
+      write(line);
+      commit();
+    end
+    wait_media_takes(writes + (read_error ? 0 : 1), reads + read_error, what);
+    decided_at = cycle + 20;
+    moved = u_media.set_due(!read_error, line, decided_at - 1);
+    u_media.set_latency(2, 12);
+    port_write_error_at = -1;
+    port_read_error_at = -1;
+    port_clear_at = -1;
+
+    // the access phase follows the setup cycle in which the write is started
+    while (cycle < decided_at - offset - 1) tick();
+    apb_write(RegErrLog, 1);
+    wait_settled(what);
+    cycles(10);
+
+    error_at = read_error ? port_read_error_at : port_write_error_at;
+    check(moved == 1 && error_at == decided_at && port_clear_at == decided_at - offset,
+          $sformatf("%s: error in cycle %0d and clear in cycle %0d, planned for %0d and %0d", what,
+                    error_at, port_clear_at, decided_at, decided_at - offset));
+    logged = error_at > port_clear_at;
+    apb_read(RegErrLog, log);
+    apb_read(RegErrAddrLo, addr_lo);
+    apb_read(RegErrAddrHi, addr_hi);
+    seen_line = {addr_hi, addr_lo};
+    $display("log_clear_by_decision: %s: error in cycle %0d, clear in cycle %0d: ERR_LOG %h, ERR_ADDR %h, expected %s",
+             what, error_at, port_clear_at, log, seen_line,
+             logged ? $sformatf("kind %0d line %h", read_error, line) : "empty");
+    if (logged)
+      check(log[2:0] == 3'(1 | (read_error ? ErrKindReadError : ErrKindWriteLost) << 1)
+            && seen_line == 64'(line), $sformatf(
+            "%s: ERR_LOG valid %b kind %0d line %h, expected kind %0d line %h, because the error came after the clear",
+            what, log[0], log[2:1], seen_line, read_error, line));
+    else
+      check(log[0] == 1'b0 && log[2:1] == '0 && seen_line == '0, $sformatf(
+            "%s: ERR_LOG valid %b kind %0d line %h, expected empty, because the clear in cycle %0d wins over an error decided in cycle %0d",
+            what, log[0], log[2:1], seen_line, port_clear_at, error_at));
+    round++;
   end
 endtask
 
