@@ -363,6 +363,7 @@ initial begin
     "pf_counters_record": test_pf_counters_record();
     "pf_commit_wait": test_pf_commit_wait();
     "pf_capacity_count": test_pf_capacity_count();
+    "pf_retry_offered": test_pf_retry_offered();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

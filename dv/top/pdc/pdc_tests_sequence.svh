@@ -14,6 +14,7 @@ longint seq_access[logic [11:0]];
 int seq_taken_in_pf[logic [ADDR_W-1:0]];
 longint seq_first_offer[logic [ADDR_W-1:0]];
 longint seq_take_cycle[logic [ADDR_W-1:0]];
+logic [ADDR_W-1:0] seq_pf_takes[$];
 
 function automatic void sequence_probe_clear();
   seq_pf_start = -1;
@@ -29,6 +30,7 @@ function automatic void sequence_probe_clear();
   seq_taken_in_pf.delete();
   seq_first_offer.delete();
   seq_take_cycle.delete();
+  seq_pf_takes.delete();
 endfunction
 
 initial sequence_probe_clear();
@@ -56,6 +58,7 @@ always @(posedge clk) begin
         if (mc_ready) begin
           if (!seq_take_cycle.exists(mc_addr)) seq_take_cycle[mc_addr] = cycle;
           if (pf_active === 1'b1) begin
+            seq_pf_takes.push_back(mc_addr);
             if (seq_taken_in_pf.exists(mc_addr)) seq_taken_in_pf[mc_addr]++;
             else seq_taken_in_pf[mc_addr] = 1;
           end
@@ -225,6 +228,109 @@ task automatic test_pf_retry_waiting();
             what, log, log_addr));
     else check(log[0] == 1'b0, $sformatf("%s: ERR_LOG %h with no write lost", what, log));
     apb_check(RegIrqStatus, failed > 0 ? IrqWriteLost : 0, IrqWriteLost);
+    sequence_round_end(what);
+    round++;
+  end
+endtask
+
+// A retry already offered when the sequence starts stays offered, is taken
+// and counts against PF_RETRIES, and a retry waiting behind it that the
+// reserve does not cover is lost at once. 1 + W writes of separate lines fail
+// once each with the command port stalled after their first issue, so that
+// one retry is offered and W wait. COMMAND.PF_START starts the sequence, a
+// commit ends the stop step, and the port frees 24 cycles into it. The
+// sequence takes min(1 + W, max(PF_RETRIES, 1)) retries, the offered one
+// first, and the others are lost before the port frees.
+task automatic test_pf_retry_offered();
+  int round;
+  needs = NeedWrites | NeedRecord | NeedErrors;
+  round = 0;
+  for (int reserve = 0; reserve <= 2; reserve++)
+  for (int waiting = 0; waiting <= 2; waiting++) begin
+    logic [ADDR_W-1:0] offered;
+    bit ours;
+    int taken;
+    int lost;
+    int taken_seen;
+    logic [31:0] lost_early;
+    logic [31:0] log;
+    logic [31:0] log_addr;
+    record_t record;
+    string what;
+    what = $sformatf("PF_RETRIES %0d, 1 retry offered and %0d waiting", reserve, waiting);
+    taken = reserve > 1 ? reserve : 1;
+    if (taken > 1 + waiting) taken = 1 + waiting;
+    lost = 1 + waiting - taken;
+
+    apb_write(RegRetryLimit, 3);
+    apb_write(RegCommitWait, 16);
+    apb_write(RegRecordWait, 64);
+    set_rule_energy(8, reserve, 1);
+    apb_check(RegStatus, StatusProtected, StatusProtected);
+    u_media.set_latency(6, 6);
+    for (int i = 0; i <= waiting; i++) u_media.fail_plan[line_at(16 * round + i)] = '{1'b1, 1'b0};
+    u_media.take_left = 1 + waiting;
+    for (int i = 0; i <= waiting; i++) write(line_at(16 * round + i));
+    commit();
+    wait_requests(what);
+    for (int waited = 0; waited < 200 && u_model.retry_q.size() < 1 + waiting; waited++) tick();
+    cycles(4);
+    offered = mc_addr;
+    ours = 1'b0;
+    for (int i = 0; i <= waiting; i++) if (offered == line_at(16 * round + i)) ours = 1'b1;
+    check(u_model.retry_q.size() == 1 + waiting && mc_valid === 1'b1 && mc_write === 1'b1 && ours
+          && mc_ready !== 1'b1, $sformatf(
+          "%s: %0d retries decided and mc_valid_o %b with a write to %h on the stalled port, expected %0d and a retry offered",
+          what, u_model.retry_q.size(), mc_valid, mc_addr, 1 + waiting));
+
+    sequence_start();
+    commit();
+    wait_until_cycle(seq_pf_start + 16);
+    apb_read(RegCntWritesLost, lost_early);
+    wait_until_cycle(seq_pf_start + 24);
+    check(mc_valid === 1'b1 && mc_addr == offered && seq_pf_takes.size() == 0, $sformatf(
+          "%s: the retry of %h is no longer offered on the stalled port (mc_valid_o %b, address %h, %0d writes taken)",
+          what, offered, mc_valid, mc_addr, seq_pf_takes.size()));
+    u_media.take_left = -1;
+    wait_done(what);
+    cycles(20);
+
+    taken_seen = 0;
+    for (int i = 0; i <= waiting; i++)
+    if (seq_taken_in_pf.exists(line_at(16 * round + i))) begin
+      check(seq_taken_in_pf[line_at(16 * round + i)] == 1, $sformatf(
+            "%s: %0d retries of %h taken in the sequence, expected at most 1", what,
+            seq_taken_in_pf[line_at(16 * round + i)], line_at(16 * round + i)));
+      taken_seen += seq_taken_in_pf[line_at(16 * round + i)];
+    end
+    record = sequence_record();
+    $display("retry offered: %s: offered %h, %0d retries taken in the sequence (expected %0d), first %h, CNT_WRITES_LOST %0d before the port freed (expected %0d), record %s",
+             what, offered, taken_seen, taken, seq_pf_takes.size() > 0 ? seq_pf_takes[0] : '0,
+             lost_early, lost, record_text(record));
+    check(taken_seen == taken, $sformatf(
+          "%s: %0d retries taken in the sequence, expected %0d (the offered one, and at most PF_RETRIES in all)",
+          what, taken_seen, taken));
+    check(seq_pf_takes.size() > 0 && seq_pf_takes[0] == offered, $sformatf(
+          "%s: the first write taken in the sequence is not the offered retry of %h", what,
+          offered));
+    check(lost_early == 32'(lost), $sformatf(
+          "%s: CNT_WRITES_LOST %0d while the offered retry still waits, expected %0d lost at once",
+          what, lost_early, lost));
+    check(record.written == taken && record.failed == lost && record.dropped == 0
+          && record.unwritten == 0 && record.status == (lost > 0 ? RecordMediaError : RecordClean),
+          $sformatf("%s: record %s, expected written %0d and failed %0d", what, record_text(record),
+                    taken, lost));
+    apb_check(RegCntWritesLost, 32'(lost));
+    apb_check(RegCntRetries, 32'(taken));
+    apb_read(RegErrLog, log);
+    apb_read(RegErrAddrLo, log_addr);
+    if (lost > 0)
+      check(log[2:0] == 3'(1 | ErrKindWriteLost << 1) && log_addr != 32'(offered)
+            && log_addr >= 32'(line_at(16 * round)) && log_addr <= 32'(line_at(16 * round + waiting)),
+            $sformatf("%s: ERR_LOG %h with address %h, expected a write lost on a waiting line",
+                      what, log, log_addr));
+    else check(log[0] == 1'b0, $sformatf("%s: ERR_LOG %h with no write lost", what, log));
+    apb_check(RegIrqStatus, lost > 0 ? IrqWriteLost : 0, IrqWriteLost);
     sequence_round_end(what);
     round++;
   end

@@ -411,9 +411,17 @@ Each line is a weakness that is known and not yet fixed.
   written as failed, accepts any flush completed on the protected rule from
   the cycle after a shadow commit, and does not check a flush that reaches
   the port before the model settles a loss, two cycles after its
-  acknowledge. The invariant monitor checks the read-miss order only for
-  lines with no write since reset (*Persistence-domain controller
-  verification*, Limits).
+  acknowledge. It does not check the cycle in which a retry beyond the
+  power-fail reserve is lost, which only `pdc_pf_retry_offered` checks. The
+  invariant monitor checks the read-miss order only for lines with no write
+  since reset (*Persistence-domain controller verification*, Limits).
+- `pdc_pf_retry_offered` fails and is listed as known failing. Each loss of
+  a waiting retry to the power-fail reserve trips the register block's
+  assertion `loss_latency_a`, as in `pdc_pf_retry_waiting`. With
+  `PF_RETRIES` 2, one retry offered and two waiting, the retry beyond the
+  reserve is lost only after the second retry is taken on the port, not at
+  once as *Persistence-domain controller interface*, section *Power
+  failure*, requires.
 - The read-miss path has a combinational path from `md_valid_i` and the kind
   bits of `md_id_i` to `mc_valid_o`, so that a read offered in the cycle its
   predecessor's data arrives keeps one read per cycle at the media. It is
