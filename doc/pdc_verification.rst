@@ -282,6 +282,17 @@ idle, unless it ends in a power failure.
        taking effect 3 cycles before, 2 after or 10 after. Exactly
        ``CAPACITY`` writes first offered in the sequence must be taken before
        the first acknowledge.
+   * - ``pdc_pf_retry_offered``
+     - A protected controller with ``RETRY_LIMIT`` 3 and ``PF_RETRIES`` 0, 1
+       and 2. One to three writes of separate lines fail once each while the
+       port stalls after their first issue, so that one retry is offered and
+       up to two wait when ``COMMAND.PF_START`` starts the sequence. A commit
+       ends the stop step and the port frees 24 cycles into it. The offered
+       retry must be taken first, with ``PF_RETRIES`` retries in all but at
+       least that one, and every other write must be lost before the port
+       frees. The retries taken, ``CNT_WRITES_LOST`` during the stall and
+       after, ``CNT_RETRIES``, the record, the error log and the
+       ``WRITE_LOST`` cause are compared with that rule and with the model.
    * - ``pdc_budget_change``
      - The budget shrinks and grows under traffic with flushes.
    * - ``pdc_mode_live``
@@ -306,6 +317,12 @@ idle, unless it ends in a power failure.
        read data with ``md_error_i`` in cycle L + d, for d from -5 to 6. The
        error log must hold the loss and its line for every d of 0 or more,
        and the read error before it.
+   * - ``pdc_log_clear_by_decision``
+     - With ``RETRY_LIMIT`` 0, a write lost by its acknowledge in cycle L,
+       then read data with ``md_error_i`` in cycle L, each against a clear of
+       ``ERR_LOG`` whose access phase is in cycle c, for L - c from -5 to 6.
+       The log must be empty for every L up to c and hold the error's kind
+       and line for every later L.
    * - ``pdc_media_errors_record``
      - A power failure whose only media error is the error acknowledge of
        the shutdown record, counted in ``CNT_MEDIA_ERRORS`` and logged as a
@@ -352,7 +369,10 @@ ways: the sources stop and everything settles, a reset in mid-traffic with
 the media keeping its commands, or a power failure with writes unreleased or
 released and errors on, then a reset. ``pdc_random_seed13_d64`` runs
 seed 13 of the build with ``DEPTH`` 64, which resets the controller with a
-retry decided and not yet issued. ``make pdc-regress`` runs the same test
+retry decided and not yet issued, and ``pdc_random_seed10_d256`` runs seed
+10 of the build with ``DEPTH`` 256, in which a write is lost through its
+superseding successor and a flush is accepted three cycles after the loss.
+``make pdc-regress`` runs the same test
 over a range of seeds and lists every failing one, for example
 ``make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100
 PDC_REGRESS_DEPTH=64``.
@@ -463,6 +483,68 @@ passes in both simulators, as do ``pdc_random``, ``pdc_random_d64`` and
 ``DEPTH`` 64 passed (``make pdc-regress PDC_REGRESS_DEPTH=64
 PDC_REGRESS_SEEDS=20``). The sweep was not run in Verilator.
 
+On the RTL with the error log's clear repaired, ``make pdc-test`` ran 100 runs
+in the simulator, and 94 passed. ``pdc_pf_retry_waiting``,
+``pdc_pf_record_after_loss``, ``pdc_pf_abort_after_drain``,
+``pdc_pf_counters_record`` and seed 2 of ``pdc_random_d64`` fail on a fault of
+the controller that is being repaired, the first and the last on the register
+block's assertion ``loss_latency_a``. ``pdc_pf_retry_offered`` fails as given
+below and is listed as known failing. In Verilator (``make pdc-test
+SIM=verilator``) 95 of the 100 runs passed, the same ones but seed 2 of
+``pdc_random_d64``, which passes there because its random stream differs. The
+random test was swept in the simulator with ``make pdc-regress
+PDC_REGRESS_SEEDS=20`` and ``PDC_REGRESS_DEPTH`` 64, 128 and 256, and two
+seeds failed. Seed 2 of the build with ``DEPTH`` 64 is ``pdc_random_d64`` seed
+2. There write 687 fails in cycle 1875, the sequence starts in cycle 1878 with
+its retry waiting and a reserve of 0, so the retry is lost, and the assertion
+fires in cycle 1882. Seed 10 of the build with ``DEPTH`` 256 failed on a fault
+of the model. Write 153 failed in cycle 535 and was superseded by write 154 to
+the same line, already issued, which was lost by its error acknowledge in
+cycle 542. The model settled that loss in cycle 545 and gave write 153 the
+same cycle, so it rejected the ``STATUS_OK`` of a flush accepted in cycle 545.
+By *Drain and write outcomes* in *Persistence-domain controller interface*
+both losses are decided in cycle 542, and a flush accepted after a loss is not
+failed by it. The model now gives a superseded write the later of its own
+failing acknowledge and its successor's outcome, and the seed is kept as
+``pdc_random_seed10_d256``. With the fixed model the three sweeps were run
+again, and only seed 2 of the build with ``DEPTH`` 64 failed. The sweeps were
+not run in Verilator.
+
+``pdc_log_clear_by_decision`` was also run once on the RTL from before the
+repair of the clear, with that version's register block in a copy of
+``rtl/`` (``make test TESTS_ONLY=pdc_log_clear_by_decision RTL_DIR=<copy>``).
+It failed 8 of its 24 rounds. For L - c of -3, -2, -1 and 0 the log held
+the error after the clear, kind 0 with the write's line for a write loss
+(error in cycle 189 and clear in cycle 192 for -3) and kind 1 with the read's
+line for a read error. For -5, -4 and every L after c the log was right. On
+the repaired RTL every round passes, in the simulator and in Verilator. The
+run on the earlier RTL was made in the simulator only.
+
+``pdc_pf_retry_offered`` fails on the RTL of this version in the cases
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - expected
+     - seen
+   * - a waiting retry lost to the reserve, in the rounds with ``PF_RETRIES``
+       0 or 1 and one or two retries waiting, and with ``PF_RETRIES`` 2 and
+       two waiting
+     - no assertion fails
+     - ``loss_latency_a`` of the register block fails at each such loss, as
+       in ``pdc_pf_retry_waiting``
+   * - ``PF_RETRIES`` 2, one retry offered and two waiting, the port freed 24
+       cycles into the stop step
+     - ``CNT_WRITES_LOST`` 1 while the offered retry still waits, because one
+       waiting retry is beyond the reserve from the start
+     - 0, and the loss follows the second retry taken on the port
+
+In the simulator, in every round the retries taken, their order and the
+record agree with the rule and with the model. Verilator stops the run at
+the first failed assertion.
+
 The tests from ``pdc_flush_outstanding_limit`` to
 ``pdc_drain_past_waiting_miss`` in the list above were written for faults
 seen at the ports, and each fails on the RTL of this version as below, in
@@ -563,7 +645,11 @@ the ports do not show which of two outcomes the controller chose:
   counterexample test of that rule checks it exactly, because nothing is
   selected before its failure.
 * A pending retry that the power-fail reserve leaves unissued is taken as
-  lost.
+  lost. Which retries the reserve covers is the controller's choice, so the
+  model marks the others lost only once the covered ones have been taken on
+  the port. It dates their loss to the second cycle of the stop step but does
+  not check that the controller decided it then, which
+  ``pdc_pf_retry_offered`` checks through ``CNT_WRITES_LOST``.
 * A failed write that cannot be retried and whose younger write is first
   offered behind a stalled port may be lost or superseded. The model takes it
   as superseded, and then accepts the failed flushes and read errors that the
