@@ -289,6 +289,17 @@ idle, unless it ends in a power failure.
        taking effect 3 cycles before, 2 after or 10 after. Exactly
        ``CAPACITY`` writes first offered in the sequence must be taken before
        the first acknowledge.
+   * - ``pdc_pf_retry_offered``
+     - A protected controller with ``RETRY_LIMIT`` 3 and ``PF_RETRIES`` 0, 1
+       and 2. One to three writes of separate lines fail once each while the
+       port stalls after their first issue, so that one retry is offered and
+       up to two wait when ``COMMAND.PF_START`` starts the sequence. A commit
+       ends the stop step and the port frees 24 cycles into it. The offered
+       retry must be taken first, with ``PF_RETRIES`` retries in all but at
+       least that one, and every other write must be lost before the port
+       frees. The retries taken, ``CNT_WRITES_LOST`` during the stall and
+       after, ``CNT_RETRIES``, the record, the error log and the
+       ``WRITE_LOST`` cause are compared with that rule and with the model.
    * - ``pdc_budget_change``
      - The budget shrinks and grows under traffic with flushes.
    * - ``pdc_mode_live``
@@ -313,6 +324,12 @@ idle, unless it ends in a power failure.
        read data with ``md_error_i`` in cycle L + d, for d from -5 to 6. The
        error log must hold the loss and its line for every d of 0 or more,
        and the read error before it.
+   * - ``pdc_log_clear_by_decision``
+     - With ``RETRY_LIMIT`` 0, a write lost by its acknowledge in cycle L,
+       then read data with ``md_error_i`` in cycle L, each against a clear of
+       ``ERR_LOG`` whose access phase is in cycle c, for L - c from -5 to 6.
+       The log must be empty for every L up to c and hold the error's kind
+       and line for every later L.
    * - ``pdc_media_errors_record``
      - A power failure whose only media error is the error acknowledge of
        the shutdown record, counted in ``CNT_MEDIA_ERRORS`` and logged as a
@@ -359,7 +376,10 @@ ways: the sources stop and everything settles, a reset in mid-traffic with
 the media keeping its commands, or a power failure with writes unreleased or
 released and errors on, then a reset. ``pdc_random_seed13_d64`` runs
 seed 13 of the build with ``DEPTH`` 64, which resets the controller with a
-retry decided and not yet issued. ``make pdc-regress`` runs the same test
+retry decided and not yet issued, and ``pdc_random_seed10_d256`` runs seed
+10 of the build with ``DEPTH`` 256, in which a write is lost through its
+superseding successor and a flush is accepted three cycles after the loss.
+``make pdc-regress`` runs the same test
 over a range of seeds and lists every failing one, for example
 ``make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100
 PDC_REGRESS_DEPTH=64``.
@@ -512,6 +532,34 @@ simulators, as did ``pdc_random``, ``pdc_random_d64`` and
 passed (``make pdc-regress PDC_REGRESS_DEPTH=64 PDC_REGRESS_SEEDS=20``).
 The sweep was not run in Verilator.
 
+On the RTL with the drain's retry reserve repaired, the random test was
+swept in the simulator with ``make pdc-regress PDC_REGRESS_SEEDS=20`` and
+``PDC_REGRESS_DEPTH`` 64, 128 and 256. Seed 2 of the build with ``DEPTH`` 64
+failed on the register block's assertion ``loss_latency_a``, which took
+every loss to follow an acknowledge, at a loss by the spent reserve. Seed 10
+of the build with ``DEPTH`` 256 failed on a fault of the model. Write 153
+failed in cycle 535 and was superseded by write 154 to the same line,
+already issued, which was lost by its error acknowledge in cycle 542. The
+model settled that loss in cycle 545 and gave write 153 the same cycle, so
+it rejected the ``STATUS_OK`` of a flush accepted in cycle 545. By *Drain
+and write outcomes* in *Persistence-domain controller interface* both losses
+are decided in cycle 542, and a flush accepted after a loss is not failed by
+it. The model now gives a superseded write the later of its own failing
+acknowledge and its successor's outcome, and the seed is kept as
+``pdc_random_seed10_d256``. With the fixed model the three sweeps were run
+again, and only seed 2 of the build with ``DEPTH`` 64 failed, on the same
+assertion. The sweeps were not run in Verilator.
+
+``pdc_log_clear_by_decision`` was also run once on the RTL from before the
+repair of the clear, with that version's register block in a copy of
+``rtl/`` (``make test TESTS_ONLY=pdc_log_clear_by_decision RTL_DIR=<copy>``).
+It failed 8 of its 24 rounds. For L - c of -3, -2, -1 and 0 the log held
+the error after the clear, kind 0 with the write's line for a write loss
+(error in cycle 189 and clear in cycle 192 for -3) and kind 1 with the read's
+line for a read error. For -5, -4 and every L after c the log was right. On
+the repaired RTL every round passes, in the simulator and in Verilator. The
+run on the earlier RTL was made in the simulator only.
+
 The twelve tests from ``pdc_pf_retry_waiting`` to ``pdc_pf_capacity_count``
 and from ``pdc_flush_outstanding_limit`` to ``pdc_drain_past_waiting_miss``
 in the list above were written for faults seen at the ports. Each was run in
@@ -647,11 +695,12 @@ where the ports do not show which of two outcomes the controller chose:
   specification a line counts from its first offer in the sequence, so the
   model would pass a controller that sent up to two lines too many. ``pdc_pf_capacity_count``
   and ``pdc_cex_pf_over_capacity_waits`` check the count exactly.
-* The model cannot tell which waiting retries the controller issues when
-  more wait at the start of a sequence than ``PF_RETRIES`` covers. It takes
-  the others as lost in the first cycle of the stop step once the covered
-  retries have been taken on the port, and does not check the cycle in
-  which the controller decides those losses.
+* A pending retry that the power-fail reserve leaves unissued is taken as
+  lost. Which retries the reserve covers is the controller's choice, so the
+  model marks the others lost only once the covered ones have been taken on
+  the port. It dates their loss to the second cycle of the stop step but does
+  not check that the controller decided it then, which
+  ``pdc_pf_retry_offered`` checks through ``CNT_WRITES_LOST``.
 * A failed write that cannot be retried and whose younger write is first
   offered behind a stalled port may be lost or superseded. The model takes it
   as superseded, and then accepts the failed flushes and read errors that the

@@ -356,7 +356,9 @@ module fer_pdc_ref_model
     end
   endfunction
 
-  // superseded writes take the outcome of the end of their chain
+  // Superseded writes take the outcome of the end of their chain, decided by
+  // the later of their own failing acknowledge and the successor's outcome,
+  // not by the cycle in which the model settles it.
   function automatic void resolve_superseded();
     bit changed;
     do begin
@@ -364,13 +366,16 @@ module fer_pdc_ref_model
       for (int i = superseded_q.size() - 1; i >= 0; i--) begin
         int serial;
         int next;
+        longint decided;
         serial = superseded_q[i];
         next = writes[serial].successor;
         if (writes[next].superseded && !is_final(writes[next].state)) begin
           writes[serial].successor = writes[next].successor;
           changed = 1'b1;
         end else if (writes[next].state == WriteDurable || writes[next].state == WriteLost) begin
-          finish(serial, writes[next].state);
+          decided = writes[next].final_cycle;
+          if (writes[serial].fail_cycle > decided) decided = writes[serial].fail_cycle;
+          finish(serial, writes[next].state, decided);
           superseded_q.delete(i);
           changed = 1'b1;
         end else if (writes[next].state == WriteReset) begin
@@ -406,22 +411,20 @@ module fer_pdc_ref_model
     end
   endfunction
 
-  // A retry first offered before the sequence was issued before it, so it
-  // does not count against the reserve.
+  // A retry first offered before the sequence cannot be withdrawn. It counts
+  // against the reserve and is never lost to it.
   function automatic bit offered_before_pf(int serial);
     return writes[serial].retry_offer >= 0 && writes[serial].retry_offer < pf_start_cycle;
   endfunction
 
   // waiting retries that count against the reserve
   function automatic int counted_retries();
-    int count;
-    count = 0;
-    foreach (retry_q[i]) if (!offered_before_pf(retry_q[i])) count++;
-    return count;
+    return retry_q.size();
   endfunction
 
   // Retries that waited past the reserve at the start of the sequence are lost
-  // as of its first cycle, once the retries the reserve covers are issued.
+  // in its second cycle. Which ones is the block's choice, so the model marks
+  // them once the retries the reserve covers have been taken on the port.
   function automatic void lose_excess_retries();
     for (int i = retry_q.size() - 1; i >= 0; i--) begin
       int serial;
@@ -430,7 +433,7 @@ module fer_pdc_ref_model
       retry_q.delete(i);
       writes[serial].reserve_lost = 1'b1;
       if (trace) $display("model: cycle %0d write %0d lost by the retry reserve", cycle, serial);
-      finish(serial, WriteLost, pf_start_cycle);
+      finish(serial, WriteLost, pf_start_cycle + 1);
     end
     pf_retry_excess = 0;
   endfunction
@@ -452,10 +455,10 @@ module fer_pdc_ref_model
 
   function automatic void write_failed(int serial);
     int younger;
+    writes[serial].fail_cycle = cycle;
     younger = youngest_issued(serial);
     if (younger >= 0) supersede(serial, younger);
     else if (may_retry(serial)) begin
-      writes[serial].fail_cycle = cycle;
       writes[serial].retry_wait = 1'b1;
       retry_q.push_back(serial);
     end else begin
@@ -655,11 +658,13 @@ module fer_pdc_ref_model
       writes[serial].retries++;
       writes[serial].retry_wait = 1'b0;
       retries_seen++;
-      if (in_pf && !offered_before_pf(serial)) pf_retries_used++;
-      writes[serial].retry_offer = -1;
-      if (in_pf && pf_retries_used > pf_retries)
+      if (in_pf) pf_retries_used++;
+      // with a reserve of 0 a retry offered before the sequence still goes out
+      if (in_pf && pf_retries_used > pf_retries && !(offered_before_pf(serial)
+          && pf_retries_used == 1))
         fail($sformatf("retry %0d of the power-fail sequence issued for write %0d, past PF_RETRIES %0d",
                        pf_retries_used, serial, pf_retries));
+      writes[serial].retry_offer = -1;
       if (pf_retry_excess > 0 && pf_retries_used >= pf_retries) lose_excess_retries();
       if (writes[serial].retries > retry_limit)
         fail($sformatf("write %0d retried %0d times, limit %0d", serial, writes[serial].retries,

@@ -353,6 +353,7 @@ initial begin
     "flush_outstanding_limit": test_flush_outstanding_limit();
     "flush_free_any_entry": test_flush_free_any_entry();
     "log_first_by_decision": test_log_first_by_decision();
+    "log_clear_by_decision": test_log_clear_by_decision();
     "media_errors_record": test_media_errors_record();
     "retries_counted_at_issue": test_retries_counted_at_issue();
     "drain_past_waiting_miss": test_drain_past_waiting_miss();
@@ -362,6 +363,7 @@ initial begin
     "pf_counters_record": test_pf_counters_record();
     "pf_commit_wait": test_pf_commit_wait();
     "pf_capacity_count": test_pf_capacity_count();
+    "pf_retry_offered": test_pf_retry_offered();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

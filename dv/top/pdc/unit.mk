@@ -80,11 +80,14 @@ $(call pdc_add,pdc_energy_ledger,energy_ledger,1,128)
 $(call pdc_add,pdc_flush_outstanding_limit,flush_outstanding_limit,1,128)
 $(call pdc_add,pdc_flush_free_any_entry,flush_free_any_entry,1,128)
 $(call pdc_add,pdc_log_first_by_decision,log_first_by_decision,1,128)
+$(call pdc_add,pdc_log_clear_by_decision,log_clear_by_decision,1,128)
 $(call pdc_add,pdc_media_errors_record,media_errors_record,1,128)
 $(call pdc_add,pdc_retries_counted_at_issue,retries_counted_at_issue,1,128)
 $(call pdc_add,pdc_drain_past_waiting_miss,drain_past_waiting_miss,1,128)
-# power-fail sequence: retry reserve, record, aborts, counters, stop step, capacity count
-$(foreach t,retry_waiting record_after_loss abort_after_drain counters_record commit_wait capacity_count,\
+# power-fail sequence: retry reserve, record, aborts, counters, stop step, capacity count,
+# offered retry
+$(foreach t,retry_waiting record_after_loss abort_after_drain counters_record commit_wait capacity_count \
+  retry_offered,\
   $(call pdc_add,pdc_pf_$(t),pf_$(t),1,128))
 # counterexamples of the protocol models, one test for each
 $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued fail_all_waiting \
@@ -97,6 +100,9 @@ $(call pdc_add,pdc_random_d64,random,1 2 3,64)
 # seed 13 of the 64-entry sweep resets the block with a retry decided and not yet issued
 $(call pdc_add,pdc_random_seed13_d64,random,13,64)
 $(call pdc_add,pdc_random_d256,random,1 2,256)
+# seed 10 of the 256-entry sweep accepts a flush three cycles after a write
+# is lost through its superseding successor
+$(call pdc_add,pdc_random_seed10_d256,random,10,256)
 
 # The random test over many seeds, outside CI, lists every failing seed:
 # make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100 PDC_REGRESS_DEPTH=128

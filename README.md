@@ -415,8 +415,9 @@ Each line is a weakness that is known and not yet fixed.
   the cycle after a shadow commit, and does not check a flush that reaches
   the port before the model settles a loss, two cycles after its
   acknowledge. It lets two lines more than `CAPACITY` go out in a power
-  failure before a line must wait, and it does not check the cycle of a
-  loss by the retry reserve. The invariant monitor checks the read-miss
+  failure before a line must wait, and it does not check the cycle in which
+  a retry beyond the power-fail reserve is lost, which only
+  `pdc_pf_retry_offered` checks. The invariant monitor checks the read-miss
   order only for lines with no write since reset (*Persistence-domain
   controller verification*, Limits of the testbench).
 - The read-miss path has a combinational path from `md_valid_i` and the kind
