@@ -298,8 +298,9 @@ idle, unless it ends in a power failure.
        retry must be taken first, with ``PF_RETRIES`` retries in all but at
        least that one, and every other write must be lost, before the port
        frees when the offered retry alone reaches ``PF_RETRIES`` (0 or 1).
-       The retries taken, ``CNT_WRITES_LOST`` during the stall and after, ``CNT_RETRIES``, the record, the error log and the
-       ``WRITE_LOST`` cause are compared with that rule and with the model.
+       The retries taken, ``CNT_WRITES_LOST`` during the stall and after,
+       ``CNT_RETRIES``, the record, the error log and the ``WRITE_LOST``
+       cause are compared with that rule and with the model.
    * - ``pdc_budget_change``
      - The budget shrinks and grows under traffic with flushes.
    * - ``pdc_mode_live``
