@@ -327,9 +327,12 @@ most significant bits. Unused high index bits are zero.
 
 A retry reuses the id of the failed write, whose command has been
 acknowledged by then. An entry or a slot has at most one command in flight,
-so ids are unique among commands in flight. An acknowledge or read data whose
-id is not in flight is ignored. Once ``mc_idle_i`` has been seen after reset
-this breaks the media contract, and an assertion reports it.
+so ids are unique among commands in flight. Once ``mc_idle_i`` has been seen
+after reset, an acknowledge or read data whose id is not in flight breaks the
+media contract, and an assertion reports it. Read data with such an id is
+ignored, and so is an acknowledge of kind ``ID_READ`` or 3 or with an index of
+``DEPTH`` or more. The effect of an acknowledge of an entry that is not in
+flight is undefined.
 
 Requests
 --------
@@ -391,7 +394,7 @@ power-fail sequence has not reached its drain step.
 
 A discard drops every write accepted before it that is not released. A
 dropped write is never sent to the media, its entry becomes free at once, and
-the reads accepted after the discard no longer see it. A discard is accepted
+the reads accepted after the discard do not see it. A discard is accepted
 only in a quiet intake cycle, one in which no request is accepted and no
 write accepted in the previous cycle is still in its lookup. ``req_ready_o``
 is low while a discard is offered, so a discard offered in cycle d is
@@ -428,12 +431,12 @@ Two cases differ from a plain hit:
   if the write is dropped by a discard accepted in the cycle of the lookup,
   and even if its entry is retired before the data is read. The entry is not
   allocated again until the read has its data.
-* Once a write is lost (see *Drain and write outcomes*), it no longer
-  answers reads. Let L be the cycle that decides the loss. A read accepted
-  before cycle L returns the write's data with ``STATUS_OK``, a read
-  accepted after cycle L misses unless a younger write to the line is in the
-  buffer, and a read accepted in cycle L may do either. A miss then returns
-  ``STATUS_ERROR`` by the media contract.
+* A lost write (see *Drain and write outcomes*) stops answering reads. Let
+  L be the cycle that decides the loss. A read accepted before cycle L
+  returns the write's data with ``STATUS_OK``, a read accepted after cycle L
+  misses unless a younger write to the line is in the buffer, and a read
+  accepted in cycle L may do either. A miss then returns ``STATUS_ERROR`` by
+  the media contract.
 
 Whether a read of a durable write that is still in the buffer hits or misses
 is not visible at the ports except in the ``CNT_READ_HITS`` counter, because
@@ -480,7 +483,7 @@ are:
 
 * a discard that drops a write in the barrier, which is a discard accepted
   while the flush waits for a commit covering its barrier;
-* the drop of unreleased writes at the start of the power-fail drain step;
+* the drop of unreleased writes in a power-fail sequence;
 * the loss of a write in the barrier, decided in cycle L, for every flush
   accepted in cycle L or earlier that has not completed before cycle L.
 
@@ -549,7 +552,7 @@ applies:
 2. Retried. If its own retry count is below ``RETRY_LIMIT`` and, during a
    power failure, the retry reserve is not used up, the write is issued
    again with the same id, ahead of any new issue. It is counted in
-   ``CNT_RETRIES``.
+   ``CNT_RETRIES`` when the media takes it.
 3. Lost. Otherwise the write is lost. It is counted in ``CNT_WRITES_LOST``,
    logged with its line address if the error log is empty, and the
    ``WRITE_LOST`` interrupt cause is raised.
@@ -712,14 +715,14 @@ The sequence runs as follows.
 4. The drain issues every released write in acceptance order. A write counts
    as issued in the sequence when its command is first offered in it. The
    first ``CAPACITY`` writes issued in the sequence go out without waiting,
-   with the ``CAPACITY`` in effect in the cycle of each first offer, which
-   is the old value until a computation begun before the sequence ends. Each
-   later one waits until every write issued before it is durable or lost, so
-   that the retry reserve is spent on the promised writes first. From the
-   first cycle of the stop step every retry taken on the port, a retry
-   already offered at its start included, and every retry waiting to be
-   offered counts against the reserve, a retry decided before the sequence
-   included. The sequence therefore issues at most ``PF_RETRIES`` retries,
+   with the ``CAPACITY`` in effect in the cycle of each first offer or in the
+   cycle before it, which is the old value until a computation begun before
+   the sequence ends. Each later one waits until every write issued before
+   it is durable or lost, so that the retry reserve is spent on the promised
+   writes first. From the first cycle of the stop step every retry taken on
+   the port, a retry already offered at its start included, and every retry
+   waiting to be offered counts against the reserve, a retry decided before
+   the sequence included. The sequence therefore issues at most ``PF_RETRIES`` retries,
    and with ``PF_RETRIES`` 0 only a retry already offered at its start,
    because an offered command is never withdrawn. When more retries wait
    than the reserve holds, which of them are issued is free, and the others
@@ -736,8 +739,10 @@ The sequence runs as follows.
 5. Responses owed are still offered, and flushes still complete by their
    rules, but nothing in the sequence waits for the response port.
 6. The drain step ends when every released write is durable or lost, at
-   the latest at the end of the cycle after the acknowledge that decides the
-   last of them. The record is formed from the counts at that cycle, and the
+   the end of the second cycle after the acknowledge that decides the last
+   of them, or of the cycle after a spent reserve's losses are decided. It
+   lasts at least four cycles, in which the drop of step 3 is counted. The
+   record is formed from the counts at the end of that cycle, and the
    record step starts.
 7. With the command port free, the record is offered at most 4 cycles after
    the acknowledge that made the last write durable or lost. Nothing else
@@ -786,7 +791,7 @@ The power-fail cases below follow from these rules.
        covers it and lost at once if not (step 4)
    * - a retry already offered
      - the retry stays offered, is taken as usual and counts against the
-       reserve when it is taken
+       reserve from the first cycle of the stop step (step 4)
    * - a retry in flight
      - the retry completes as usual and does not count against the reserve
    * - a media stall (``mc_ready_i`` low)
@@ -845,7 +850,7 @@ cycle of its stop step.
    * - 16 to 19
      - lines dropped
      - unreleased writes dropped in the sequence, by a discard in the stop
-       step or at the start of the drain step
+       step or by the drop of step 3, also after an abort
    * - 20 to 23
      - lines left unwritten
      - released writes neither durable nor lost when the record is formed
@@ -866,9 +871,10 @@ started, or that the stop step released, is counted exactly once in lines
 written, failed or left unwritten. At an abort, an acknowledge in the abort
 cycle or the cycle before it can be counted as written or failed or as left
 unwritten, but the write is counted once. An outcome decided by an earlier
-acknowledge is counted as written or failed, and once the last outcome of
-the drain step is decided that step has ended (step 6), so an abort two or
-more cycles after its acknowledge has no effect.
+acknowledge is counted as written or failed. The drain step ends two cycles
+after the acknowledge of its last outcome (step 6), so an abort two or more
+cycles after that acknowledge, and from the fourth cycle of the drain step
+on, has no effect.
 
 Where requests meet
 -------------------
