@@ -65,12 +65,12 @@ Intake pipeline
 ---------------
 
 A request passes three stages. In the accept stage (cycle t) ``req_ready_o``
-is the registered space flag of the offered operation, masked by the power
-fail stop and an offered discard. A write takes the tail entry, which is
-marked valid, unreleased and with its address at the edge, and its line goes
-to the data RAM. A read takes a free response slot, and a flush takes a
-flush queue entry with the tail as barrier. Every request carries the tail of
-its accept cycle as its mark.
+is the space flag of the offered operation, formed from registers and masked
+by the power fail stop and an offered discard. A write takes the tail entry,
+which is marked valid, unreleased and with its address at the edge, and its
+line goes to the data RAM. A read takes a free response slot, and a flush
+takes a flush queue entry with the tail as barrier. Every request carries the
+tail of its accept cycle as its mark.
 
 In the lookup stage (t + 1) the address is compared with every valid entry
 whose youngest flag is set, so at most one entry matches. A write clears the
@@ -83,8 +83,9 @@ reuse before the data is read.
 In the index stage (t + 2) a read converts the one-hot vector to an index. A
 hit goes to the hit queue, and a miss goes to the miss queue with its mark.
 The compare and the conversion are in separate stages to keep the DEPTH-wide
-compare out of the encoder's path. The hit reads the data RAM no earlier than
-t + 3, after the write's line is in it.
+compare out of the encoder's path. A hit can read the data RAM in its index
+stage. The line of a write accepted in t is written at the end of t + 1, and
+a hit on it reads the RAM in t + 3 at the earliest.
 
 A write updates the flags at the end of t + 1 and a read compares at t + 2
 at the earliest, so a read sees a write of the cycle before with no bypass.
@@ -104,8 +105,11 @@ A discard clears valid on every entry from the commit pointer to the tail,
 copies youngest-released back into youngest for every entry, clears every
 newer link that points into the dropped range and moves the tail back to the
 commit pointer. It runs only in a quiet intake cycle, so no write lookup
-meets it. A loss clears both flags of the lost entry, so that later reads go
-to the media. Retirement clears valid and both flags.
+meets it. A loss clears the youngest flag of the lost entry and keeps it
+clear until retirement, so that later reads go to the media. Its
+youngest-released flag stays, because a discard must still clear its newer
+link when that points into the dropped range. Retirement clears valid and
+both flags.
 
 The newer link of an entry names the next younger write to its line. The
 drain uses it when the entry fails. It is set one cycle after the younger
@@ -122,9 +126,7 @@ entry) and tail (next allocation), and the drain holds the issue pointer
 ``DEPTH - 1`` to zero and a wrap bit that toggles there, so ``DEPTH`` need not
 be a power of two. They stay in the order head, issue, commit, tail. Head
 advances by one entry per cycle over an entry that the drain reports as
-finished. The usage is the count of released entries not finished. The
-energy unit keeps it as ``commit - head`` less the finished entries not yet
-retired, which it counts from the outcomes that the drain reports.
+finished.
 
 Drain
 -----
@@ -137,8 +139,9 @@ lowest index first, and nothing new is selected while one waits.
 
 Every acknowledge is decided in the cycle after it, so that an outcome
 follows its acknowledge by a fixed two cycles, durable or lost, and a loss
-event by three. In that cycle nothing is selected or loaded. A failed entry
-whose newer link names an entry already loaded for the port is superseded.
+event by three. In a cycle that decides a failed acknowledge nothing is
+selected or loaded. A failed entry whose newer link names an entry already
+loaded for the port is superseded.
 It stores that entry, or that entry's own successor if it is superseded, as
 its successor. When an entry becomes durable or lost, or is superseded,
 every entry whose successor it is takes the outcome or the new successor in
@@ -155,8 +158,10 @@ halt stops never is.
 From the first cycle of a power-fail sequence every retry taken on the port
 counts against ``PF_RETRIES``, and so does a retry in the command register.
 Once these reach ``PF_RETRIES``, no retry is read from the data RAM or
-loaded, and in the next cycle every write still waiting for a retry, in the
-wait flags or in the skid, is lost at once. The skid is emptied as for a
+loaded, and every write still waiting for a retry, in the wait flags, in the
+skid or on its way from the data RAM, is lost at once. This falls in the
+second cycle of the sequence at the earliest, and never in a cycle that
+decides a failed acknowledge or after a halt. The skid is emptied as for a
 retry. The losses form one loss event with the usual count, log and flush
 failures. A superseded write whose successor is among them is lost too. The
 cycle in which the reserve is found spent decides these losses
@@ -174,20 +179,22 @@ retry loaded in the cycle before the sequence, which would first be offered
 in its first cycle, is taken back to the waiting retries there when
 ``PF_RETRIES`` is 0, and is lost with them.
 
-A loss clears the newest flags of the failed entry at the end of the cycle
-in which the drain decides it, so a read accepted after the acknowledge
-misses. The flush unit receives the loss event two cycles later and fails
-only the flushes that had been waiting for at least that long, which are
-those accepted in or before the cycle of the acknowledge.
+A loss clears the youngest flag of the failed entry at the end of the cycle
+in which the drain decides it, so a read accepted after the deciding cycle
+misses. The flush unit receives the loss event in the third cycle after the
+deciding cycle and fails only the flushes with a loss age of at least two,
+which are those accepted in or before the deciding cycle.
 
 A read miss is never passed by a write accepted after it. The read unit
 presents the mark of its oldest waiting miss, and the drain selects nothing
 at or beyond it. A read accepted in cycle t enters the miss queue at the end
 of t + 2, and the first write after it can be selected in t + 3, so the mark
-must reach the drain's select in that cycle with no further register. A discard pulls every mark beyond the new tail back to it,
-in the miss queue and in the lookup and index stages, because the entries
-after the discard's commit pointer are reallocated to writes that are younger
-than the waiting reads.
+must reach the drain's select in that cycle with no further register. The
+read unit presents the mark of a miss already in t + 2, from the index
+stage. A discard pulls every mark beyond the new tail back to it, in the miss
+queue and in the lookup and index stages, because the entries after the
+discard's commit pointer are reallocated to writes that are younger than the
+waiting reads.
 
 The command port takes, in order of priority, the record, then the drain or
 a read miss. The drain and the misses alternate when both wait, and the drain
@@ -264,9 +271,8 @@ when head has reached its barrier, but only in a cycle with no loss pending
 or reported and no drop. It fails in a drop cycle when its barrier lies
 beyond the commit pointer. At a reported loss it fails when the lost entry
 lies before its barrier and its loss age, which counts the cycles since its
-accept, shows that it was accepted in or before the cycle of the deciding
-acknowledge. A flush accepted in a drop cycle with unreleased writes in its
-barrier fails at once.
+accept, shows that it was accepted in or before the deciding cycle. A flush
+accepted in a drop cycle with unreleased writes in its barrier fails at once.
 
 Completed entries are offered to the read unit one at a time, round robin
 from the entry after the last one taken, and an offer that is not taken is
@@ -283,16 +289,19 @@ Energy and power fail
 
 The energy unit holds the settings in effect and computes the capacity by an
 iterative divider of ``BUDGET - COST_FIXED`` by ``COST_LINE``, with no divide
-operator. The quotient is clamped at ``DEPTH + PF_RETRIES`` early, so at most
-16 cycles are needed. A fit flag, clear from reset, records that zero lines
-meet the inequality, and protection needs it.
+operator. The quotient has ten bits and saturates above them, which is more
+than ``DEPTH + PF_RETRIES`` in every build, so at most 16 cycles are needed.
+A fit flag, clear from reset, records that zero lines meet the inequality,
+and protection needs it.
 
-The usage is the released count from the buffer less the entries with an
-outcome that have not yet retired. The energy unit takes the drain's outcome
-flags as they are decided, so durable and lost writes both count two cycles
-after their acknowledge, a loss a cycle ahead of its loss event. The buffer
-retires a lost entry only from the cycle of its loss event, because the
-flush unit compares the lost entry with its barriers as distances from head.
+The usage, the released entries with no outcome yet, is the released count
+from the buffer (``commit - head``) less the entries with an outcome that
+have not yet retired. The energy unit takes the drain's outcome flags as they
+are decided, so durable and lost writes are both counted as new outcomes in
+the second cycle after their acknowledge, a cycle ahead of a loss event, and
+leave the usage at the end of that cycle. The buffer retires a lost entry
+only from the cycle of its loss event, because the flush unit compares the
+lost entry with its barriers as distances from head.
 New durable and lost outcomes of a cycle are counted by one population count
 each, against one flag per entry that holds the outcomes already seen.
 
@@ -310,13 +319,15 @@ which it is used.
 
 The drain step ends in the cycle in which the usage equals the new outcomes
 of that cycle, once the drop at its start has been counted. This end is
-taken ahead of an abort in the same cycle. When the last outcome comes from
-an acknowledge in cycle ``A``, durable or lost, the drain step ends in
-``A + 2``, the record step starts in ``A + 3`` and offers the record at once,
-and the command register presents it in ``A + 4``
+taken ahead of an abort in the same cycle. The drop is counted by the
+fourth cycle of the step, which is therefore the earliest end. When the last
+outcome comes from an acknowledge in cycle ``A`` after the first cycle of the
+drain step, durable or lost, the drain step ends in ``A + 2``, the record
+step starts in ``A + 3`` and offers the record at once, and the command
+register presents it in ``A + 4``
 (``make test TESTS_ONLY=pdc_pf_record_after_loss``). An abort in cycle ``X``
-therefore finds the drain ended if the last acknowledge came in ``X - 2`` or
-earlier.
+from the fourth cycle of the drain step on therefore finds the drain ended if
+the last acknowledge came in ``X - 2`` or earlier.
 
 Lines written and lines failed count the outcomes reported from the third
 cycle of the sequence on, so both take the outcomes of acknowledges from its
@@ -350,9 +361,9 @@ acknowledge, or the cycle in which the retry reserve is found spent), through
 the drain's decision, its loss event and the read of the issued address. A
 read error arrives 1 cycle after its read data and a failed record in its
 deciding cycle, so these two pass delay registers of 3 and 4 cycles. All
-three then arrive 4 cycles after their decision, and one compare in one
-cycle picks the earliest, with the write loss ahead of the read error and
-the read error ahead of the record when they share a cycle. The block keeps
+three then arrive 4 cycles after their decision, so the first to arrive is
+the first decided. Of errors that arrive together, the write loss goes ahead
+of the read error and the read error ahead of the record. The block keeps
 the clears of the last 4 cycles and drops an arriving error decided in the
 cycle of one of them or before it, so that an error decided at or before a
 clear is never logged after it. The interrupt causes are set from the
