@@ -166,7 +166,7 @@ Identification
      - 22:16
      - RO
      - ``READS``
-     - response slots
+     - media reads in flight
    * - ``FLUSHES``
      - 29:24
      - RO
@@ -461,11 +461,13 @@ The error log captures the first media error: a write lost, read data with
 within ``RECORD_WAIT``). Errors are ordered by the cycle that decides them.
 For a write loss this is the cycle that *Persistence-domain controller
 interface*, section *Drain and write outcomes*, gives for it, as a rule that
-of its acknowledge, and for a read error the cycle of its read data. When a
-write loss and a read error are decided in the same cycle the write loss is
-logged. The log then holds until software writes 1 to ``ERR_LOG.VALID``,
-which clears it and lets the next error be captured. A clear in the cycle of
-an error wins, and that error is not logged.
+of its acknowledge. For a read error it is the cycle of its read data, and
+for a failed record the cycle of its error acknowledge or the last cycle of
+the record step. Of errors decided in the same cycle a write loss goes
+ahead of a read error, and a read error ahead of a failed record. The log
+then holds until software writes 1 to ``ERR_LOG.VALID``, which clears it and
+lets the next error be captured. An error decided in the cycle of a clear or
+before it is never logged after the clear.
 
 .. list-table:: ``ERR_LOG``, 0x0C0
    :header-rows: 1
@@ -509,8 +511,8 @@ Interrupt
 ---------
 
 ``irq_o`` is high while any cause set in ``IRQ_STATUS`` is enabled in
-``IRQ_MASK`` (a 1 enables). It is registered and follows a change of either
-register by one cycle. A cause is set in the second cycle after its event
+``IRQ_MASK`` (a 1 enables). It is formed from the two registers alone and
+changes with them. A cause is set at the end of the cycle in which its event
 reaches the register block, and an event and a clear of its cause in the
 same cycle leave the cause set. Both registers have the fields below, with
 reset value 0.
