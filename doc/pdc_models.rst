@@ -208,7 +208,7 @@ Each case below is a trace that the variant gave, written as a directed test. Wi
      - Protected, capacity 2, ``PF_RETRIES`` 1. W1 and W2 to X, then F1, then a commit, and F1 completes OK. The power fails. W1 fails and is retried, then W2 is issued and fails. W2 waits for a retry although the reserve is spent, and the energy of three lines runs out with W2 neither written nor counted as lost. With the cap W2 is lost at its failure and counted as failed in the record. W2 is not durable in either case, because two failures exceed a reserve of one. The case checks the cap and its accounting, not the durability of W2.
      - During a power failure at most ``PF_RETRIES`` retries are issued in all, and a later failure is lost at once.
    * - ``pdc_cex_unprotected_in_power_fail``
-     - Protected, capacity 2. W1 to X, then F1. The power fails, and the commit that ends the stop step releases W1. Usage is 1, and F1 completes OK on the protected rule during the sequence. In an earlier draft of the model, with three lines released at the power failure, the first acknowledge brought usage down to 2, a flush completed OK, and the energy ran out with its last line failed and not retried.
+     - Protected, capacity 2. W1 to X, then F1. The power fails, and the commit that ends the stop step releases W1. Usage is 1, and F1 completes OK on the protected rule during the sequence.
      - No flush completes on the protected rule once the power-fail sequence has started. It completes when head passes its barrier.
    * - ``pdc_cex_pf_over_capacity_waits``
      - Protected, capacity 2. W1 and W2 to X, then F1, then a commit, and F1 completes OK. W3 to Y and a commit bring usage to 3. The power fails. W1, W2 and W3 are issued, and only W2 is acknowledged with an error. The energy of three lines is spent, so W2, which F1 promised, is not retried.
@@ -242,4 +242,4 @@ The models needed the following rules, which the architecture of the controller 
 * A younger write counts as issued for the supersede rule once it has been sent at least once, including while it waits for its own retry.
 * A hit hold is taken at the edge that registers the lookup's match, so that an entry freed by retirement or by a discard in the lookup cycle is never allocated before the hit has its data.
 * The hit hold counts the hits on its entry. A single flag cleared by the first hit's data lets the entry be allocated while a second hit on it still waits. A separate run of the pipeline model with a flag gave that case: two reads of X hit W1, a discard drops W1, the first hit reads its data, W2 to Y takes the entry and the second hit reads W2's data.
-* The drain's mark check looks at the miss queue only. This is enough because a write accepted after a read is released by a commit no earlier than the cycle in which the read enters the miss queue, and the drain issues it no earlier than the next cycle. A longer intake, or a commit that releases a write in its accept cycle, would need the check to cover the reads in the intake too.
+* The drain's mark check needs to look at the miss queue only. This is enough because a write accepted after a read is released by a commit no earlier than the cycle in which the read enters the miss queue, and the drain issues it no earlier than the next cycle. A longer intake, or a commit that releases a write in its accept cycle, would need the check to cover the reads in the intake too.
