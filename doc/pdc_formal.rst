@@ -202,7 +202,7 @@ Cases found by the proofs
    * - ``flags_only_in_use`` (``pdc_flush``)
      - 6 cycles
      - A flush slot kept its done and sent flags after it left the queue. The
-       RTL now clears them.
+       flush unit clears them when the entry is freed.
    * - ``failed_at_once_when_write_dropped_or_lost`` (``pdc_flush``)
      - 9 cycles
      - The first failing acknowledge of a write opens a loss window that ends
@@ -210,10 +210,10 @@ Cases found by the proofs
        it, is marked exempt, and the mark is cleared only by the next
        reported loss. The retry fails and the write is lost, decided by an
        acknowledge after the flush, but the flush is not failed and later
-       completes with ``STATUS_OK``. The flush queue now ages each flush
-       instead and fails it for a loss reported three or more cycles after
-       it was taken, which is a loss decided in or after its cycle. The job
-       no longer finds the case.
+       completes with ``STATUS_OK``. The flush queue ages each flush and fails
+       it for a loss reported three or more cycles after it was taken, which
+       is a loss decided in or after its cycle, and the job does not find
+       this case.
    * - ``failed_only_when_write_dropped_or_lost`` (``pdc_flush``)
      - 10 cycles
      - Head passes a waiting flush's barrier while failing acknowledges and
@@ -222,7 +222,7 @@ Cases found by the proofs
        as ahead, and the next drop fails the flush although every write of
        its barrier has retired. Without a drop the flush waits until head
        comes round again, which ``completes_when_due`` found with a
-       10-cycle trace before the case above was mended. A run of the job
+       10-cycle trace on the RTL that had the case above. A run of the job
        with an added assumption that keeps head less than ``DEPTH`` entries
        past the followed flush's barrier while it waits proved every flush
        property. That assumption is not part of the job. Open, listed in
@@ -235,8 +235,8 @@ Cases found by the proofs
        data RAM, which the halt drops, stays issued. That entry then lies
        beyond the issue pointer, and the skid's entry lies before it without
        being issued. The drain reads nothing after a halt until reset, so no
-       command is affected. The property now allows the mismatch after a
-       halt for entries that were never sent. The trace came from the
+       command is affected. The property allows the mismatch after a halt
+       for entries that were never sent. The trace came from the
        induction step and was confirmed from reset by a bounded run of the
        job's properties. Open.
 
@@ -244,13 +244,14 @@ Mutants
 -------
 
 The controller has its own table of 30 one-line faults,
-``dv/mutants/pdc_table.tsv``, drawn once by ``dv/mutants/draw`` across the
-eight units, half on control lines, each with the test that should catch
-it. ``make mutants`` runs its rows as ``pdc-1`` to ``pdc-30`` beside the
-link's rows, and ``make mutants MUTANTS_ONLY=pdc`` runs them alone. A row
-runs only when its unit is listed in ``dv/mutants/enabled_units.txt``. At
-most two rows of each table may be waived as equivalent, each in its own
-list with a reason and an eqy job in ``dv/mutants/equivalent``.
+``dv/mutants/pdc_table.tsv``, drawn by ``dv/mutants/draw`` across the eight
+units, half on control lines, each with the test that should catch it. Its
+rows are 1 to 7, 9, 10, 12 and 14 to 33. ``make mutants`` runs them as
+``pdc-<row>`` beside the link's rows, and ``make mutants MUTANTS_ONLY=pdc``
+runs them alone. A row runs only when its unit is listed in
+``dv/mutants/enabled_units.txt``. At most two rows of each table may be
+waived as equivalent, each in its own list with a reason and an eqy job in
+``dv/mutants/equivalent``.
 
 .. list-table::
    :header-rows: 1
@@ -264,9 +265,15 @@ list with a reason and an eqy job in ``dv/mutants/equivalent``.
    * - 3, 5, 6, 10, 12, 21, 22, 23, 25, 26
      - buffer
      - killed by ``pdc_buffer_128``
-   * - 7, 8, 11, 13, 19, 28
+   * - 7, 19, 28
      - drain
      - killed by ``pdc_drain``
+   * - 32
+     - drain
+     - named ``pdc_drain``, no result recorded
+   * - 31, 33
+     - drain
+     - named ``pdc_random``, no result recorded
    * - 30
      - read
      - killed by ``pdc_read``
@@ -301,16 +308,16 @@ list with a reason and an eqy job in ``dv/mutants/equivalent``.
      - power fail
      - killed by ``pdc_pf_holdup_timing``
 
-The table was committed before the first run. All 30 rows were then run with
-every unit enabled for the run (``make mutants MUTANTS_ONLY=pdc
-MUTANT_UNITS=<list of all eight>``). Rows 15, 16, 18, 20 and 29 survived the
-tests first named for them (``pdc_registers``, ``pdc_pf_holdup_low`` and
-``pdc_p15_budget_short``). The tests ``pdc_counter_clear``, ``pdc_irq_clear``,
-``pdc_budget_exact`` and ``pdc_pf_abort_stop`` were added for them, and all
-but row 16 were killed. Row 16 then survived ``pdc_pf_abort_stop`` too.
-Rows 17 and 27 are killed by ``pdc_random``, whose four seeds pass without a
-fault. Rows 3, 23 and 26 fall in the buffer's own assertion scan and are
-killed by those assertions.
+The table was committed before the first run. All 30 rows of the first draw
+were then run with every unit enabled for the run (``make mutants
+MUTANTS_ONLY=pdc MUTANT_UNITS=<list of all eight>``). Rows 15, 16, 18, 20
+and 29 survived the tests first named for them (``pdc_registers``,
+``pdc_pf_holdup_low`` and ``pdc_p15_budget_short``). The tests
+``pdc_counter_clear``, ``pdc_irq_clear``, ``pdc_budget_exact`` and
+``pdc_pf_abort_stop`` were added for them, and all but row 16 were killed.
+Row 16 then survived ``pdc_pf_abort_stop`` too. Rows 17 and 27 are killed by
+``pdc_random``, whose four seeds pass without a fault. Rows 3, 23 and 26 fall
+in the buffer's own assertion scan and are killed by those assertions.
 
 Row 2 changes the wrap of ``scan_q``, which only picks the entry that the
 buffer's assertions check in each cycle and drives no port. Its job
@@ -326,5 +333,9 @@ four filter lengths, and kills the row at each of them
 (``make build/mutants/pdc-16/result`` with the power-fail unit listed).
 Rows 1 and 29 were run again in the same way and are still killed.
 
-``dv/mutants/enabled_units.txt`` lists all eight units of the controller,
-whose tests pass and whose rows are all killed or waived.
+Rows 8, 11 and 13 of the first draw left the table when the drain lines they
+changed were gone, and rows 31 to 33 were drawn on the drain in their place.
+No run of rows 31 to 33 is recorded here.
+
+``dv/mutants/enabled_units.txt`` lists all eight units of the controller, so
+``make mutants`` runs every row of the table.
