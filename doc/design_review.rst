@@ -435,10 +435,11 @@ top-level and unit tests of ``make test`` that are to cover each case.
        queue hangs in the same way.
      - high
      - Admission depends on buffer space, flush queue space and response slots
-       only, never on energy. Protection is judged from the released lines not
-       yet durable, which the in-order drain puts ahead of later ones. The
-       commit port is separate, and the source must present a commit for the
-       writes it has passed on without waiting for a later request.
+       only, never on energy. Protection is judged from the released lines
+       neither durable nor lost, which the in-order drain puts ahead of later
+       ones. The commit port is separate, and the source must present a
+       commit for the writes it has passed on without waiting for a later
+       request.
      - message model (*Persistence-domain controller models*),
        ``pdc_p1_unreleased_burst`` (unreleased bursts longer than the capacity,
        than ``DEPTH`` and than ``FLUSHES``, each ending in a commit),
@@ -546,7 +547,8 @@ top-level and unit tests of ``make test`` that are to cover each case.
        accepted after it.
      - high
      - A discard pulls every mark beyond its new tail back to that tail, in the
-       miss queue and in the lookup and index stages.
+       miss queue, in the lookup and index stages and in the drain for a miss
+       it holds unoffered.
      - ``pdc_p11_miss_discard``, pipeline model
    * - P12
      - W(X) reaches its retry limit and is lost while an older line is still in
@@ -555,7 +557,7 @@ top-level and unit tests of ``make test`` that are to cover each case.
        retirement, returns ``STATUS_ERROR``. The result depends on the progress
        of unrelated lines.
      - medium
-     - A loss clears the newest flags of the lost entry, so reads accepted
+     - A loss clears the youngest flag of the lost entry, so reads accepted
        after the cycle that decides the loss miss and get the media's error.
      - ``pdc_p12_read_lost_inflight``
    * - P13
@@ -606,7 +608,8 @@ top-level and unit tests of ``make test`` that are to cover each case.
      - high
      - The controller is not protected from the first cycle of a power-fail
        sequence, so flushes then complete only when the media has the writes.
-     - message model (``UNPROTECTED_IN_POWER_FAIL``)
+     - message model (``UNPROTECTED_IN_POWER_FAIL``),
+       ``pdc_cex_unprotected_in_power_fail``
    * - P18
      - A power failure with two promised lines and one over the capacity. The
        drain issues all three at once, the line over the capacity takes the
@@ -625,17 +628,18 @@ top-level and unit tests of ``make test`` that are to cover each case.
        new write's data.
      - medium
      - The hit hold is a count of the hits on the entry.
-     - pipeline model (``HIT_HOLD``), ``pdc_p9_hit_reuse``, ``pdc_buffer_128``
+     - pipeline model (two hits on one entry), ``pdc_buffer_128``
    * - P20
      - A retry decided just before a power failure is issued after it and
        does not count against ``PF_RETRIES``, so the reserve covers one retry
        fewer than the energy rule assumes.
      - medium
-     - From the first cycle of the stop step every retry issued or waiting to
-       be issued counts against the reserve, one decided before the sequence
-       included. Once the reserve is spent, every write still waiting for a
-       retry is lost at once, with its loss event, count, log entry and flush
-       failures.
+     - From the first cycle of the stop step every retry taken on the port or
+       waiting to be offered counts against the reserve, one decided before
+       the sequence or already offered at its start included. Once the
+       retries taken and the one offered reach the reserve, every write still
+       waiting for a retry is lost at once, with its loss event, count, log
+       entry and flush failures.
      - message model (``PF_RETRY_CAP``), ``pdc_p4_retry_reserve``,
        ``pdc_cex_pf_retry_cap``, ``pdc_pf_retry_waiting``,
-       ``pdc_drain_reserve``
+       ``pdc_pf_retry_offered``, ``pdc_drain_reserve``
