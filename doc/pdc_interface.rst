@@ -329,10 +329,11 @@ A retry reuses the id of the failed write, whose command has been
 acknowledged by then. An entry or a slot has at most one command in flight,
 so ids are unique among commands in flight. Once ``mc_idle_i`` has been seen
 after reset, an acknowledge or read data whose id is not in flight breaks the
-media contract, and an assertion reports it. Read data with such an id is
-ignored, and so is an acknowledge of kind ``ID_READ`` or 3 or with an index of
-``DEPTH`` or more. The effect of an acknowledge of an entry that is not in
-flight is undefined.
+media contract. Read data with such an id is ignored, and so is an
+acknowledge of kind ``ID_READ`` or 3, or of kind ``ID_WRITE`` with an index
+of ``DEPTH`` or more. The effect of any other acknowledge whose id is not in
+flight is undefined, and an assertion reports one that names a buffer
+entry.
 
 Requests
 --------
