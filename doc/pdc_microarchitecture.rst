@@ -139,9 +139,9 @@ lowest index first, and nothing new is selected while one waits.
 
 Every acknowledge is decided in the cycle after it, so that an outcome
 follows its acknowledge by a fixed two cycles, durable or lost, and a loss
-event by three. In a cycle that decides a failed acknowledge nothing is
-selected or loaded. A failed entry whose newer link names an entry already
-loaded for the port is superseded.
+event by three. In a cycle that decides a failed acknowledge no new line is
+read and nothing is loaded. A failed entry whose newer link names an entry
+already loaded for the port is superseded.
 It stores that entry, or that entry's own successor if it is superseded, as
 its successor. When an entry becomes durable or lost, or is superseded,
 every entry whose successor it is takes the outcome or the new successor in
