@@ -234,10 +234,10 @@ otherwise, in the simulator.
 | protected flush, from the later of its accept and its commit to `rsp_valid_o` | at most 4 cycles | 4 | `make test` (`pdc_budget_flush_latency`) |
 | filtered power fail to `req_ready_o` low | at most 2 cycles | 2 | `make test` (`pdc_budget_pf_stop`) |
 | drain issue rate in a power failure, media always ready, first `CAPACITY` lines | one line per cycle | 1.000 | `make test` (`pdc_budget_pf_drain_rate`) |
-| last drain acknowledge to the record command | at most 4 cycles | 4 | `make test` (`pdc_budget_record_latency`) |
+| last drain acknowledge to the record command | at most 4 cycles | 4, after a durable and after a losing acknowledge | `make test` (`pdc_budget_record_latency`, `pdc_pf_record_after_loss`) |
 | energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | 279 of 681 units left, never below zero | `make test` (`pdc_energy_ledger`) |
-| worst setup slack, 3.0 ns, slow corner, before placement | at least 0 | +100.2 ps | `make synth SYNTH_BLOCK=pdc` |
-| cells and area before placement | | 95,235 cells and 21 register-file macros, 19,152 um2 | `make synth SYNTH_BLOCK=pdc` |
+| worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +65.1 ps (from `rst_ni` through logic, to the ready outputs and into the intake, at least +606.7 ps) | `make synth SYNTH_BLOCK=pdc` |
+| cells and area before placement | | 95,033 cells and 21 register-file macros, 19,114 um2 | `make synth SYNTH_BLOCK=pdc` |
 | line and branch coverage of the controller's RTL alone, its own runs in Verilator on RTL before the last drain and read fixes | 90% | 96.6% of lines (1,182 of 1,223), 95.6% of branches (6,088 of 6,371) | `make coverage` (controller tests only) |
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
@@ -417,7 +417,10 @@ Each line is a weakness that is known and not yet fixed.
   acknowledge. It lets two lines more than `CAPACITY` go out in a power
   failure before a line must wait, and it does not check the cycle in which
   a retry beyond the power-fail reserve is lost, which only
-  `pdc_pf_retry_offered` checks. The invariant monitor checks the read-miss
+  `pdc_pf_retry_offered` checks. At an abort between the start of a
+  sequence and the loss of the retries beyond the reserve, the model counts
+  those retries failed where the controller leaves them unwritten, and no
+  test makes this case. The invariant monitor checks the read-miss
   order only for lines with no write since reset (*Persistence-domain
   controller verification*, Limits of the testbench).
 - The read-miss path has a combinational path from `md_valid_i` and the kind
@@ -430,9 +433,6 @@ Each line is a weakness that is known and not yet fixed.
   failure) makes it rise. Its figure is therefore one cycle above the stop
   latency by that rule, and it would fail a controller that took the two
   cycles allowed.
-- An acknowledge in the abort cycle or the two cycles before it may count
-  as failed or as left unwritten in the record. The specification states
-  one cycle.
 - The controller's models leave out `AUTO_COMMIT`, the capacity computation,
   `DRAIN_HIGH` and the arbitration priority, the deadline and
   `RECORD_WAIT`, a failed record, a reset and `mc_idle_i`, poison and the
@@ -452,32 +452,13 @@ Each line is a weakness that is known and not yet fixed.
   so no command is affected.
 - The controller's proofs run at 4 to 8 entries, below the shipped 64 to
   256, and the read, energy, power-fail and register units have none.
-- `pdc_pf_record_after_loss`, `pdc_pf_abort_after_drain` and
-  `pdc_pf_counters_record` fail. A loss in the drain step reaches the record
-  a cycle later than a durable outcome, so the record follows a losing
-  acknowledge by 5 cycles against the specification's limit of 4, and a
-  loss 2 to 4 cycles before an abort can be counted as left unwritten.
-- `pdc_pf_retry_waiting` fails on an assertion of the register block that
-  takes every loss to follow an acknowledge. A write lost because the retry
-  reserve is spent at the start of a sequence has none.
-- A retry already offered on the command port when a sequence starts counts
-  against `PF_RETRIES` in the drain (*Persistence-domain controller
-  microarchitecture*, Drain), but not by the power-fail cases of
-  *Persistence-domain controller interface*, which the reference model
-  follows. With `PF_RETRIES` of 1 or more and other retries waiting, the
-  controller then retries one write fewer than the interface allows and
-  loses it, and a top-level run that met the case would fail on the record.
-  No top-level test starts a sequence with a retry on the port. This was
-  found by reasoning, and `pdc_drain_reserve` checks the drain's own rule.
 - The `READ_ERROR` interrupt cause can be set up to 3 cycles before the
   error log shows the read error. Read errors pass a 3-cycle delay in the
   register block so that the log is ordered by decision cycle, and the
   causes are set without it.
-- An error decided in the 3 cycles before a clear of the error log can be
-  logged after the clear, and so can one decided in the clear's own cycle,
-  which *Persistence-domain controller registers* (Error log) has the clear
-  win over. The log sees every error 4 cycles after its decision, and the
-  clear wins only over the error that arrives with it.
+- Ordering the error log by decision cycle takes delay registers for the
+  read error and the record's report and the clears of the last 4 cycles,
+  about 250 flops of the register block.
 - The controller has no layout, so the recovery and removal of its reset are
   not timed. The paths from `rst_ni` through logic to the ready outputs are
   timed in synthesis against an estimate of the unbuffered reset net.
