@@ -329,9 +329,11 @@ A retry reuses the id of the failed write, whose command has been
 acknowledged by then. An entry or a slot has at most one command in flight,
 so ids are unique among commands in flight. Once ``mc_idle_i`` has been seen
 after reset, an acknowledge or read data whose id is not in flight breaks the
-media contract. Read data with such an id is ignored, and so is an
-acknowledge of kind ``ID_READ`` or 3, or of kind ``ID_WRITE`` with an index
-of ``DEPTH`` or more. The effect of any other acknowledge whose id is not in
+media contract. The data of read data with such an id is ignored, but the
+cycle counts as one that frees room at the media, so a read miss may be
+offered in it with ``READS`` reads at the media. An acknowledge of kind
+``ID_READ`` or 3, or of kind ``ID_WRITE`` with an index of ``DEPTH`` or
+more, is ignored. The effect of any other acknowledge whose id is not in
 flight is undefined, and an assertion reports one that names a buffer
 entry.
 
