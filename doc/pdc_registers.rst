@@ -248,10 +248,13 @@ capacity computation, which ends at most 16 cycles later.
 ``STATUS.COMPUTING`` is high from that cycle until the new capacity is in
 ``CAPACITY``, and the controller is not protected meanwhile. A shadow commit
 written during a computation restarts it with the shadow values of that
-moment. A shadow commit is never refused. From the first cycle of a
-power-fail sequence shadow commits are ignored, so the retry reserve and the
-costs stay as they were when the sequence began. The capacity formula is in
-*Persistence-domain controller interface*, section *Energy and protection*.
+moment. A shadow commit is never refused. One whose access phase falls in a
+power-fail sequence is ignored. One whose access phase is in the cycle
+before the first cycle of a sequence, as a shadow commit written together
+with ``COMMAND.PF_START`` is, still takes effect at the end of that first
+cycle, and the retry reserve and the costs of the sequence are then the new
+values. The capacity formula is in *Persistence-domain controller
+interface*, section *Energy and protection*.
 
 .. list-table:: Shadowed registers, 0x020 to 0x02C
    :header-rows: 1
