@@ -118,12 +118,13 @@ one and no other:
   cycles may be released either way, and a media write of it marks it
   released.
 
-While a capacity computation may be running (16 cycles after a shadow
-commit) the model allows the protected rule only within the smaller of the
-old and new capacity. After a reset of the controller it takes the media's
-content as the expected content of every line once ``mc_idle_i`` is high,
-because commands issued before the reset may still have landed, and it
-drops every retry decided before the reset.
+After a shadow commit the model allows the protected rule within the smaller
+of the old and new capacity in the cycle after the access phase and within
+the new capacity from then on, although the controller is not protected
+during the computation (Limits of the testbench). After a reset of the
+controller it takes the media's content as the expected content of every
+line once ``mc_idle_i`` is high, because commands issued before the reset
+may still have landed, and it drops every retry decided before the reset.
 
 Checks
 ------
