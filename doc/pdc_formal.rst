@@ -265,15 +265,15 @@ waived as equivalent, each in its own list with a reason and an eqy job in
    * - 3, 5, 6, 10, 12, 21, 22, 23, 25, 26
      - buffer
      - killed by ``pdc_buffer_128``
-   * - 7, 19, 28
+   * - 7, 19, 28, 32
      - drain
      - killed by ``pdc_drain``
-   * - 32
+   * - 31
      - drain
-     - named ``pdc_drain``, no result recorded
-   * - 31, 33
+     - killed by ``pdc_random``
+   * - 33
      - drain
-     - named ``pdc_random``, no result recorded
+     - proved equivalent at the ports by eqy (waived, see below)
    * - 30
      - read
      - killed by ``pdc_read``
@@ -335,7 +335,14 @@ Rows 1 and 29 were run again in the same way and are still killed.
 
 Rows 8, 11 and 13 of the first draw left the table when the drain lines they
 changed were gone, and rows 31 to 33 were drawn on the drain in their place.
-No run of rows 31 to 33 is recorded here.
+On the present RTL ``make mutants MUTANTS_ONLY=pdc`` killed 28 rows, proved
+row 2 equivalent, and row 33 survived ``pdc_random``. Row 33 sets the issued
+flag of an entry at its retirement. The drain's decisions read the offered
+flags, and the issued flags feed only its assertion that every offered
+entry was issued, which a flag set at retirement cannot break. Its job
+``dv/mutants/equivalent/pdc-33.eqy`` compiles the assertion macros out and
+proves the drain's ports unchanged at ``DEPTH`` 8, and the row is waived as
+the second of the two allowed.
 
 ``dv/mutants/enabled_units.txt`` lists all eight units of the controller, so
 ``make mutants`` runs every row of the table.
