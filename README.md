@@ -73,7 +73,7 @@ slots.
 | read hits from the buffer, misses to the media with `READS` in flight, response RAM, response arbitration | `fer_pdc_read` | `pdc_budget_hit_latency`, `pdc_budget_miss_latency`, `pdc_p7_read_after_loss`, `pdc_p11_miss_discard` |
 | flush queue with the protected and media rules, failure of every waiting flush at a discard or a loss | `fer_pdc_flush` | `pdc_p6_flush_fail_all`, `pdc_budget_flush_latency` |
 | shadowed energy settings, capacity by an iterative divider, usage, protection | `fer_pdc_energy` | `pdc_budget_change`, `pdc_p15_budget_short`, `pdc_energy_ledger` |
-| power-fail sequence (stop, drain, record, done), filters, deadline and hold-up-low aborts, retry reserve, shutdown record with its CRC-32 | `fer_pdc_pfail` | `pdc_pf_deadline`, `pdc_pf_holdup_low`, `pdc_p4_retry_reserve`, `pdc_p14_pf_at_reset`, `pdc_budget_record_latency` |
+| power-fail sequence (stop, drain, record, done), filters, deadline and hold-up-low aborts, retry reserve, shutdown record with its CRC-32 | `fer_pdc_pfail`, `fer_pdc_drain` (retry reserve) | `pdc_pf_deadline`, `pdc_pf_holdup_low`, `pdc_p4_retry_reserve`, `pdc_p14_pf_at_reset`, `pdc_budget_record_latency` |
 | wait for `mc_idle_i` after a reset alone, with commands of the media kept | `fer_pdc_drain` | `pdc_p5_reset_inflight` |
 | APB4 registers, shadow commit, counters, first-error log, interrupt | `fer_pdc_csr`, `include/fer_pdc_regs.h` | `pdc_registers` |
 
@@ -242,7 +242,7 @@ otherwise, in the simulator.
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
 | rule choices of the controller's models set back | a counterexample each | 15 of 15 | `make model-variants` |
-| mutants of the controller killed | 30, at most two proved equivalent | 29 killed, 1 proved equivalent at the ports (row 2, which steers only the buffer's own assertion scan) | `make mutants` |
+| mutants of the controller killed | 30, at most two proved equivalent | 28 killed, 2 proved equivalent at the ports (row 2, which steers only the buffer's own assertion scan, and row 33, which sets a drain flag that only an assertion reads) | `make mutants MUTANTS_ONLY=pdc` |
 
 ## Release status
 
@@ -459,6 +459,12 @@ Each line is a weakness that is known and not yet fixed.
 - Ordering the error log by decision cycle takes delay registers for the
   read error and the record's report and the clears of the last 4 cycles,
   about 250 flops of the register block.
+- The record misses the specification's limit of 4 cycles after the last
+  drain acknowledge when that acknowledge falls before the second cycle of
+  the drain step. The drain step lasts at least four cycles so that the drop
+  of unreleased writes is counted, so the record is offered in its sixth
+  cycle at the earliest, 5 cycles after an acknowledge in its first cycle.
+  This was found by reading the RTL, and no test makes the case.
 - The controller has no layout, so the recovery and removal of its reset are
   not timed. The paths from `rst_ni` through logic to the ready outputs are
   timed in synthesis against an estimate of the unbuffered reset net.
