@@ -523,16 +523,16 @@ the simulator: seeds 1 to 50 of the default build and 1 to 20 of the build
 with ``DEPTH`` 256 passed, and of seeds 1 to 20 of the build with ``DEPTH``
 64 seed 13 failed on a fault of the model. Write 186 to line 10013 had an
 error acknowledge in cycle 618, and the controller was reset a few cycles
-later with its retry decided and not yet issued. The model dropped the
-retry at the reset but kept the write marked as waiting for it, so it failed
-the first later write to the line, in cycle 1728, for passing that retry. A
-reset loses every write the controller holds, and the model now clears the
-mark at a reset. The seed is kept as ``pdc_random_seed13_d64``, now a test
-of a reset with a retry pending. With the fixed model it passed in both
+later with its retry decided and not yet issued. The model dropped the retry
+at the reset but kept the write marked as waiting for it, so it failed the
+first later write to the line, in cycle 1728, for passing that retry. A
+reset loses every write the controller holds, and the model was changed to
+clear the mark at a reset. The seed is kept as ``pdc_random_seed13_d64``, a
+test of a reset with a retry pending. With the fixed model it passed in both
 simulators, as did ``pdc_random``, ``pdc_random_d64`` and
-``pdc_random_d256``, and seeds 1 to 20 of the build with ``DEPTH`` 64
-passed (``make pdc-regress PDC_REGRESS_DEPTH=64 PDC_REGRESS_SEEDS=20``).
-The sweep was not run in Verilator.
+``pdc_random_d256``, and seeds 1 to 20 of the build with ``DEPTH`` 64 passed
+(``make pdc-regress PDC_REGRESS_DEPTH=64 PDC_REGRESS_SEEDS=20``). The sweep
+was not run in Verilator.
 
 On the RTL with the drain's retry reserve repaired, the random test was
 swept in the simulator with ``make pdc-regress PDC_REGRESS_SEEDS=20`` and
@@ -546,8 +546,8 @@ model settled that loss in cycle 545 and gave write 153 the same cycle, so
 it rejected the ``STATUS_OK`` of a flush accepted in cycle 545. By *Drain
 and write outcomes* in *Persistence-domain controller interface* both losses
 are decided in cycle 542, and a flush accepted after a loss is not failed by
-it. The model now gives a superseded write the later of its own failing
-acknowledge and its successor's outcome, and the seed is kept as
+it. The model was changed to give a superseded write the later of its own
+failing acknowledge and its successor's outcome, and the seed is kept as
 ``pdc_random_seed10_d256``. With the fixed model the three sweeps were run
 again, and only seed 2 of the build with ``DEPTH`` 64 failed, on the same
 assertion. The sweeps were not run in Verilator.
@@ -620,22 +620,22 @@ the simulator on that RTL and failed as below. The six port tests, from
      - 358 cycles, and 0 of 24 taken, also with ``COMMAND.PF_START``
 
 The controller was then repaired. The flush queue is a pool, the error log
-is ordered by the deciding cycle, ``CNT_MEDIA_ERRORS`` counts the record's
-error acknowledge and ``CNT_RETRIES`` a retry taken on the port, the stop
-step lasts ``COMMIT_WAIT`` cycles, the drain step ends in the cycle its last
-outcome shows, and the record's counts and the power-fail counters come from
-one registered set. The drain counts the retries waiting at the start of a
-sequence against ``PF_RETRIES`` and a line from its first offer in the
-sequence, and a read miss without room at the media no longer holds drain
-writes behind it. On the RTL with these repairs every one of the twelve
-tests passes except four. In ``pdc_pf_record_after_loss``,
-``pdc_pf_abort_after_drain`` and ``pdc_pf_counters_record`` a loss in the
-drain step still reaches the record a cycle later than a durable outcome,
-so the record follows a losing acknowledge by 5 cycles, and a loss 2 to 4
-cycles before an abort is counted unwritten. ``pdc_pf_retry_waiting`` stops
-on an assertion of the register block that takes every loss to follow an
-acknowledge, which a loss by the retry reserve does not. No result of the
-drain's directed unit cases is recorded here.
+is ordered by the deciding cycle and drops an error decided at or before a
+clear, ``CNT_MEDIA_ERRORS`` counts the record's error acknowledge and
+``CNT_RETRIES`` a retry taken on the port, and the stop step lasts
+``COMMIT_WAIT`` cycles. The drain counts the retries waiting or offered at
+the start of a sequence against ``PF_RETRIES`` and a line from its first
+offer in the sequence, and parks a read miss that has no room at the media.
+A loss leaves the usage and enters the record's counts in the cycle a
+durable outcome would, so the drain step ends in the cycle its last outcome
+shows, and the record's counts and the power-fail counters come from one
+registered set. On the repaired RTL every controller test passes: the 100
+runs of ``make pdc-test`` in the simulator and in Verilator (``make pdc-test
+SIM=verilator``), and the 38 runs of the buffer, drain and read unit
+testbenches, the drain's directed cases among them, in each simulator. Seeds
+1 to 20 of the random test passed at ``DEPTH`` 64, 128 and 256 in the
+simulator (``make pdc-regress PDC_REGRESS_SEEDS=20`` with each
+``PDC_REGRESS_DEPTH``).
 
 The cases below were found by the random test and a budget test on earlier
 RTL. Each was fixed in the controller, and the test that showed it passed
