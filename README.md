@@ -170,7 +170,7 @@ one seed, and the simulator's figures are given.
 | cells and area after routing | | 190,929 cells (39,868 of them hold buffers: 14,131 behind inputs, 6 toward outputs, 25,731 between registers) and 10 macros, 26,571 um2; clock arrival at the flops 321.4 to 376.9 ps at WC and 197.2 to 230.5 ps at BC | `make pnr` |
 | routed netlist against the RTL, macros as boxes | proved | proved | `make pnr` |
 | synthesized netlist from unknown values: `top_traffic` (2 seeds) and `top_reset_known` (2 seeds) with every control output and transmit lane known after reset | pass | 4 passed | `make gls` |
-| line and branch coverage of the RTL of both blocks | 90% | 98.9% of lines (2,889 of 2,920), 93.9% of branches (20,178 of 21,487), merged from the Verilator runs of `.ci/run` on the final RTL | `make coverage` |
+| line and branch coverage of the RTL of both blocks | 90% | 98.9% of lines (2,994 of 3,027), 93.6% of branches (21,099 of 22,545), merged from the Verilator runs of `.ci/run` on the final RTL | `make coverage` |
 | proofs by k-induction, five jobs | all proved | all five proved | `make formal` |
 | protocol models, two verifier threads | no error, each run within five minutes | containment model 15,110,930 states in 185 s (safety and deadlock, full size) and 3,322,152 in 52 s (liveness, one class, no limit change), switch model 586,550 in 4 s, pipeline model 395,432 in 24 s, no error (machine shared with other builds, load average 11 to 28) | `make model` |
 | containment model liveness at full size | no error | 15,110,930 states in 436 s, no error | `make model-liveness-full` |
@@ -238,7 +238,7 @@ otherwise, in the simulator.
 | energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | 279 of 681 units left, never below zero | `make test` (`pdc_energy_ledger`) |
 | worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +65.1 ps (from `rst_ni` through logic, to the ready outputs and into the intake, at least +606.7 ps) | `make synth SYNTH_BLOCK=pdc` |
 | cells and area before placement | | 95,033 cells and 21 register-file macros, 19,114 um2 | `make synth SYNTH_BLOCK=pdc` |
-| line and branch coverage of the controller's RTL alone, its own runs in Verilator on RTL before the last drain and read fixes | 90% | 96.6% of lines (1,182 of 1,223), 95.6% of branches (6,088 of 6,371) | `make coverage` (controller tests only) |
+| line and branch coverage of the controller's RTL files, from the same merged Verilator runs of `.ci/run` | 90% | 97.7% of lines (1,331 of 1,363), 93.5% of branches (9,021 of 9,643) | `make coverage` |
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
 | rule choices of the controller's models set back | a counterexample each | 15 of 15 | `make model-variants` |
@@ -359,9 +359,10 @@ Each line is a weakness that is known and not yet fixed.
   with other builds, against the five-minute limit. Its time on two free
   cores was not measured.
 - `.ci/run` was timed only on a machine shared with other work. From a fresh
-  clone with an empty home folder it took 29 minutes 44 seconds with both
-  blocks (load average about 10), against 23 minutes 47 seconds for the
-  link alone on the release tree. Its time on an idle machine was not
+  clone with an empty home folder it took 29 minutes 23 seconds with both
+  blocks on the final tree (load average about 9, a Verilator sweep beside
+  it for its first minutes), against 23 minutes 47 seconds for the link
+  alone on the release tree. Its time on an idle machine was not
   measured.
 - A lane of the active receive map that loses its lock shortly after each
   boundary at which the map is read, once a flit has been received,
