@@ -635,7 +635,10 @@ SIM=verilator``), and the 38 runs of the buffer, drain and read unit
 testbenches, the drain's directed cases among them, in each simulator. Seeds
 1 to 20 of the random test passed at ``DEPTH`` 64, 128 and 256 in the
 simulator (``make pdc-regress PDC_REGRESS_SEEDS=20`` with each
-``PDC_REGRESS_DEPTH``).
+``PDC_REGRESS_DEPTH``), and at ``DEPTH`` 128 in Verilator. In ``.ci/run``
+on this RTL every controller run passed in both simulators, the
+controller's 30 mutant rows gave 28 killed and 2 proved equivalent, and its
+RTL files reached 97.7% of lines and 93.5% of branches.
 
 The cases below were found by the random test and a budget test on earlier
 RTL. Each was fixed in the controller, and the test that showed it passed
