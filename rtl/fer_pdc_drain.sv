@@ -613,18 +613,15 @@ module fer_pdc_drain
   logic [PtrW-1:0] mark_kept;
 
   assign tail_back = tail_i != tail_q && tail_i != ptr_next(tail_q);
+
+  function automatic logic [PtrW-1:0] pulled_back(input logic [PtrW-1:0] mark);
+    return (tail_back && ptr_distance(head_i, mark) > ptr_distance(head_i, tail_i)) ? tail_i : mark;
+  endfunction
+
   // both candidates are pulled back ahead of the select, which comes late
   // in the cycle from the read room
-  assign mark_new = tail_back && ptr_distance(
-      head_i, miss_mark_i
-  ) > ptr_distance(
-      head_i, tail_i
-  ) ? tail_i : miss_mark_i;
-  assign mark_kept = tail_back && ptr_distance(
-      head_i, held_mark_q
-  ) > ptr_distance(
-      head_i, tail_i
-  ) ? tail_i : held_mark_q;
+  assign mark_new  = pulled_back(miss_mark_i);
+  assign mark_kept = pulled_back(held_mark_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
