@@ -364,6 +364,7 @@ initial begin
     "pf_commit_wait": test_pf_commit_wait();
     "pf_capacity_count": test_pf_capacity_count();
     "pf_retry_offered": test_pf_retry_offered();
+    "pf_record_ack": test_pf_record_ack();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

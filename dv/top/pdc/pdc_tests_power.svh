@@ -363,3 +363,147 @@ task automatic test_mode_live();
   commit();
   wait_settled("mode changes");
 endtask
+
+// probes of the record after the last acknowledge, by the rising edge that
+// samples each signal
+longint record_probe_stop;
+longint record_probe_drain;
+longint record_probe_take;
+longint record_probe_ack;
+longint record_probe_offer;
+longint record_probe_record_ack;
+longint record_probe_done;
+
+initial begin
+  record_probe_stop = -1;
+  record_probe_drain = -1;
+  record_probe_take = -1;
+  record_probe_ack = -1;
+  record_probe_offer = -1;
+  record_probe_record_ack = -1;
+  record_probe_done = -1;
+end
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1) begin
+    if (pf_active === 1'b1 && record_probe_stop < 0) record_probe_stop = cycle;
+    if (pf_active === 1'b1 && commit_ready === 1'b0 && !(commit_valid && commit_discard)
+        && record_probe_drain < 0)
+      record_probe_drain = cycle;
+    if (mc_valid === 1'b1 && mc_write === 1'b1) begin
+      if (mc_addr != RecordLine && mc_ready) record_probe_take = cycle;
+      if (mc_addr == RecordLine && pf_active === 1'b1 && record_probe_offer < 0)
+        record_probe_offer = cycle;
+    end
+    if (ma_valid === 1'b1) begin
+      if (ma_id[ID_W-1-:2] == 2'd2) record_probe_record_ack = cycle;
+      else record_probe_ack = cycle;
+    end
+    if (pf_done === 1'b1 && record_probe_done < 0) record_probe_done = cycle;
+  end
+end
+
+// One released write held on the stalled port through a stop step of
+// COMMIT_WAIT cycles with no commit, taken 8 cycles before the drain step and
+// acknowledged in the last stop cycle, the first drain cycle or the second
+// (+ack_at=stop_end, drain_first, drain_second), durable or lost (+lost).
+// The record must be offered at most 4 cycles after the acknowledge, counted
+// from the first drain cycle for an earlier one.
+task automatic test_pf_record_ack();
+  localparam int CommitWait = 12;
+  localparam int TakeBefore = 8;
+  localparam int RecordLatency = 5;
+  string ack_at;
+  string what;
+  bit lost;
+  int offset;
+  logic [ADDR_W-1:0] line;
+  longint stop_first;
+  longint drain_first;
+  longint take_at;
+  longint planned_ack;
+  longint counted_from;
+  record_t record;
+
+  if (!$value$plusargs("ack_at=%s", ack_at)) ack_at = "drain_first";
+  lost = $test$plusargs("lost");
+  case (ack_at)
+    "stop_end": offset = -1;
+    "drain_first": offset = 0;
+    "drain_second": offset = 1;
+    default: $fatal(1, "unknown +ack_at=%s", ack_at);
+  endcase
+  if (lost) what = {"pdc_pf_record_ack_", ack_at, "_lost"};
+  else what = {"pdc_pf_record_ack_", ack_at, "_durable"};
+  needs = NeedWrites | NeedRecord | NeedMeasure | (lost ? NeedErrors : 0);
+
+  apb_write(RegRetryLimit, 0);
+  apb_write(RegCommitWait, CommitWait);
+  apb_write(RegPfDeadline, 4000);
+  apb_write(RegRecordReserve, 0);
+  apb_write(RegRecordWait, 64);
+  set_rule_energy(8, 0, 1);
+  line = line_at(7);
+  u_media.set_ready_pace(PaceNever);
+  if (lost) u_media.fail_plan[line] = '{1'b1};
+  write(line);
+  commit();
+  wait_requests(what);
+  while (mc_valid !== 1'b1) tick();
+  cycles(4);
+
+  // The stop step starts in the first cycle that samples pf_active_o high
+  // and, with no commit or discard, lasts exactly COMMIT_WAIT cycles, so the
+  // drain step starts in d = s + COMMIT_WAIT. The port shows d as the first
+  // cycle of the sequence with commit_ready_o low.
+  apb_write(RegCommand, CommandPfStart);
+  while (pf_active !== 1'b1) tick();
+  stop_first = cycle;
+  drain_first = stop_first + CommitWait;
+  check(mc_valid === 1'b1 && mc_write === 1'b1 && mc_addr == line, $sformatf(
+        "%s: the write to %h is not offered on the stalled port at the start of the stop step",
+        what, line));
+
+  // A port that turns ready in cycle c - 1 lets the media take the write in
+  // cycle c, and a latency of L brings its acknowledge in c + L.
+  take_at = drain_first - TakeBefore;
+  planned_ack = drain_first + offset;
+  u_media.set_latency(int'(planned_ack - take_at), int'(planned_ack - take_at));
+  wait_until_cycle(take_at - 1);
+  u_media.set_ready_pace(PaceAlways);
+  wait_until_cycle(take_at + 1);
+  u_media.set_latency(RecordLatency, RecordLatency);
+  wait_done(what);
+  cycles(20);
+
+  counted_from = record_probe_ack > record_probe_drain ? record_probe_ack : record_probe_drain;
+  record = sequence_record();
+  $display("record ack: %s: stop step from cycle %0d, drain step from cycle %0d (expected %0d), write taken in cycle %0d, acknowledged in cycle %0d, record expected by cycle %0d, first offered in cycle %0d, acknowledged in cycle %0d, pf_done_o from cycle %0d, %s",
+           what, record_probe_stop, record_probe_drain, drain_first, record_probe_take,
+           record_probe_ack, counted_from + 4, record_probe_offer, record_probe_record_ack,
+           record_probe_done, record_text(record));
+  check(record_probe_stop == stop_first && record_probe_drain == drain_first, $sformatf(
+        "%s: stop step from cycle %0d and drain step from cycle %0d, expected %0d and %0d",
+        what, record_probe_stop, record_probe_drain, stop_first, drain_first));
+  check(record_probe_take == take_at && record_probe_ack == planned_ack, $sformatf(
+        "%s: write taken in cycle %0d and acknowledged in cycle %0d, the test needs %0d and %0d",
+        what, record_probe_take, record_probe_ack, take_at, planned_ack));
+  check(record.status == u_model.record_expected.status
+        && record.written == u_model.record_expected.written
+        && record.failed == u_model.record_expected.failed
+        && record.dropped == u_model.record_expected.dropped
+        && record.unwritten == u_model.record_expected.unwritten, $sformatf(
+        "%s: record %s, the model predicts %s", what, record_text(record),
+        record_text(u_model.record_expected)));
+  check(record.status == (lost ? RecordMediaError : RecordClean) && record.written == !lost
+        && record.failed == lost && record.dropped == 0 && record.unwritten == 0, $sformatf(
+        "%s: record %s, expected status %0d with the write counted %s", what,
+        record_text(record), lost ? RecordMediaError : RecordClean, lost ? "failed" : "written"));
+  check(record_probe_record_ack >= 0 && record_probe_done == record_probe_record_ack + 1,
+        $sformatf("%s: record acknowledged in cycle %0d, pf_done_o first high in cycle %0d",
+                  what, record_probe_record_ack, record_probe_done));
+  check(record_probe_offer > record_probe_ack, $sformatf(
+        "%s: record first offered in cycle %0d, not after the acknowledge in cycle %0d", what,
+        record_probe_offer, record_probe_ack));
+  measure($sformatf("%s record latency cycles", what), record_probe_offer - counted_from, 4);
+endtask

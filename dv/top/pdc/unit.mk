@@ -89,6 +89,10 @@ $(call pdc_add,pdc_drain_past_waiting_miss,drain_past_waiting_miss,1,128)
 $(foreach t,retry_waiting record_after_loss abort_after_drain counters_record commit_wait capacity_count \
   retry_offered,\
   $(call pdc_add,pdc_pf_$(t),pf_$(t),1,128))
+# the record after an acknowledge in the last stop cycle or the first two drain cycles
+$(foreach a,stop_end drain_first drain_second,$(foreach o,durable lost,\
+  $(call pdc_add,pdc_pf_record_ack_$(a)_$(o),pf_record_ack,1,128)\
+  $(eval pdc_pf_record_ack_$(a)_$(o).args += +ack_at=$(a) $(if $(filter lost,$(o)),+lost))))
 # counterexamples of the protocol models, one test for each
 $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued fail_all_waiting \
   discard_fails_flushes discard_clamps_marks protect_within_capacity pf_retry_cap \
