@@ -748,8 +748,9 @@ The sequence runs as follows.
    record is formed from the counts at the end of that cycle, and the
    record step starts.
 7. With the command port free, the record is offered at most 4 cycles after
-   the acknowledge that made the last write durable or lost. Nothing else
-   is offered before it, and only read misses still waiting are issued
+   the acknowledge that made the last write durable or lost. An acknowledge
+   before the drain step counts as one in its first cycle. Nothing else is
+   offered before the record, and only read misses still waiting are issued
    after it.
 8. The record step ends at the record's acknowledge, or when ``RECORD_WAIT``
    cycles have passed since the step started. An error acknowledge is not
@@ -763,11 +764,13 @@ Two events abort the drain. The deadline fires when the counter reaches
 ``PF_DEADLINE - RECORD_RESERVE`` cycles (at once if ``RECORD_RESERVE`` is at
 least ``PF_DEADLINE``). The hold-up store is low when the filtered
 ``holdup_low_i`` is high in the stop or drain step. Either one ends the stop
-or drain step at once. Unreleased writes are dropped as in step 3, the drain
-issues nothing more and retries nothing, and the record step starts with the
-status ``RECORD_DEADLINE`` or ``RECORD_HOLDUP_LOW``. If both happen in the
-same cycle, the status is ``RECORD_HOLDUP_LOW``. A command already offered on
-the port stays offered until the media takes it, and the record follows it.
+or drain step at once. Unreleased writes are dropped as in step 3, and the
+record step starts with the status ``RECORD_DEADLINE`` or
+``RECORD_HOLDUP_LOW``. If both happen in the same cycle, the status is
+``RECORD_HOLDUP_LOW``. A command that the drain (a new write or a retry)
+loaded in the abort cycle is offered in the next cycle, and none is loaded
+after it. That command, or one already offered on the port, stays offered
+until the media takes it, and the record follows it.
 Writes issued and not yet acknowledged when the record is formed count as
 left unwritten, also if their acknowledges arrive later. Outside the stop
 and drain steps ``holdup_low_i`` is ignored.
@@ -1021,7 +1024,8 @@ transfer or event to the first cycle in which the output is high.
        first ``CAPACITY`` lines
      - one line per cycle
      - ``pdc_budget_pf_drain_rate``
-   * - last drain acknowledge to the record command
+   * - last drain acknowledge to the record command, counted as in step 7
+       under *Power failure*
      - at most 4 cycles
      - ``pdc_budget_record_latency``
    * - energy
