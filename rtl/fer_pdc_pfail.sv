@@ -137,11 +137,13 @@ module fer_pdc_pfail
   assign start = (step_q == STEP_IDLE) && ((pf_armed && pf_filtered) || sw_start_i);
   assign sequence_on = step_q != STEP_IDLE;
 
-  // Every released write is durable or lost, once the drop has been counted.
-  // The outcomes of this cycle are taken with the usage, so that the drain
-  // ends in the cycle its last outcome shows and wins over an abort there.
+  // Every released write is durable or lost. The outcomes of this cycle are
+  // taken with the usage, so that the drain ends in the cycle its last
+  // outcome shows and wins over an abort there. The step ends no earlier
+  // than its third cycle, so that the record step starts with the drop
+  // counted and offers the record at once.
   assign outcomes = durable_count_i + lost_count_i;
-  assign drained = dropped_q && (drop_age_q == 2'd2) && (usage_i == outcomes);
+  assign drained = (drop_age_q != 2'd0) && (usage_i == outcomes);
 
   // the record keeps its reserve at the end of the deadline
   assign deadline_limit = (DeadlineW'(config_i.record_reserve) >= config_i.pf_deadline)
@@ -255,8 +257,8 @@ module fer_pdc_pfail
 
   // record counts
   // A drop is counted from a register, because its count comes from the
-  // commit port in the same cycle. The record waits two cycles after the
-  // sequence's own drop, which covers it.
+  // commit port in the same cycle. The record is offered from the third
+  // cycle after the sequence's own drop, which covers it.
   logic              drop_seen_q;
   logic [CountW-1:0] drop_seen_count_q;
 
@@ -407,10 +409,10 @@ module fer_pdc_pfail
     end
   end
 
-  // The record goes out from the first cycle of its step. An abort in the
-  // stop step still drops the unreleased writes first, and the record waits
-  // two cycles for their count. A record not taken by the end of its step
-  // stays offered.
+  // The record goes out from the first cycle of its step. After an abort in
+  // the stop step or in the first two cycles of the drain step it waits for
+  // the count of the unreleased writes dropped. A record not taken by the
+  // end of its step stays offered.
   assign record_valid_o = !record_sent_q && (drop_age_q == 2'd2)
       && (step_q inside {STEP_RECORD, STEP_DONE});
   assign record_addr_o = config_i.record_addr[ADDR_W-1:0];
@@ -437,6 +439,7 @@ module fer_pdc_pfail
   `FER_ASSERT(
       outcomes_within_usage_a,
       (CountW + 1)'(durable_count_i) + (CountW + 1)'(lost_count_i) <= (CountW + 1)'(usage_i))
+  `FER_ASSERT_IMPLY(record_at_drain_end_a, step_q == STEP_DRAIN && drained, ##1 record_valid_o)
   `FER_ASSERT_IMPLY(clean_record_drained_a, record_valid_o && !record_formed_q && !aborted_q,
                     usage_i == '0)
   `FER_ASSERT_IMPLY(stop_ends_at_wait_a, step_q == STEP_STOP && commit_wait_over,
