@@ -744,7 +744,7 @@ The sequence runs as follows.
 6. The drain step ends when every released write is durable or lost, at
    the end of the second cycle after the acknowledge that decides the last
    of them, or of the cycle after a spent reserve's losses are decided. It
-   lasts at least four cycles, in which the drop of step 3 is counted. The
+   lasts at least three cycles, in which the drop of step 3 is counted. The
    record is formed from the counts at the end of that cycle, and the
    record step starts.
 7. With the command port free, the record is offered at most 4 cycles after
@@ -879,7 +879,7 @@ cycle or the cycle before it can be counted as written or failed or as left
 unwritten, but the write is counted once. An outcome decided by an earlier
 acknowledge is counted as written or failed. The drain step ends two cycles
 after the acknowledge of its last outcome (step 6), so an abort two or more
-cycles after that acknowledge, and from the fourth cycle of the drain step
+cycles after that acknowledge, and from the third cycle of the drain step
 on, has no effect.
 
 Where requests meet

@@ -318,16 +318,18 @@ below the cycles already spent ends its step at the end of the first cycle in
 which it is used.
 
 The drain step ends in the cycle in which the usage equals the new outcomes
-of that cycle, once the drop at its start has been counted. This end is
-taken ahead of an abort in the same cycle. The drop is counted by the
-fourth cycle of the step, which is therefore the earliest end. When the last
-outcome comes from an acknowledge in cycle ``A`` after the first cycle of the
+of that cycle, from its third cycle on. This end is taken ahead of an abort
+in the same cycle. The record is not offered before the third cycle after
+the drop at the start of the drain step, by which the drop's count is in the
+record's registers, so the record step, which starts in the fourth cycle of
+the drain step or later, offers the record at once. When the last outcome
+comes from an acknowledge in cycle ``A`` after the first cycle ``d`` of the
 drain step, durable or lost, the drain step ends in ``A + 2``, the record
-step starts in ``A + 3`` and offers the record at once, and the command
-register presents it in ``A + 4``
-(``make test TESTS_ONLY=pdc_pf_record_after_loss``). An abort in cycle ``X``
-from the fourth cycle of the drain step on therefore finds the drain ended if
-the last acknowledge came in ``X - 2`` or earlier.
+step starts in ``A + 3``, and the command register presents the record in
+``A + 4`` (``make test TESTS_ONLY=pdc_pf_record_after_loss``). After an
+acknowledge in ``d`` or earlier the record is presented in ``d + 4``. An
+abort in cycle ``X`` from the third cycle of the drain step on therefore
+finds the drain ended if the last acknowledge came in ``X - 2`` or earlier.
 
 Lines written and lines failed count the outcomes reported from the third
 cycle of the sequence on, so both take the outcomes of acknowledges from its
