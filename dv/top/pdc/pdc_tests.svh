@@ -365,6 +365,8 @@ initial begin
     "pf_capacity_count": test_pf_capacity_count();
     "pf_retry_offered": test_pf_retry_offered();
     "pf_record_ack": test_pf_record_ack();
+    "pf_abort_held": test_pf_abort_held();
+    "pf_abort_waiting_retry": test_pf_abort_waiting_retry();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

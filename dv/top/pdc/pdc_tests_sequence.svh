@@ -708,3 +708,268 @@ task automatic test_pf_capacity_count();
     round++;
   end
 endtask
+
+// Commands on mc_* for the abort tests, each with the cycle of its first
+// offer or of its take. A command is first offered in a cycle with mc_valid_o
+// high that follows a take or a cycle with no offer.
+typedef struct {
+  longint cycle;
+  logic [1:0] kind;
+  logic [ADDR_W-1:0] addr;
+} port_command_t;
+
+port_command_t abort_offers[$];
+port_command_t abort_takes[$];
+longint abort_ready_rise;
+bit abort_port_held;
+bit abort_ready_before;
+
+function automatic void abort_probe_clear();
+  abort_offers.delete();
+  abort_takes.delete();
+  abort_ready_rise = -1;
+endfunction
+
+initial begin
+  abort_probe_clear();
+  abort_port_held = 1'b0;
+  abort_ready_before = 1'b0;
+end
+
+always @(posedge clk) begin
+  port_command_t command;
+  if (rst_n === 1'b1) begin
+    command.cycle = cycle;
+    command.kind = mc_id[ID_W-1-:2];
+    command.addr = mc_addr;
+    if (mc_valid === 1'b1 && !abort_port_held) abort_offers.push_back(command);
+    if (mc_valid === 1'b1 && mc_ready === 1'b1) abort_takes.push_back(command);
+    abort_port_held = mc_valid === 1'b1 && mc_ready !== 1'b1;
+  end else abort_port_held = 1'b0;
+  if (mc_ready === 1'b1 && !abort_ready_before) abort_ready_rise = cycle;
+  abort_ready_before = mc_ready === 1'b1;
+end
+
+function automatic string abort_cycle_text(longint at, longint abort_at);
+  return $sformatf("A %s %0d", at < abort_at ? "-" : "+",
+                   at < abort_at ? abort_at - at : at - abort_at);
+endfunction
+
+// Checks common to the abort tests: no write first offered after A + 1, every
+// offered write taken, the record after the last of them with the model's
+// counts and the deadline status, pf_done_o after the record, and the stop
+// step ending in A, which commit_ready_o shows by being high in every cycle
+// from s to A.
+task automatic abort_check_port(string what, longint abort_at, longint ready_at, int released,
+                                output int write_takes);
+  int write_offers;
+  int record_offers;
+  longint last_take;
+  longint last_offer;
+  longint record_offer;
+  longint record_take;
+  record_t record;
+  record_t expected;
+
+  write_offers = 0;
+  record_offers = 0;
+  last_offer = -1;
+  record_offer = -1;
+  record_take = -1;
+  foreach (abort_offers[i]) begin
+    if (abort_offers[i].kind == fer_pdc_pkg::ID_WRITE) begin
+      write_offers++;
+      last_offer = abort_offers[i].cycle;
+      check(abort_offers[i].cycle <= abort_at + 1, $sformatf(
+            "%s: write to %h first offered in cycle %0d (%s), after the cycle following the abort in cycle %0d",
+            what, abort_offers[i].addr, abort_offers[i].cycle,
+            abort_cycle_text(abort_offers[i].cycle, abort_at), abort_at));
+    end else if (abort_offers[i].kind == fer_pdc_pkg::ID_RECORD) begin
+      record_offers++;
+      if (record_offer < 0) record_offer = abort_offers[i].cycle;
+    end else fail($sformatf("%s: command of kind %0d to %h offered", what, abort_offers[i].kind,
+                            abort_offers[i].addr));
+  end
+  write_takes = 0;
+  last_take = -1;
+  foreach (abort_takes[i]) begin
+    if (abort_takes[i].kind == fer_pdc_pkg::ID_WRITE) begin
+      write_takes++;
+      last_take = abort_takes[i].cycle;
+    end else if (abort_takes[i].kind == fer_pdc_pkg::ID_RECORD && record_take < 0)
+      record_take = abort_takes[i].cycle;
+  end
+
+  $display("abort: %s: sequence from cycle %0d, abort in cycle %0d, mc_ready_i high from cycle %0d (%s), %0d write commands first offered in the sequence, the last in cycle %0d (%s), %0d writes taken, the last in cycle %0d, record first offered in cycle %0d, pf_done_o from cycle %0d",
+           what, seq_pf_start, abort_at, abort_ready_rise,
+           abort_cycle_text(abort_ready_rise, abort_at), write_offers, last_offer,
+           last_offer < 0 ? "none" : abort_cycle_text(last_offer, abort_at), write_takes,
+           last_take, record_offer, seq_done);
+  check(abort_ready_rise == ready_at, $sformatf(
+        "%s: mc_ready_i rose in cycle %0d, the test needs it high from cycle %0d", what,
+        abort_ready_rise, ready_at));
+  check(seq_stop_ready_last == abort_at && seq_stop_ready_cycles == abort_at - seq_pf_start + 1,
+        $sformatf(
+        "%s: commit_ready_o high in %0d cycles of the stop step up to cycle %0d, expected every cycle from %0d to the abort in cycle %0d",
+        what, seq_stop_ready_cycles, seq_stop_ready_last, seq_pf_start, abort_at));
+  check(write_takes == write_offers + 1, $sformatf(
+        "%s: %0d writes taken for the held write and %0d first offered in the sequence", what,
+        write_takes, write_offers));
+  check(record_offers == 1 && record_offer > last_take, $sformatf(
+        "%s: %0d records offered, the first in cycle %0d, after the last write taken in cycle %0d",
+        what, record_offers, record_offer, last_take));
+  check(seq_done >= 0 && record_take >= 0 && seq_done > record_take, $sformatf(
+        "%s: pf_done_o first high in cycle %0d, the record taken in cycle %0d", what, seq_done,
+        record_take));
+
+  record = sequence_record();
+  expected = u_model.record_expected;
+  $display("abort: %s: record %s, the model predicts %s", what, record_text(record),
+           record_text(expected));
+  check(u_model.records_checked > 0 && record.status == RecordDeadline
+        && record.written == expected.written && record.failed == expected.failed
+        && record.dropped == expected.dropped && record.unwritten == expected.unwritten
+        && record.written + record.failed + record.unwritten == released, $sformatf(
+        "%s: record %s, expected status %0d with the model's counts %s and %0d released writes counted once",
+        what, record_text(record), RecordDeadline, record_text(expected), released));
+endtask
+
+// Twelve released writes of separate lines wait behind the first, which the
+// stalled port holds, when COMMAND.PF_START starts the sequence in cycle s,
+// the first with pf_active_o high. The deadline counter starts in s, so with
+// RECORD_RESERVE 0 the deadline fires in A = s + PF_DEADLINE, and the stop
+// step, which COMMIT_WAIT would keep open far longer, ends in A.
+// mc_ready_i rises in A - 1, A, A + 1 or A + 2 (+ready=before, at, after or
+// late) and stays high. A command loaded in the abort cycle is offered in A + 1
+// and none is loaded later, so the writes taken are the first lines of the
+// drain and none of them is first offered after A + 1.
+task automatic test_pf_abort_held();
+  localparam int Lines = 12;
+  localparam int Deadline = 60;
+  localparam int Latency = 20;
+  string ready;
+  int offset;
+  int taken;
+  longint abort_at;
+  longint ready_at;
+  string what;
+  needs = NeedWrites | NeedRecord;
+  if (!$value$plusargs("ready=%s", ready)) ready = "at";
+  case (ready)
+    "before": offset = -1;
+    "at": offset = 0;
+    "after": offset = 1;
+    "late": offset = 2;
+    default: $fatal(1, "unknown +ready=%s", ready);
+  endcase
+  what = $sformatf("mc_ready_i high from A %s %0d", offset < 0 ? "-" : "+",
+                   offset < 0 ? -offset : offset);
+
+  apb_write(RegCommitWait, 1000);
+  apb_write(RegPfDeadline, Deadline);
+  apb_write(RegRecordReserve, 0);
+  apb_write(RegRecordWait, 200);
+  set_rule_energy(16, 0, 1);
+  u_media.set_latency(Latency, Latency);
+  u_media.set_ready_pace(PaceNever);
+  for (int i = 0; i < Lines; i++) write(line_at(i));
+  commit();
+  wait_requests(what);
+  cycles(8);
+  check(mc_valid === 1'b1 && mc_write === 1'b1 && mc_addr == line_at(0) && mc_ready !== 1'b1,
+        $sformatf("%s: mc_valid_o %b with %h on the stalled port, expected the first write to %h",
+                  what, mc_valid, mc_addr, line_at(0)));
+  abort_probe_clear();
+
+  sequence_start();
+  abort_at = seq_pf_start + Deadline;
+  ready_at = abort_at + offset;
+  wait_until_cycle(ready_at - 1);
+  u_media.set_ready_pace(PaceAlways);
+  wait_done(what);
+  cycles(Latency + 10);
+
+  abort_check_port(what, abort_at, ready_at, Lines, taken);
+  for (int i = 0; i < taken; i++)
+  check(abort_takes[i].kind == fer_pdc_pkg::ID_WRITE && abort_takes[i].addr == line_at(i),
+        $sformatf("%s: command %0d taken is of kind %0d to %h, expected the write to %h", what, i,
+                  abort_takes[i].kind, abort_takes[i].addr, line_at(i)));
+  check(abort_takes.size() > 0 && abort_takes[0].cycle == ready_at, $sformatf(
+        "%s: the held write was not taken in cycle %0d, the first with mc_ready_i high", what,
+        ready_at));
+endtask
+
+// A retry waits in the drain when a deadline with RECORD_RESERVE equal to
+// PF_DEADLINE fires at once, in the first cycle s of the stop step, so A = s.
+// One or two writes fail once each while a write of another line is held on
+// the stalled port, and their retries wait behind it. PF_RETRIES 2 covers
+// them, so only the abort stops them. COMMAND.PF_START is written two cycles
+// before s, and mc_ready_i rises in A, A + 1 or A + 2. No retry may be first
+// offered after A + 1.
+task automatic test_pf_abort_waiting_retry();
+  int round;
+  needs = NeedWrites | NeedRecord | NeedErrors;
+  round = 0;
+  for (int waiting = 1; waiting <= 2; waiting++)
+  for (int offset = 0; offset <= 2; offset++) begin
+    logic [ADDR_W-1:0] other;
+    longint abort_at;
+    longint ready_at;
+    int taken;
+    int retries_taken;
+    string what;
+    what = $sformatf("%0d retries waiting, mc_ready_i high from A + %0d", waiting, offset);
+    other = line_at(16 * round + 8);
+
+    apb_write(RegRetryLimit, 3);
+    apb_write(RegCommitWait, 1000);
+    apb_write(RegPfDeadline, 8);
+    apb_write(RegRecordReserve, 8);
+    apb_write(RegRecordWait, 200);
+    set_rule_energy(8, 2, 1);
+    u_media.set_latency(6, 6);
+    for (int i = 0; i < waiting; i++) u_media.fail_plan[line_at(16 * round + i)] = '{1'b1, 1'b0};
+    u_media.take_left = waiting;
+    for (int i = 0; i < waiting; i++) write(line_at(16 * round + i));
+    write(other);
+    commit();
+    wait_requests(what);
+    for (int waited = 0; waited < 200 && u_model.retry_q.size() < waiting; waited++) tick();
+    cycles(4);
+    check(u_model.retry_q.size() == waiting && mc_valid === 1'b1 && mc_addr == other
+          && mc_ready !== 1'b1,
+          $sformatf("%s: %0d retries waiting with %h on the stalled port, expected %0d behind %h",
+                    what, u_model.retry_q.size(), mc_addr, waiting, other));
+    abort_probe_clear();
+
+    // the sequence starts in the cycle after the access phase
+    abort_at = cycle + 2;
+    ready_at = abort_at + offset;
+    fork
+      apb_write(RegCommand, CommandPfStart);
+      begin
+        wait_until_cycle(ready_at - 1);
+        u_media.take_left = -1;
+      end
+    join
+    sequence_wait_active();
+    check(seq_pf_start == abort_at && seq_access[RegCommand] + 1 == seq_pf_start, $sformatf(
+          "%s: COMMAND.PF_START written in cycle %0d and the sequence started in cycle %0d, planned for %0d",
+          what, seq_access[RegCommand], seq_pf_start, abort_at));
+    wait_done(what);
+    cycles(20);
+
+    abort_check_port(what, abort_at, ready_at, waiting + 1, taken);
+    check(abort_takes.size() > 0 && abort_takes[0].addr == other
+          && abort_takes[0].cycle == ready_at, $sformatf(
+          "%s: the held write to %h was not the first command taken, in cycle %0d", what, other,
+          ready_at));
+    retries_taken = 0;
+    foreach (abort_takes[i])
+    if (abort_takes[i].kind == fer_pdc_pkg::ID_WRITE && abort_takes[i].addr != other)
+      retries_taken++;
+    $display("abort: %s: %0d retries taken after the abort", what, retries_taken);
+    sequence_round_end(what);
+    round++;
+  end
+endtask

@@ -93,6 +93,10 @@ $(foreach t,retry_waiting record_after_loss abort_after_drain counters_record co
 $(foreach a,stop_end drain_first drain_second,$(foreach o,durable lost,\
   $(call pdc_add,pdc_pf_record_ack_$(a)_$(o),pf_record_ack,1,128)\
   $(eval pdc_pf_record_ack_$(a)_$(o).args += +ack_at=$(a) $(if $(filter lost,$(o)),+lost))))
+# nothing first offered after the cycle following an abort, with the port freed around it
+$(foreach r,before at after late,$(call pdc_add,pdc_pf_abort_held_ready_$(r),pf_abort_held,1,128)\
+  $(eval pdc_pf_abort_held_ready_$(r).args += +ready=$(r)))
+$(call pdc_add,pdc_pf_abort_waiting_retry,pf_abort_waiting_retry,1,128)
 # counterexamples of the protocol models, one test for each
 $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued fail_all_waiting \
   discard_fails_flushes discard_clamps_marks protect_within_capacity pf_retry_cap \
