@@ -302,6 +302,24 @@ idle, unless it ends in a power failure.
        The retries taken, ``CNT_WRITES_LOST`` during the stall and after,
        ``CNT_RETRIES``, the record, the error log and the ``WRITE_LOST``
        cause are compared with that rule and with the model.
+   * - ``pdc_pf_abort_held_ready_before``, ``pdc_pf_abort_held_ready_at``,
+       ``pdc_pf_abort_held_ready_after``, ``pdc_pf_abort_held_ready_late``
+     - Twelve released writes of separate lines wait behind the first, held
+       on the stalled port, when ``COMMAND.PF_START`` starts the sequence in
+       cycle s with ``PF_DEADLINE`` 60, ``RECORD_RESERVE`` 0 and
+       ``COMMIT_WAIT`` 1000, so the deadline fires in cycle A = s + 60.
+       ``mc_ready_i`` rises in A - 1, A, A + 1 or A + 2 and stays high. No
+       write may be first offered after A + 1, the writes taken must be the
+       first lines of the drain, and the record must follow them with
+       ``RECORD_DEADLINE`` and the model's counts, and ``pf_done_o`` the
+       record. ``commit_ready_o`` must be high from s to A.
+   * - ``pdc_pf_abort_waiting_retry``
+     - One or two retries wait behind a write held on the stalled port, with
+       ``RETRY_LIMIT`` 3 and ``PF_RETRIES`` 2, when a deadline with
+       ``RECORD_RESERVE`` equal to ``PF_DEADLINE`` fires in the first cycle
+       A of the stop step. ``mc_ready_i`` rises in A, A + 1 or A + 2. No
+       retry may be first offered after A + 1, with the same checks of the
+       record as above.
    * - ``pdc_budget_change``
      - The budget shrinks and grows under traffic with flushes.
    * - ``pdc_mode_live``
