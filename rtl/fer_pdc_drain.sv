@@ -510,8 +510,10 @@ module fer_pdc_drain
     end
   end
 
-  assign drain_ready = (skid_count_q != '0 || arriving_valid) && !ack_failed && !spend
-      && (drain_line.retry ? !reserve_full : !line_wait);
+  // The halt itself keeps the skid's head from being loaded, because the skid
+  // is emptied only at the end of the halt's first cycle.
+  assign drain_ready = (skid_count_q != '0 || arriving_valid) && !pf_halt_i && !ack_failed
+      && !spend && (drain_line.retry ? !reserve_full : !line_wait);
 
   // A read miss loaded without room at the media and left unoffered for a
   // cycle gives the register up to the record or the drain. It waits in the
@@ -1034,6 +1036,7 @@ module fer_pdc_drain
                     !(newer_valid_i[retry_entry] && offered_q[newer_entry_i[retry_entry]]))
   `FER_ASSERT_IMPLY(no_issue_while_deciding_a, ack_failed, !issue_grant && !pick_drain)
   `FER_ASSERT_IMPLY(no_read_while_spending_a, spend, !read_grant && !pick_drain)
+  `FER_ASSERT_IMPLY(no_load_in_halt_a, pf_halt_i, !pick_drain)
   `FER_ASSERT_IMPLY(spend_leaves_no_retry_a, spend, ##1 retry_wait_q == '0 && !retry_in_skid)
   `FER_ASSERT_IMPLY(retry_within_reserve_a, retry_loaded && pf_drain_i,
                     reserve_taken < 9'(pf_retries_i))
