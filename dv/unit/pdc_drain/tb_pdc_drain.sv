@@ -174,6 +174,8 @@ module tb_pdc_drain;
   int unsigned              cycle;
   logic                     mc_idle_seen_tb;
   logic                     pf_halt_seen;
+  // first cycle of a halt in the directed case, zero when none
+  int unsigned              halt_first;
   int unsigned              rate_start_seq;
   logic                     trace = $test$plusargs("trace");
 
@@ -538,6 +540,16 @@ module tb_pdc_drain;
           )) >= 32'(pf_retries)) begin
         reserve_reached = 1'b1;
       end
+      // a write, new or retry, first offered after the halt's first cycle was
+      // loaded after the abort
+      if (halt_first != 0 && cycle > halt_first && mc_valid && !(mc_valid_q && !mc_ready_q)
+          && id_kind_e'(mc_id[IdW-1-:2]) == ID_WRITE) begin
+        fail($sformatf(
+             "write of entry %0d first offered %0d cycles after the halt rose",
+             mc_id[IndexW-1:0],
+             cycle - halt_first
+             ));
+      end
       // a new line first offered in a power failure
       if (mc_valid && !(mc_valid_q && !mc_ready_q) && pf_drain
           && id_kind_e'(mc_id[IdW-1-:2]) == ID_WRITE && !sends.exists(
@@ -814,6 +826,7 @@ module tb_pdc_drain;
     mc_idle = 1'b0;
     mc_idle_seen_tb = 1'b0;
     pf_halt_seen = 1'b0;
+    halt_first = 0;
     record_valid = 1'b0;
     record_addr = ADDR_W'(32'h0fff_ff00);
     record_line = line_of(32'h5244_5046);
@@ -1079,6 +1092,85 @@ module tb_pdc_drain;
     pf_drain = 1'b0;
   endtask
 
+  // Two lines wait in the skid behind a write stalled on the port when a
+  // deadline aborts the drain in cycle A, so the halt rises in A + 1. With a
+  // retry the skid holds the retry and a new line behind it. The port opens
+  // in A + 1 + offset. Only the command loaded in A may be offered after the
+  // abort, first in A + 1, and the record follows it.
+  task automatic case_halt_load(input int offset, input logic with_retry);
+    int unsigned writes_expected;
+    int unsigned retries_expected;
+    restart($sformatf(
+            "%0s in the skid, port open %0d cycles from the halt",
+            with_retry ? "retry and line" : "two lines",
+            offset
+            ));
+    retry_limit = 4'd3;
+    pf_retries = 8'd4;
+    ack_latency_min = 4;
+    ack_latency_max = 4;
+    if (with_retry) force_fail[next_seq] = 1;
+    for (int line = 0; line < 6; line++) allocate(ADDR_W'(32'h700 + line));
+    if (with_retry) begin
+      release_all();
+      wait_for("first send", 20, next_first_seq, 1);
+      mc_ready = 1'b0;
+      ready_percent = 0;
+      wait_for("failing acknowledge", 20, error_acks, 1);
+    end else begin
+      ready_percent = 0;
+      mc_ready = 1'b0;
+      release_all();
+    end
+    wait_cycles(12);
+
+    // the setup must have reached its state
+    if (!mc_valid || mc_ready || u_dut.skid_count_q != 2'd2
+        || u_dut.skid_q[0].retry != with_retry || u_dut.skid_q[1].retry) begin
+      fail($sformatf(
+           "setup: offered %b, %0d lines in the skid, head retry %b",
+           mc_valid,
+           u_dut.skid_count_q,
+           u_dut.skid_q[0].retry
+           ));
+    end
+
+    pf_drain = 1'b1;
+    wait_cycles(3);
+    halt_first = cycle + 2;
+    for (int step = 0; step < 5; step++) begin
+      // values set here hold in cycle + 1
+      if (cycle + 1 == halt_first) pf_halt = 1'b1;
+      if (int'(cycle + 1) == int'(halt_first) + offset) begin
+        ready_percent = 100;
+        mc_ready = 1'b1;
+      end
+      if (cycle + 1 == halt_first + 2) begin
+        record_valid = 1'b1;
+        record_expected = 1'b1;
+      end
+      wait_cycles(1);
+    end
+    wait_cycles(30);
+
+    // the stalled write goes out, and with the port open in A the line or
+    // retry loaded in A follows it
+    writes_expected  = (with_retry ? 2 : 1) + (offset < 0 && !with_retry ? 1 : 0);
+    retries_expected = offset < 0 && with_retry ? 1 : 0;
+    if (next_first_seq != writes_expected || resends != retries_expected || record_sent != 1) begin
+      fail($sformatf(
+           "offset %0d: %0d new writes, %0d retries and %0d records sent, expected %0d, %0d and 1",
+           offset,
+           next_first_seq,
+           resends,
+           record_sent,
+           writes_expected,
+           retries_expected
+           ));
+    end
+    halt_first = 0;
+  endtask
+
   task automatic run_case(input string name);
     case (name)
       "reserve": begin
@@ -1099,6 +1191,12 @@ module tb_pdc_drain;
         case_retry_count(0);
         case_retry_count(1);
         case_retry_count(2);
+      end
+      "halt_load": begin
+        for (int offset = -1; offset <= 1; offset++) begin
+          case_halt_load(offset, 1'b0);
+          case_halt_load(offset, 1'b1);
+        end
       end
       "miss_room": begin
         case_miss_room(1'b0);

@@ -9,8 +9,8 @@ pdc_drain_192.params := DEPTH=192
 pdc_drain_256.params := DEPTH=256 READS=64
 
 # directed cases of the retry reserve, the power-fail line count, the retry
-# count and a read miss without room at the media
-PDC_DRAIN_CASES := reserve lines retry_count miss_room
+# count, a read miss without room at the media and the loads around a halt
+PDC_DRAIN_CASES := reserve lines retry_count miss_room halt_load
 $(foreach case,$(PDC_DRAIN_CASES),\
   $(eval TESTS += pdc_drain_$(case) pdc_drain_$(case)_64)\
   $(foreach test,pdc_drain_$(case) pdc_drain_$(case)_64,\
