@@ -90,7 +90,8 @@ freed.
        and only sent entries have an outcome. An entry counts as offered
        exactly when it has been sent or sits in the command register. Nothing
        is read as a new line or loaded in the cycle that decides a failed
-       acknowledge. While a write waits for its retry or its retry is in the
+       acknowledge, and nothing is loaded from the drain while the halt is
+       high. While a write waits for its retry or its retry is in the
        pipeline, the next younger write to its line has not been offered, so
        a retry never overtakes it. The successor of a superseded entry is an
        offered, younger entry that is not itself superseded, and its flag of
@@ -164,10 +165,10 @@ The times were measured by ``make formal`` on two cores, and that of
      - 10 s
    * - ``pdc_drain``
      - proved
-     - 12 s
+     - 8 s
    * - ``pdc_drain_d6``
      - proved
-     - 24 s
+     - 14 s
    * - ``pdc_flush``
      - counterexample in 10 cycles (known failing)
      - 11 s

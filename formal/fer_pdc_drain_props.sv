@@ -314,6 +314,7 @@ module fer_pdc_drain_props
               && (skid_count_q < 2'd1 || 32'(skid_entry_0) < DEPTH) && (skid_count_q < 2'd2 || 32'(skid_entry_1) < DEPTH)
               && (!ack_valid_q || 32'(ack_entry_q) < DEPTH) && (!retry_valid || 32'(retry_entry) < DEPTH));
       no_line_read_after_halt : assert (!halted_q || (!read_pending_q && skid_count_q == '0));
+      no_line_loaded_in_halt : assert (!pf_halt_i || !pick_drain);
       nothing_before_media_idle :
       assert (idle_seen_q || (issued_q == '0 && !command_valid_q && !read_pending_q && skid_count_q == '0));
       retries_sent_counted : assert (pf_retry_sends_q == 9'(pf_retries_used_q));

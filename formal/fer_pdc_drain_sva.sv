@@ -468,6 +468,12 @@ module fer_pdc_drain_sva
     failures++;
     $error("%m");
   end
+  no_line_loaded_in_halt :
+  assert property (!pf_halt_i || !pick_drain)
+  else begin
+    failures++;
+    $error("%m");
+  end
   nothing_before_media_idle :
   assert property (idle_seen_q || (issued_q == '0 && !command_valid_q && !read_pending_q && skid_count_q == '0))
   else begin
