@@ -211,6 +211,19 @@ the sequence wait there like any other. A new line loaded in the cycle
 before the sequence is taken back, with the issue pointer, before its first
 offer when ``CAPACITY`` is 0.
 
+A deadline or hold-up abort in cycle ``A`` raises the halt (``pf_halt_i``)
+in ``A + 1``, and it stays high until reset. From its first cycle the drain
+reads nothing from the data RAM and loads nothing into the command register,
+the line arriving from the data RAM is dropped, and the skid is emptied at
+the end of that cycle. A new line or retry loaded in ``A`` is therefore the
+last one, and it is first offered in ``A + 1``. A command on the port stays
+offered until the media takes it, and the record follows it. A failing
+acknowledge in ``A - 1`` or ``A`` can still be decided as a retry, but that
+retry is never read, so its write is left unwritten. Waiting read misses are
+loaded as usual, and a parked miss gives the command register up only to the
+record. The halt also rises in the record step after the drain has ended
+normally, when no drain line is left.
+
 The read unit loads a miss while at most ``READS`` reads are at the media or
 waiting in the command register. It counts the reads the media has taken,
 and a loaded miss is first offered only while that count is below
