@@ -616,14 +616,16 @@ module fer_pdc_drain
 
   assign tail_back = tail_i != tail_q && tail_i != ptr_next(tail_q);
 
-  function automatic logic [PtrW-1:0] pulled_back(input logic [PtrW-1:0] mark);
-    return (tail_back && ptr_distance(head_i, mark) > ptr_distance(head_i, tail_i)) ? tail_i : mark;
+  function automatic logic [PtrW-1:0] pulled_back(input logic [PtrW-1:0] mark, input logic back,
+                                                  input logic [PtrW-1:0] head,
+                                                  input logic [PtrW-1:0] tail);
+    return (back && ptr_distance(head, mark) > ptr_distance(head, tail)) ? tail : mark;
   endfunction
 
   // both candidates are pulled back ahead of the select, which comes late
   // in the cycle from the read room
-  assign mark_new  = pulled_back(miss_mark_i);
-  assign mark_kept = pulled_back(held_mark_q);
+  assign mark_new  = pulled_back(miss_mark_i, tail_back, head_i, tail_i);
+  assign mark_kept = pulled_back(held_mark_q, tail_back, head_i, tail_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

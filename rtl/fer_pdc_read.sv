@@ -109,10 +109,11 @@ module fer_pdc_read
   } hit_line_t;
 
   // entries from head to a pointer
-  function automatic logic [PtrW-1:0] age(input logic [PtrW-1:0] pointer);
+  function automatic logic [PtrW-1:0] age(input logic [PtrW-1:0] head,
+                                          input logic [PtrW-1:0] pointer);
     logic [PtrW-1:0] distance;
-    distance = {1'b0, pointer[IndexW-1:0]} - {1'b0, head_i[IndexW-1:0]};
-    if (pointer[IndexW] != head_i[IndexW]) begin
+    distance = {1'b0, pointer[IndexW-1:0]} - {1'b0, head[IndexW-1:0]};
+    if (pointer[IndexW] != head[IndexW]) begin
       distance = distance + PtrW'(DEPTH);
     end
     return distance;
@@ -249,13 +250,15 @@ module fer_pdc_read
     end
   end
 
-  function automatic logic [PtrW-1:0] pulled_back(input logic [PtrW-1:0] mark);
-    return (tail_back && age(mark) > age(tail_i)) ? tail_i : mark;
+  function automatic logic [PtrW-1:0] pulled_back(input logic [PtrW-1:0] mark, input logic back,
+                                                  input logic [PtrW-1:0] head,
+                                                  input logic [PtrW-1:0] tail);
+    return (back && age(head, mark) > age(head, tail)) ? tail : mark;
   endfunction
 
   assign miss_push = result_valid_i && !result_hit_i;
   assign miss_in.slot = result_slot_i;
-  assign miss_in.mark = pulled_back(result_mark_i);
+  assign miss_in.mark = pulled_back(result_mark_i, tail_back, head_i, tail_i);
   assign miss_head = miss_queue_q[miss_read_q];
 
   // read data for a slot in flight
@@ -301,7 +304,9 @@ module fer_pdc_read
   // A miss marks the drain from its lookup result on, a cycle before it is
   // queued, because a write released just after the read can be issued then.
   assign miss_mark_valid_o = miss_count_q != '0 || miss_push;
-  assign miss_mark_o = miss_count_q != '0 ? pulled_back(miss_head.mark) : miss_in.mark;
+  assign miss_mark_o = miss_count_q != '0 ? pulled_back(
+      miss_head.mark, tail_back, head_i, tail_i
+  ) : miss_in.mark;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -324,7 +329,8 @@ module fer_pdc_read
       if (miss_push && miss_write_q == SlotW'(index)) begin
         miss_queue_q[index] <= miss_in;
       end else if (tail_back) begin
-        miss_queue_q[index].mark <= pulled_back(miss_queue_q[index].mark);
+        miss_queue_q[index].mark <=
+            pulled_back(miss_queue_q[index].mark, tail_back, head_i, tail_i);
       end
     end
   end
