@@ -45,13 +45,21 @@ module fer_pdc_invariant_monitor
     input logic            ma_error,
 
     input logic mc_idle,
+    input logic holdup_low,
     input logic pf_active,
     input logic pf_done,
 
     // protection as the model computes it from the registers
     input logic block_protected,
     input logic auto_release,
-    input logic [63:0] record_addr
+    input logic [63:0] record_addr,
+
+    // registers in effect, and the model's last deciding acknowledge at the record
+    input int deadline_cycles,
+    input int pf_filter,
+    input longint record_anchor,
+    input bit reserve_loss,
+    input bit writes_open
 );
 
   typedef struct {
@@ -94,8 +102,20 @@ module fer_pdc_invariant_monitor
   int pf_commits;
   int record_status;
 
+  // power-fail timing: first drain cycle, abort, first offer and take of the record
+  longint drain_start;
+  longint abort_at;
+  string abort_kind;
+  longint record_offer;
+  longint record_taken;
+  bit port_busy[longint];
+  // cycles holdup_low_i was sampled high in a row, up to cycles c - 1, c - 2 and c - 3
+  int holdup_runs[3];
+
   // previous cycle of the ports that must hold while stalled
   bit mc_stalled;
+  // offered in this cycle and not held from the one before
+  bit mc_first;
   logic [ID_W+ADDR_W+DataBits+MetaBits+1:0] mc_held;
   bit rsp_stalled;
   logic [TAG_W+DataBits+MetaBits+3:0] rsp_held;
@@ -107,6 +127,10 @@ module fer_pdc_invariant_monitor
   int flush_checks;
   int done_checks;
   int stall_checks;
+  int latency_checks;
+  int latency_skips[string];
+  int abort_checks;
+  int abort_offers;
 
   function automatic void fail(string text);
     errors++;
@@ -131,7 +155,20 @@ module fer_pdc_invariant_monitor
     flush_checks = 0;
     done_checks = 0;
     stall_checks = 0;
+    latency_checks = 0;
+    abort_checks = 0;
+    abort_offers = 0;
+    clear_power_fail();
   end
+
+  function automatic void clear_power_fail();
+    drain_start = -1;
+    abort_at = -1;
+    record_offer = -1;
+    record_taken = -1;
+    port_busy.delete();
+    holdup_runs = '{0, 0, 0};
+  endfunction
 
   // a write is found again on the media by its address and a fold of its line
   function automatic logic [191:0] line_key(logic [ADDR_W-1:0] addr, logic [DataBits-1:0] data,
@@ -258,6 +295,82 @@ module fer_pdc_invariant_monitor
                      writes[i].addr));
   endfunction
 
+  function automatic string latency_skip_text();
+    string text;
+    text = "";
+    foreach (latency_skips[reason]) text = {text, $sformatf(", %0d %s", latency_skips[reason], reason)};
+    return text;
+  endfunction
+
+  // With the command port free, the record is first offered at most 4 cycles
+  // after the acknowledge that decided the last outcome, one before the drain
+  // step counting as its first cycle. An abort before the drain has ended by
+  // itself (every write decided, two cycles after that acknowledge, and not
+  // before the fourth drain cycle) leaves the limit out, and so does a loss
+  // to the retry reserve, which is decided without an acknowledge.
+  function automatic void check_record_latency();
+    longint anchor;
+    longint limit;
+    anchor = record_anchor > drain_start ? record_anchor : drain_start;
+    limit = anchor + 4;
+    if (abort_at >= 0 && (writes_open || drain_start < 0 || abort_at < drain_start + 3
+                          || abort_at < record_anchor + 2))
+      latency_skips["aborted"]++;
+    else if (record_anchor < 0) latency_skips["with no acknowledge"]++;
+    else if (reserve_loss) latency_skips["with a loss to the retry reserve"]++;
+    else if (drain_start < 0) fail("shutdown record offered with no drain step seen");
+    else if (record_offer <= limit) latency_checks++;
+    else if (port_busy.exists(limit - 1) && port_busy[limit - 1])
+      latency_skips["behind a command not taken"]++;
+    else
+      fail($sformatf(
+           "shutdown record first offered in cycle %0d, %0d cycles after cycle %0d (last deciding acknowledge in cycle %0d, drain step from cycle %0d), at most 4 with the command port free",
+           record_offer, record_offer - anchor, anchor, record_anchor, drain_start));
+  endfunction
+
+  // Once the deadline or hold-up low aborts the drain in cycle A, a write
+  // loaded in A is offered in A + 1 and no write but the record is first
+  // offered after it. The filtered hold-up level is high in cycle c once the input
+  // was sampled high at the PF_FILTER edges closing cycle c - 3 and before,
+  // behind the two synchronizer flops.
+  function automatic void watch_power_fail();
+    bit holdup_filtered;
+    bit is_record;
+    holdup_filtered = holdup_runs[2] >= (pf_filter < 1 ? 1 : pf_filter);
+    holdup_runs[2] = holdup_runs[1];
+    holdup_runs[1] = holdup_runs[0];
+    holdup_runs[0] = holdup_low === 1'b1 ? holdup_runs[1] + 1 : 0;
+    if (!pf_active) return;
+
+    is_record = mc_write === 1'b1 && 64'(mc_addr) == record_addr;
+    if (drain_start < 0 && cycle > pf_start && commit_ready === 1'b0) drain_start = cycle;
+    // the stop and drain steps have ended once the record is offered
+    if (abort_at < 0 && record_offer < 0) begin
+      if (holdup_filtered) abort_kind = "hold-up low";
+      else if (cycle - pf_start >= deadline_cycles) abort_kind = "deadline";
+      if (holdup_filtered || cycle - pf_start >= deadline_cycles) abort_at = cycle;
+    end
+    if (record_offer < 0)
+      port_busy[cycle] = !idle_seen || mc_valid === 1'b1 && !mc_ready && !is_record;
+
+    if (mc_first && mc_write === 1'b1) begin
+      if (abort_at >= 0 && cycle > abort_at + 1) begin
+        abort_offers++;
+        if (!is_record)
+          fail($sformatf(
+               "write to %0h, id %0h, first offered in cycle %0d after the %s abort in cycle %0d, none may be after cycle %0d",
+               mc_addr, mc_id, cycle, abort_kind, abort_at, abort_at + 1));
+      end
+      if (is_record && record_offer < 0) begin
+        record_offer = cycle;
+        if (abort_at >= 0) abort_checks++;
+      end
+    end
+
+    if (record_taken >= 0 && cycle == record_taken + 1) check_record_latency();
+    if (is_record && mc_valid === 1'b1 && mc_ready && record_taken < 0) record_taken = cycle;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n !== 1'b1) begin
@@ -276,6 +389,7 @@ module fer_pdc_invariant_monitor
       record_status = -1;
       mc_stalled = 1'b0;
       rsp_stalled = 1'b0;
+      clear_power_fail();
     end else begin
       // held while stalled
       if (mc_stalled) begin
@@ -289,6 +403,7 @@ module fer_pdc_invariant_monitor
             || {rsp_tag, rsp_data, rsp_meta, rsp_poison, rsp_status, rsp_op} !== rsp_held)
           fail("response changed or dropped while rsp_ready_i was low");
       end
+      mc_first = mc_valid === 1'b1 && !mc_stalled;
       mc_stalled = mc_valid === 1'b1 && !mc_ready;
       mc_held = {mc_id, mc_addr, mc_data, mc_meta, mc_poison, mc_write};
       rsp_stalled = rsp_valid === 1'b1 && !rsp_ready;
@@ -300,6 +415,7 @@ module fer_pdc_invariant_monitor
 
       if (pf_active && pf_cycles == 0) pf_start = cycle;
       if (pf_active) pf_cycles++;
+      watch_power_fail();
       if (commit_valid && commit_ready) begin
         if (pf_active) begin
           pf_commits++;

@@ -199,6 +199,10 @@ module fer_pdc_ref_model
   int abort_records;
   longint abort_cycle;
   bit done_seen;
+  // last acknowledge that decided a write's outcome, taken with the record
+  longint record_anchor;
+  bit record_reserve_loss;
+  bit record_open;
 
   // what was compared, reported at the end of a run
   int reads_checked;
@@ -264,6 +268,9 @@ module fer_pdc_ref_model
     done_seen = 1'b0;
     record_id_valid = 1'b0;
     abort_records = 0;
+    record_anchor = -1;
+    record_reserve_loss = 1'b0;
+    record_open = 1'b0;
   endfunction
 
   initial begin
@@ -799,11 +806,26 @@ module fer_pdc_ref_model
     return record;
   endfunction
 
+  // Losses to the retry reserve are decided without an acknowledge, and
+  // only flagged, because the record's limit counts from acknowledges.
+  function automatic void take_anchor();
+    record_anchor = -1;
+    record_reserve_loss = pf_retry_excess > 0;
+    record_open = usage > 0;
+    for (int i = epoch_start; i < writes.size(); i++) begin
+      if (writes[i].reserve_lost) record_reserve_loss = 1'b1;
+      else if ((writes[i].state == WriteDurable || writes[i].state == WriteLost)
+               && writes[i].final_cycle > record_anchor)
+        record_anchor = writes[i].final_cycle;
+    end
+  endfunction
+
   function automatic void take_record();
     logic [DataBits-1:0] expected;
     // no younger write can be offered once the drain has ended
     settle_losses(1'b1);
     resolve_superseded();
+    take_anchor();
     record_seen = 1'b1;
     record_cycle = cycle;
     record_expected = predict_record();

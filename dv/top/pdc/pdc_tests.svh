@@ -14,6 +14,8 @@ localparam int NeedMissOrder = 16;
 localparam int NeedFailed = 32;
 localparam int NeedErrors = 64;
 localparam int NeedMeasure = 128;
+localparam int NeedRecordLatency = 256;
+localparam int NeedAbortOffers = 512;
 int needs;
 int measures;
 
@@ -238,6 +240,9 @@ function automatic void report_checks();
   $display("checks: invariant %0d unreleased, %0d order, %0d miss order, %0d flush, %0d clean done, %0d stall",
            u_invariant.unreleased_checks, u_invariant.order_checks, u_invariant.miss_checks,
            u_invariant.flush_checks, u_invariant.done_checks, u_invariant.stall_checks);
+  $display("checks: power fail %0d records within 4 cycles of the last acknowledge%s, %0d aborts watched to the record, %0d writes first offered after an abort",
+           u_invariant.latency_checks, u_invariant.latency_skip_text(), u_invariant.abort_checks,
+           u_invariant.abort_offers);
   $display("checks: media %0d writes, %0d reads, %0d write errors, %0d read errors, most in flight %0d",
            u_media.writes, u_media.reads, u_media.write_errors, u_media.read_errors,
            u_media.max_in_flight);
@@ -254,6 +259,10 @@ function automatic void report_checks();
   if (needs & NeedFailed) check(u_model.flushes_failed > 0, "no failed flush was compared");
   if (needs & NeedErrors) check(u_media.write_errors > 0, "no write error was injected");
   if (needs & NeedMeasure) check(measures > 0, "nothing was measured");
+  if (needs & NeedRecordLatency)
+    check(u_invariant.latency_checks > 0, "no record was checked against the last acknowledge");
+  if (needs & NeedAbortOffers)
+    check(u_invariant.abort_checks > 0, "no abort was watched up to the record");
 endfunction
 
 task automatic finish_test();

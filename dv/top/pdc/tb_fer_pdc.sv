@@ -259,6 +259,11 @@ module tb_fer_pdc #(
   logic model_protected;
   logic model_auto_release;
   logic [63:0] model_record_addr;
+  int model_deadline;
+  int model_pf_filter;
+  longint model_record_anchor;
+  bit model_reserve_loss;
+  bit model_writes_open;
 
   fer_pdc_invariant_monitor #(
       .ADDR_W(ADDR_W),
@@ -298,11 +303,17 @@ module tb_fer_pdc #(
       .ma_id          (ma_id),
       .ma_error       (ma_error),
       .mc_idle        (mc_idle),
+      .holdup_low     (holdup_low),
       .pf_active      (pf_active),
       .pf_done        (pf_done),
       .block_protected(model_protected),
       .auto_release   (model_auto_release),
-      .record_addr    (model_record_addr)
+      .record_addr    (model_record_addr),
+      .deadline_cycles(model_deadline),
+      .pf_filter      (model_pf_filter),
+      .record_anchor  (model_record_anchor),
+      .reserve_loss   (model_reserve_loss),
+      .writes_open    (model_writes_open)
   );
 
   longint cycle;
@@ -312,11 +323,19 @@ module tb_fer_pdc #(
   always @(posedge clk) cycle <= cycle + 1;
 
   // The model's view of protection feeds the monitor, and the media's state
-  // feeds the model once the media is idle after a reset of the block.
+  // feeds the model once the media is idle after a reset of the block. A
+  // register written in cycle a reaches the monitor for cycle a + 1, when it
+  // takes effect.
   always @(negedge clk) begin
     model_protected <= u_model.protected_now();
     model_auto_release <= u_model.auto_commit || u_model.cycle <= u_model.mode_change_cycle + 3;
     model_record_addr <= u_model.record_addr;
+    model_deadline <= int'(u_model.pf_deadline > u_model.record_reserve ?
+                           u_model.pf_deadline - u_model.record_reserve : 0);
+    model_pf_filter <= u_model.pf_filter;
+    model_record_anchor <= u_model.record_anchor;
+    model_reserve_loss <= u_model.record_reserve_loss;
+    model_writes_open <= u_model.record_open;
     if (u_model.sync_wanted && rst_n && mc_idle) u_model.take_image(u_media.store);
     while (u_media.read_error_q.size() > 0) u_model.media_read_error(u_media.read_error_q.pop_front());
   end
