@@ -164,6 +164,7 @@ module fer_pdc_invariant_monitor
   function automatic void clear_power_fail();
     drain_start = -1;
     abort_at = -1;
+    abort_kind = "";
     record_offer = -1;
     record_taken = -1;
     port_busy.delete();
