@@ -142,7 +142,22 @@ checks these rules:
 * ``mc_*`` and ``rsp_*`` hold their payload while stalled, no media command
   is issued after reset before ``mc_idle_i`` is seen, no request is accepted
   while ``pf_active_o`` is high, and at most one commit is accepted in a
-  power failure.
+  power failure;
+* in a sequence whose drain ends by itself, the shutdown record is first
+  offered at most 4 cycles after the acknowledge that decided the last
+  write's outcome, an earlier one counting as one in the first cycle of the
+  drain step, unless the record is held behind a command that the media has
+  not taken;
+* after a deadline or hold-up low abort in cycle A, no write but the record
+  is first offered after cycle A + 1.
+
+For the last two rules the monitor takes the first cycle of the drain step
+from ``commit_ready_o`` falling, the deadline from ``PF_DEADLINE`` and
+``RECORD_RESERVE`` as in effect in each cycle, and the hold-up abort from
+``holdup_low_i`` through the two synchronizer flops and ``PF_FILTER``, which
+is the earliest cycle the interface allows. The model supplies the cycle of
+the last deciding acknowledge, counting a superseded write from the later of
+its own failing acknowledge and its successor's outcome.
 
 The testbench also checks that every output listed for reset is low in
 reset, that control outputs are known from the end of reset, and, where a
@@ -150,7 +165,8 @@ test says so, register values against the specification. Every run prints
 what its checkers compared in lines that begin with ``checks:``, and each
 test names the checks it depends on (reads, flushes, media writes, a record,
 a miss ordered against a later write, a failed flush, an injected error, a
-measurement). A run in which one of them never ran fails. A cycle watchdog
+measurement, a record checked against the last acknowledge, an abort watched
+up to the record). A run in which one of them never ran fails. A cycle watchdog
 (200,000 cycles unless ``+watchdog=`` says otherwise) ends a hung run with a
 fatal error. ``TEST PASSED`` is printed only when the testbench, the model,
 the monitor, the media model and the APB model found no error and the run
@@ -743,6 +759,16 @@ where the ports do not show which of two outcomes the controller chose:
   allowed.
 * The invariant monitor checks read ordering only for reads of lines with
   no write since reset, which cannot hit.
+* The record's limit after the last acknowledge is not checked in a
+  sequence with no write decided since reset, or with a loss to the retry
+  reserve, which is decided without an acknowledge and for which the
+  interface gives the end of the drain step but no limit for the record.
+  Nor is it checked where the record waits behind a command not taken in the
+  cycle before the limit. Each run prints how many records it left out, and
+  why.
+* ``pdc_random`` never aborts a sequence. The deadline keeps its reset value
+  and ``holdup_low_i`` stays low, so only directed tests exercise the rule
+  after an abort.
 
 Line and branch coverage of the controller was taken only from its tests'
 runs in Verilator on earlier RTL. The tests were not run from a random
