@@ -299,7 +299,8 @@ module fer_pdc_invariant_monitor
   function automatic string latency_skip_text();
     string text;
     text = "";
-    foreach (latency_skips[reason]) text = {text, $sformatf(", %0d %s", latency_skips[reason], reason)};
+    foreach (latency_skips[reason])
+    text = {text, $sformatf(", %0d %s", latency_skips[reason], reason)};
     return text;
   endfunction
 
@@ -313,7 +314,7 @@ module fer_pdc_invariant_monitor
     longint anchor;
     longint limit;
     anchor = record_anchor > drain_start ? record_anchor : drain_start;
-    limit = anchor + 4;
+    limit  = anchor + 4;
     if (abort_at >= 0 && (writes_open || drain_start < 0 || abort_at < drain_start + 3
                           || abort_at < record_anchor + 2))
       latency_skips["aborted"]++;
@@ -321,7 +322,7 @@ module fer_pdc_invariant_monitor
     else if (reserve_loss) latency_skips["with a loss to the retry reserve"]++;
     else if (drain_start < 0) fail("shutdown record offered with no drain step seen");
     else if (record_offer <= limit) latency_checks++;
-    else if (port_busy.exists(limit - 1) && port_busy[limit - 1])
+    else if (port_busy.exists(limit - 1) && port_busy[limit-1])
       latency_skips["behind a command not taken"]++;
     else
       fail($sformatf(
@@ -331,16 +332,16 @@ module fer_pdc_invariant_monitor
 
   // Once the deadline or hold-up low aborts the drain in cycle A, a write
   // loaded in A is offered in A + 1 and no write but the record is first
-  // offered after it. The filtered hold-up level is high in cycle c once the input
-  // was sampled high at the PF_FILTER edges closing cycle c - 3 and before,
-  // behind the two synchronizer flops.
+  // offered after it. The filtered hold-up level is high in cycle c once the
+  // input was sampled high at the PF_FILTER edges closing cycle c - 3 and
+  // before, behind the two synchronizer flops.
   function automatic void watch_power_fail();
     bit holdup_filtered;
     bit is_record;
     holdup_filtered = holdup_runs[2] >= (pf_filter < 1 ? 1 : pf_filter);
-    holdup_runs[2] = holdup_runs[1];
-    holdup_runs[1] = holdup_runs[0];
-    holdup_runs[0] = holdup_low === 1'b1 ? holdup_runs[1] + 1 : 0;
+    holdup_runs[2]  = holdup_runs[1];
+    holdup_runs[1]  = holdup_runs[0];
+    holdup_runs[0]  = holdup_low === 1'b1 ? holdup_runs[1] + 1 : 0;
     if (!pf_active) return;
 
     is_record = mc_write === 1'b1 && 64'(mc_addr) == record_addr;
