@@ -769,8 +769,9 @@ record step starts with the status ``RECORD_DEADLINE`` or
 ``RECORD_HOLDUP_LOW``. If both happen in the same cycle, the status is
 ``RECORD_HOLDUP_LOW``. A command that the drain (a new write or a retry)
 loaded in the abort cycle is offered in the next cycle, and none is loaded
-after it. That command, or one already offered on the port, stays offered
-until the media takes it, and the record follows it.
+after it, so no later write is issued or retried. That command, or one
+already offered on the port, stays offered until the media takes it, and the
+record follows it.
 Writes issued and not yet acknowledged when the record is formed count as
 left unwritten, also if their acknowledges arrive later. Outside the stop
 and drain steps ``holdup_low_i`` is ignored.

@@ -279,6 +279,21 @@ idle, unless it ends in a power failure.
        lost with ``RETRY_LIMIT`` 0, at media latencies of 3, 8 and 20. The
        record must be offered at most 4 cycles after the last drain
        acknowledge.
+   * - ``pdc_pf_record_ack_stop_end_durable``,
+       ``pdc_pf_record_ack_stop_end_lost``,
+       ``pdc_pf_record_ack_drain_first_durable``,
+       ``pdc_pf_record_ack_drain_first_lost``,
+       ``pdc_pf_record_ack_drain_second_durable``,
+       ``pdc_pf_record_ack_drain_second_lost``
+     - One write released by a commit is held on the stalled port when
+       ``COMMAND.PF_START`` starts the sequence in cycle s with
+       ``COMMIT_WAIT`` 12 and no commit, so the drain step starts in
+       d = s + 12. The media takes the write in d - 8 and acknowledges it in
+       d - 1, d or d + 1, without an error or with ``ma_error_i`` and
+       ``RETRY_LIMIT`` 0. The record must be first offered by d + 4 after an
+       acknowledge in d - 1 or d, and 4 cycles after one in d + 1, with the
+       model's contents, and ``pf_done_o`` must rise in the cycle after the
+       record's acknowledge.
    * - ``pdc_pf_abort_after_drain``
      - One write let go from a stalled port so that its acknowledge, durable
        or lost, lands 0 to 5 cycles before the deadline (``PF_DEADLINE`` 40,
