@@ -763,7 +763,11 @@ where the ports do not show which of two outcomes the controller chose:
 * The model settles such a loss once the port has gone three cycles without
   a stall. A younger write first offered after a later stall could still
   supersede it by the letter of the rule, though the drain could not have
-  selected it by the acknowledge.
+  selected it by the acknowledge. In a power failure the first offer of a
+  line past the capacity also settles a loss decided before that cycle when
+  the next younger write to the lost write's line is that line or one behind
+  it, because such a successor could only be issued after the outcome it
+  would decide.
 * ``pdc_budget_pf_stop`` takes the filtered ``pf_i`` to rise one cycle
   before the specification's filter rule makes it rise, in the cycle after
   the synchronized input has been high for ``PF_FILTER`` cycles.

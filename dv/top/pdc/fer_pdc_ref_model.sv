@@ -499,6 +499,18 @@ module fer_pdc_ref_model
     return mc_valid === 1'b1 && mc_ready !== 1'b1;
   endfunction
 
+  // the next younger write to the line that a discard, a drop or a reset left, or -1
+  function automatic int next_younger(int serial);
+    foreach (writes_of[writes[serial].addr][i]) begin
+      int other;
+      other = writes_of[writes[serial].addr][i];
+      if (other > serial && writes[other].state != WriteDiscarded
+          && writes[other].state != WriteDropped && writes[other].state != WriteReset)
+        return other;
+    end
+    return -1;
+  endfunction
+
   // a younger live write to the line that has not been offered yet
   function automatic bit younger_waiting(int serial);
     for (int i = 0; i < writes_of[writes[serial].addr].size(); i++) begin
@@ -692,17 +704,7 @@ module fer_pdc_ref_model
         if (writes[serial].first_offer < 0) begin
           writes[serial].first_offer = cycle;
           writes[serial].stall_before_offer = stall_recent != '0;
-        end
-
-        // Past the capacity a power failure drains one line at a time. The lines
-        // are counted from their first offer, and up to SelectAhead of them may
-        // have been selected before the sequence behind a stalled port.
-        if (in_pf && writes[serial].first_offer >= pf_start_cycle) begin
-          pf_new_issued++;
-          if (pf_new_issued > pf_capacity() + SelectAhead && pending_from < serial)
-            fail($sformatf(
-                 "write %0d issued as line %0d of the power failure, past the capacity of %0d, before write %0d had its outcome",
-                 serial, pf_new_issued, pf_capacity(), pending_from));
+          check_pf_line(serial);
         end
 
         // A younger write the drain may have selected by the failure
@@ -737,6 +739,33 @@ module fer_pdc_ref_model
     write_of_id[mc_id] = serial;
   endfunction
 
+  // Past the capacity a power failure drains one line at a time. The lines
+  // are counted from their first offer, and up to SelectAhead of them may
+  // have been selected before the sequence behind a stalled port. A failed
+  // write whose next younger write is this line or one behind it cannot be
+  // superseded, so its open loss is settled before the check.
+  function automatic void check_pf_line(int serial);
+    if (!in_pf || writes[serial].first_offer < pf_start_cycle) return;
+    pf_new_issued++;
+    if (pf_new_issued <= pf_capacity() + SelectAhead) return;
+    for (int i = loss_q.size() - 1; i >= 0; i--) begin
+      int lost;
+      int younger;
+      lost = loss_q[i];
+      younger = next_younger(lost);
+      if (lost < serial && writes[lost].loss_cycle < cycle && (younger < 0 || younger >= serial)) begin
+        loss_q.delete(i);
+        finish(lost, WriteLost, writes[lost].loss_cycle);
+        if (trace) $display("model: cycle %0d loss of write %0d settled by the first offer of write %0d", cycle, lost, serial);
+      end
+    end
+    while (pending_from < writes.size() && is_final(writes[pending_from].state)) pending_from++;
+    if (pending_from < serial)
+      fail($sformatf(
+           "write %0d issued as line %0d of the power failure, past the capacity of %0d, before write %0d had its outcome",
+           serial, pf_new_issued, pf_capacity(), pending_from));
+  endfunction
+
   // a write offered but not yet taken already counts as issued for the supersede rule
   function automatic void mark_offered();
     int next;
@@ -752,6 +781,7 @@ module fer_pdc_ref_model
       if (writes[next].first_offer < 0) begin
         writes[next].first_offer = cycle;
         writes[next].stall_before_offer = stall_recent != '0;
+        check_pf_line(next);
       end
     end
   endfunction
