@@ -232,18 +232,22 @@ offer because the load comes a cycle before the arrival that makes room,
 and a check at the load would cost one read in every ``READS + 1`` cycles at
 a media latency of ``READS``.
 
-A loaded miss that has gone a full cycle without being offered gives the
-command register up to the record or to a ready drain line, whatever the
-turn, and waits in a park register with its address and slot. In the cycle
-it gives way it is not offered, whatever the room. The parked miss is
-loaded again, on its turn, once room has been seen. No other read is sent
-while it waits, so the room lasts. A miss that the drain has taken from the
-read unit and not yet offered keeps its mark in the drain, which pulls it
-back with tail as the read unit does, and no line at or beyond that mark is
-read until the miss is offered. The lines already in the skid were read
-before the miss was taken and lie ahead of its mark. A write released behind
-a waiting miss is therefore offered within the commit budget, and during a
-power failure the drain lines go ahead of the parked miss.
+A loaded miss that has not yet been offered gives the command register up to
+the record at once, so that the record goes first. It gives the register up
+to a ready drain line, whatever the turn, only once it has gone a full cycle
+without being offered. In either case it waits in a park register with its
+address and slot, and in the cycle it gives way it is not offered, whatever
+the room. A command that has been offered is never given up, because the
+flag that marks an unoffered miss clears in its first cycle on the port. The
+parked miss is loaded again, on its turn, once room has been seen. No other
+read is sent while it waits, so the room lasts. A miss that the drain has
+taken from the read unit and not yet offered keeps its mark in the drain,
+which pulls it back with tail as the read unit does, and no line at or
+beyond that mark is read until the miss is offered. The lines already in the
+skid were read before the miss was taken and lie ahead of its mark. A write
+released behind a waiting miss is therefore offered within the commit
+budget, and during a power failure the drain lines go ahead of the parked
+miss.
 
 Data RAM and response buffer
 ----------------------------

@@ -515,10 +515,10 @@ module fer_pdc_drain
   assign drain_ready = (skid_count_q != '0 || arriving_valid) && !pf_halt_i && !ack_failed
       && !spend && (drain_line.retry ? !reserve_full : !line_wait);
 
-  // A read miss loaded without room at the media and left unoffered for a
-  // cycle gives the register up to the record or the drain. It waits in the
-  // park until room has been seen, which lasts, because no other read is
-  // sent while it waits.
+  // A read miss not yet offered gives the register up to the record at once,
+  // and to a ready drain line once it has gone a cycle without room at the
+  // media. It waits in the park until room has been seen, which lasts,
+  // because no other read is sent while it waits.
   logic              miss_stalled_q;
   logic              preempt;
   logic              park_room_q;
@@ -526,8 +526,8 @@ module fer_pdc_drain
   logic [ SlotW-1:0] park_slot_q;
   logic              miss_source;
 
-  assign preempt = command_valid_q && command_gated_q && miss_stalled_q && idle_seen_q
-      && (record_valid_i || drain_ready);
+  assign preempt = command_valid_q && command_gated_q && idle_seen_q
+      && (record_valid_i || (miss_stalled_q && drain_ready));
   assign miss_source = parked_q ? park_room_q : miss_valid_i;
 
   // media command arbitration
@@ -675,8 +675,8 @@ module fer_pdc_drain
   // than READS reads, counting one whose data arrives in that cycle as gone.
   // The check is made at the offer rather than at the load, because the load
   // comes a cycle ahead of the arrival that makes room. Once offered, the
-  // read stays offered. A read given up to a write is not offered in that
-  // cycle, whatever the room.
+  // read stays offered. A read that gives the register up is not offered in
+  // that cycle, whatever the room.
   assign mc_valid_o = command_valid_q && !start_drop
       && (!command_gated_q || (miss_room_i && !preempt));
 
