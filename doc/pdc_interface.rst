@@ -725,20 +725,19 @@ The sequence runs as follows.
    writes first. From the first cycle of the stop step every retry taken on
    the port, a retry already offered at its start included, and every retry
    waiting to be offered counts against the reserve, a retry decided before
-   the sequence included. The sequence therefore issues at most
-   ``PF_RETRIES`` retries, and with ``PF_RETRIES`` 0 only a retry already
-   offered at its start, because an offered command is never withdrawn. When
-   more retries wait than the reserve holds, which of them are issued is
-   free, and the others are lost together without being issued. Their loss is
-   decided in the first cycle of the stop or drain step, from the second
-   cycle of the stop step on, in which the retries taken on ``mc_*`` in the
-   sequence and a retry offered in that cycle number ``PF_RETRIES`` or more,
-   skipping a cycle that follows a failing write acknowledge. With
-   ``PF_RETRIES`` at 0 this is the second cycle of the stop step unless the
-   first had a failing write acknowledge. A write whose failing acknowledge
-   comes later and finds the reserve spent is lost at that acknowledge unless
-   it is superseded. ``RETRY_LIMIT`` still applies to each write. Read misses
-   that wait are issued as usual, and reads already issued complete.
+   the sequence included. The sequence therefore issues at most ``PF_RETRIES``
+   retries, and with ``PF_RETRIES`` 0 only a retry already offered at its
+   start, because an offered command is never withdrawn. When more retries
+   wait than the reserve holds, which of them are issued is free, and the
+   others are lost together without being issued. Their loss is decided in the
+   first cycle of the stop or drain step, from the second cycle of the stop
+   step on, in which the retries taken on ``mc_*`` in the sequence and a retry
+   offered in that cycle number ``PF_RETRIES`` or more. With ``PF_RETRIES`` at
+   0 this is the second cycle of the stop step. A write whose failing
+   acknowledge comes later and finds the reserve spent is lost at that
+   acknowledge unless it is superseded. ``RETRY_LIMIT`` still applies to each
+   write. Read misses that wait are issued as usual, and reads already issued
+   complete.
 5. Responses owed are still offered, and flushes still complete by their
    rules, but nothing in the sequence waits for the response port.
 6. The drain step ends when every released write is durable or lost, at

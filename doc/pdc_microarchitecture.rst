@@ -160,18 +160,21 @@ counts against ``PF_RETRIES``, and so does a retry in the command register.
 Once these reach ``PF_RETRIES``, no retry is read from the data RAM or
 loaded, and every write still waiting for a retry, in the wait flags, in the
 skid or on its way from the data RAM, is lost at once. This falls in the
-second cycle of the sequence at the earliest, and never in a cycle that
-decides a failed acknowledge or after a halt. The skid is emptied as for a
-retry. The losses form one loss event with the usual count, log and flush
-failures. A superseded write whose successor is among them is lost too. The
-cycle in which the reserve is found spent decides these losses
-(*Persistence-domain controller interface*, section *Power failure*), while
-a losing acknowledge decides its loss in its own cycle and the drain acts on
-it a cycle later. The drain therefore holds the spent reserve's losses in its
-new-loss flags for one more cycle, where they join the losses of that cycle,
-and their loss event comes three cycles after the deciding cycle, as it does
-after a losing acknowledge. Each superseded entry keeps a flag that says
-whether its successor waits for a retry, set and cleared by the same
+second cycle of the sequence at the earliest and never after a halt. The
+skid is emptied as for a retry. The losses form one loss event with the
+usual count, log and flush failures. A superseded write whose successor is
+among them is lost too, and so is a failed write decided in the same cycle
+whose newer write leads to one of them. A failed acknowledge decided in that
+cycle is never retried. The cycle in which the reserve is found spent
+decides these losses (*Persistence-domain controller interface*, section
+*Power failure*), while a losing acknowledge decides its loss in its own
+cycle and the drain acts on it a cycle later, which can be the cycle that
+finds the reserve spent. The drain therefore holds the spent reserve's
+losses for one more cycle in flags of their own, apart from the losses of
+the acknowledge decided with them, and then adds them to the next cycle's
+new losses. Their loss event comes three cycles after the deciding cycle, as
+it does after a losing acknowledge. Each superseded entry keeps a flag that
+says whether its successor waits for a retry, set and cleared by the same
 parallel compares as the outcomes, so no search by index is needed. A retry
 already offered when the sequence starts stays offered and counts when it
 goes out, so with ``PF_RETRIES`` 0 it is the only retry of the sequence. A

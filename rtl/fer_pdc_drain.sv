@@ -230,6 +230,8 @@ module fer_pdc_drain
   logic [DEPTH-1:0][IndexW-1:0] successor_d;
   logic [DEPTH-1:0][RetryW-1:0] retries_d;
   logic [DEPTH-1:0]             lost_new_q;
+  logic [DEPTH-1:0]             spend_lost;
+  logic [DEPTH-1:0]             spend_held_q;
   logic                         spend_q;
   logic [DEPTH-1:0]             finished_now;
 
@@ -265,6 +267,8 @@ module fer_pdc_drain
   logic    [  CountW:0] pf_retries_spent;
   logic                 retry_allowed;
   logic                 decide_fire;
+  logic                 spend;
+  logic                 decide_spent;
   decide_e              decide;
   logic    [ DEPTH-1:0] waits_retry_q;
   logic    [ DEPTH-1:0] waits_retry_d;
@@ -313,14 +317,19 @@ module fer_pdc_drain
   end
 
   // Retries decided and not yet taken count against the reserve too, so that
-  // several failures close together cannot overrun it.
+  // several failures close together cannot overrun it. A cycle that spends
+  // the reserve decides no retry.
   assign pf_retries_spent = (CountW + 1)'(pf_retries_used_q) + (CountW + 1)'(retries_pending_q);
-  assign retry_allowed = retries_q[ack_entry_q] < retry_limit_i && !ack_halt_q
+  assign retry_allowed = retries_q[ack_entry_q] < retry_limit_i && !ack_halt_q && !spend
       && !(ack_sequence_q && pf_retries_spent >= (CountW + 1)'(pf_retries_i));
+
+  // A target waiting for a retry that a spend loses in the same cycle is
+  // taken as lost, because no later event would pass its loss on.
+  assign decide_spent = spend && newer_issued && !target_finished && target_waits;
 
   always_comb begin
     if (newer_issued) begin
-      if (!target_finished) begin
+      if (!target_finished && !decide_spent) begin
         decide = DECIDE_REPOINT;
       end else if (target_durable) begin
         decide = DECIDE_DURABLE;
@@ -337,7 +346,6 @@ module fer_pdc_drain
   // lines selected and not yet offered, sent back by a retry, a spent
   // reserve or a take-back at the start of a sequence
   logic             rewind;
-  logic             spend;
   logic [      1:0] rewind_count;
   logic [DEPTH-1:0] rewind_issued;
   logic [DEPTH-1:0] rewind_retry;
@@ -481,7 +489,7 @@ module fer_pdc_drain
   assign retry_in_skid = (skid_count_q != '0 && skid_q[0].retry)
       || (skid_count_q == SkidCountW'(2) && skid_q[1].retry) || (arriving_valid && arriving.retry);
 
-  assign spend = ack_sequence_q && !ack_halt_q && !pf_halt_i && !ack_failed
+  assign spend = ack_sequence_q && !ack_halt_q && !pf_halt_i
       && reserve_taken >= 9'(pf_retries_i) && (retry_valid || retry_in_skid);
 
   // In a power failure only the first capacity lines go out at once. A line
@@ -788,6 +796,7 @@ module fer_pdc_drain
     successor_d   = successor_q;
     retries_d     = retries_q;
     waits_retry_d = waits_retry_q;
+    spend_lost    = '0;
 
     for (int entry = 0; entry < DEPTH; entry++) begin
       // entries that take a successor's outcome
@@ -797,7 +806,10 @@ module fer_pdc_drain
         end
         if (decide_fire && successor_q[entry] == ack_entry_q) begin
           case (decide)
-            DECIDE_LOST, DECIDE_SUPERSEDED_LOST: lost_d[entry] = 1'b1;
+            DECIDE_LOST, DECIDE_SUPERSEDED_LOST: begin
+              lost_d[entry]     = 1'b1;
+              spend_lost[entry] = decide_spent;
+            end
             DECIDE_DURABLE: durable_d[entry] = 1'b1;
             DECIDE_REPOINT: begin
               successor_d[entry]   = target;
@@ -810,7 +822,8 @@ module fer_pdc_drain
           waits_retry_d[entry] = start_drop;
         end
         if (spend && waits_retry_q[entry]) begin
-          lost_d[entry] = 1'b1;
+          lost_d[entry]     = 1'b1;
+          spend_lost[entry] = 1'b1;
         end
       end
     end
@@ -847,6 +860,7 @@ module fer_pdc_drain
         DECIDE_SUPERSEDED_LOST: begin
           superseded_d[ack_entry_q] = 1'b1;
           lost_d[ack_entry_q]       = 1'b1;
+          spend_lost[ack_entry_q]   = decide_spent;
         end
         default: begin
           superseded_d[ack_entry_q]  = 1'b1;
@@ -861,6 +875,7 @@ module fer_pdc_drain
     end
     if (spend) begin
       lost_d       = lost_d | retry_pending;
+      spend_lost   = spend_lost | retry_pending;
       retry_wait_d = retry_wait_d & ~retry_pending;
     end else if (rewind) begin
       retry_wait_d = retry_wait_d | rewind_retry;
@@ -891,6 +906,7 @@ module fer_pdc_drain
       retries_q     <= '0;
       waits_retry_q <= '0;
       lost_new_q    <= '0;
+      spend_held_q  <= '0;
       spend_q       <= 1'b0;
     end else begin
       issued_q      <= issued_d;
@@ -902,7 +918,8 @@ module fer_pdc_drain
       superseded_q  <= superseded_d;
       retries_q     <= retries_d;
       waits_retry_q <= waits_retry_d;
-      lost_new_q    <= (lost_d & ~lost_q) | (lost_new_q & {DEPTH{spend_q}});
+      lost_new_q    <= (lost_d & ~lost_q & ~spend_lost) | spend_held_q;
+      spend_held_q  <= spend_lost & ~lost_q;
       spend_q       <= spend;
     end
   end
@@ -914,8 +931,8 @@ module fer_pdc_drain
 
   // A lost entry shows as finished only once its loss event is out, so head
   // cannot pass it before the flush unit has compared its barriers with it.
-  assign finished_o = durable_q | (lost_q & ~lost_new_q);
-  assign lost_o = lost_q & ~lost_new_q;
+  assign finished_o = durable_q | (lost_q & ~lost_new_q & ~spend_held_q);
+  assign lost_o = lost_q & ~lost_new_q & ~spend_held_q;
 
   // outcomes as decided, ahead of the loss event
   assign outcome_durable_o = durable_q;
@@ -924,8 +941,10 @@ module fer_pdc_drain
   // A loss stops reads from hitting the write from the cycle after its
   // acknowledge, ahead of the loss event.
   logic loss_decided;
+  logic ack_loss;
 
   assign loss_decided = decide_fire && (decide == DECIDE_LOST || decide == DECIDE_SUPERSEDED_LOST);
+  assign ack_loss = loss_decided && !decide_spent;
 
   always_comb begin
     loss_decided_o = lost_q;
@@ -966,23 +985,24 @@ module fer_pdc_drain
 
   // A loss by an acknowledge is decided in the acknowledge's cycle and
   // reaches lost_d a cycle later, but a loss by a spent reserve reaches it in
-  // its deciding cycle. The spend's losses are therefore held a cycle longer
-  // in lost_new_q and join the next cycle's event, so that every loss reaches
-  // the error log 4 cycles after its deciding cycle, as a read error does.
+  // its deciding cycle, which can also decide an acknowledge. The spend's
+  // losses are therefore held a cycle in spend_held_q and join the next
+  // cycle's event, so that every loss reaches the error log 4 cycles after
+  // its deciding cycle, as a read error does.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loss_valid_o        <= 1'b0;
       loss_entry_o        <= '0;
       event_writes_lost_o <= '0;
     end else begin
-      loss_valid_o        <= |lost_new_q && !spend_q;
+      loss_valid_o        <= |lost_new_q;
       loss_entry_o        <= upper_found ? upper_entry : any_entry;
-      event_writes_lost_o <= spend_q ? '0 : lost_count;
+      event_writes_lost_o <= lost_count;
     end
   end
 
   assign loss_pending_o = (ma_valid_i && ma_error_i && ma_kind == ID_WRITE && idle_seen_q)
-      || loss_decided || spend || |lost_new_q;
+      || loss_decided || spend || spend_q || |lost_new_q;
 
   // address of each issued entry, read back for the error log
   logic              report_q;
@@ -1057,10 +1077,10 @@ module fer_pdc_drain
   `FER_ASSERT_IMPLY(no_issue_while_retry_a, retry_valid, !issue_grant)
   `FER_ASSERT_IMPLY(retry_pending_counted_a, retry_valid, retries_pending_q != '0)
   `FER_ASSERT_IMPLY(retry_sent_was_pending_a, sent_retry, retries_pending_q != '0)
-  `FER_ASSERT_IMPLY(loss_event_latency_a, loss_decided, ##2 loss_valid_o)
+  `FER_ASSERT_IMPLY(loss_event_latency_a, ack_loss, ##2 loss_valid_o)
   `FER_ASSERT_IMPLY(spend_event_latency_a, spend, ##3 loss_valid_o)
-  `FER_ASSERT_IMPLY(spend_apart_a, spend, !decide_fire && !spend_q)
-  `FER_ASSERT_IMPLY(loss_event_cause_a, loss_valid_o, $past(loss_decided, 2) || $past(spend, 3))
+  `FER_ASSERT_IMPLY(spend_apart_a, spend, !spend_q)
+  `FER_ASSERT_IMPLY(loss_event_cause_a, loss_valid_o, $past(ack_loss, 2) || $past(spend, 3))
   `FER_ASSERT_IMPLY(ack_in_flight_a, ack_write, in_flight_q[ma_id_i[IndexW-1:0]])
   `FER_ASSERT(ack_select_matches_a, ack_select_q == DEPTH'(1) << ack_entry_q)
   `FER_ASSERT_IMPLY(skid_no_overflow_a, skid_push && !skid_pop, 32'(skid_count_q) < SkidDepth)
