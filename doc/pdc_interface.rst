@@ -565,7 +565,9 @@ way and counted in ``CNT_WRITES_LOST`` too, so a lost successor can count
 several writes, all of one line. ``CNT_SUPERSEDED`` counts every write that
 becomes superseded. The cycle that decides a loss is the cycle of the
 acknowledge that makes the write, or its successor, lost, except for a retry
-that the power-fail retry reserve does not cover (see *Power failure*).
+that the power-fail retry reserve does not cover (see *Power failure*). Its
+loss, and that of every write that takes its outcome, is decided in the cycle
+in which the reserve is found spent.
 
 A younger write counts as issued from the cycle before its command is first
 offered. Seen from the ports, a failed write whose younger write to the line
