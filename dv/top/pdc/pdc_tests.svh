@@ -376,6 +376,8 @@ initial begin
     "pf_record_ack": test_pf_record_ack();
     "pf_abort_held": test_pf_abort_held();
     "pf_abort_waiting_retry": test_pf_abort_waiting_retry();
+    "pf_record_before_waiting_miss": test_pf_record_before_waiting_miss();
+    "pf_record_after_spent_reserve": test_pf_record_after_spent_reserve();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

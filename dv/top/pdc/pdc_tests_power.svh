@@ -507,3 +507,282 @@ task automatic test_pf_record_ack();
         record_probe_offer, record_probe_ack));
   measure($sformatf("%s record latency cycles", what), record_probe_offer - counted_from, 4);
 endtask
+
+// port watch of the record rounds, filled by record_watch
+longint watch_ack_q[$];
+longint watch_offer_cycle[$];
+logic watch_offer_write[$];
+logic [ADDR_W-1:0] watch_offer_addr[$];
+
+function automatic void record_probe_clear();
+  record_probe_stop = -1;
+  record_probe_drain = -1;
+  record_probe_take = -1;
+  record_probe_ack = -1;
+  record_probe_offer = -1;
+  record_probe_record_ack = -1;
+  record_probe_done = -1;
+  watch_ack_q.delete();
+  watch_offer_cycle.delete();
+  watch_offer_write.delete();
+  watch_offer_addr.delete();
+endfunction
+
+// Watches the command and acknowledge ports from the current cycle until
+// pf_done_o is high, listing every write acknowledge but the record's and
+// every command at its first offer. With ready_at set, mc_ready_i first
+// samples high in that cycle, and the media latency drops to 5 once the
+// command then taken has its latency.
+task automatic record_watch(longint ready_at, int limit, bit offered);
+  bit previous_valid;
+  bit previous_ready;
+  longint last;
+  previous_valid = offered;
+  previous_ready = 1'b0;
+  last = cycle + limit;
+  while (pf_done !== 1'b1 && cycle < last) begin
+    if (ma_valid === 1'b1 && ma_id[ID_W-1-:2] != 2'd2) watch_ack_q.push_back(cycle);
+    if (mc_valid === 1'b1 && (!previous_valid || previous_ready)) begin
+      watch_offer_cycle.push_back(cycle);
+      watch_offer_write.push_back(mc_write);
+      watch_offer_addr.push_back(mc_addr);
+    end
+    previous_valid = mc_valid === 1'b1;
+    previous_ready = mc_ready === 1'b1;
+    if (ready_at >= 0 && cycle == ready_at - 1) u_media.set_ready_pace(PaceAlways);
+    if (ready_at >= 0 && cycle == ready_at + 1) u_media.set_latency(5, 5);
+    tick();
+  end
+  check(pf_done === 1'b1, $sformatf("pf_done_o not high %0d cycles into the watch", limit));
+endtask
+
+// Writes a register and returns its access cycle, the one that samples
+// pready_o high, counted from the call.
+task automatic apb_access_offset(input logic [11:0] addr, input logic [31:0] data,
+                                 output int offset);
+  longint call_at;
+  longint access_at;
+  call_at = cycle;
+  access_at = -1;
+  fork
+    apb_write(addr, data);
+  join_none
+  for (int waited = 0; waited < 70 && access_at < 0; waited++) begin
+    if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && paddr == addr) access_at = cycle;
+    tick();
+  end
+  wait fork;
+  check(access_at >= 0, $sformatf("no access phase seen for the write of %h", addr));
+  offset = int'(access_at - call_at);
+endtask
+
+function automatic string cycle_list(longint list[$]);
+  string text;
+  text = "";
+  foreach (list[i]) text = {text, i > 0 ? " " : "", $sformatf("%0d", list[i])};
+  return text;
+endfunction
+
+// The record against the model's prediction and the expected counts
+function automatic void record_expect(string what, record_t record, int status, int written,
+                                      int failed);
+  check(record.status == u_model.record_expected.status
+        && record.written == u_model.record_expected.written
+        && record.failed == u_model.record_expected.failed
+        && record.dropped == u_model.record_expected.dropped
+        && record.unwritten == u_model.record_expected.unwritten, $sformatf(
+        "%s: record %s, the model predicts %s", what, record_text(record),
+        record_text(u_model.record_expected)));
+  check(record.status == status && record.written == written && record.failed == failed
+        && record.dropped == 0 && record.unwritten == 0, $sformatf(
+        "%s: record %s, expected status %0d, written %0d, failed %0d and none dropped or unwritten",
+        what, record_text(record), status, written, failed));
+endfunction
+
+// A write made durable well before the sequence, READS - 1 misses held at
+// the media, miss M1 on the stalled port and M2 accepted behind it, then
+// COMMAND.PF_START with COMMIT_WAIT 1, so that the drain step starts in
+// d = s + 1. mc_ready_i first samples high in d + 1, d + 2 or d + 3, one round
+// each. The earlier acknowledge counts as one in d, so the drain step ends
+// with d + 2, the record is due from d + 3, nothing but the record may be
+// first offered from then until the record, and the record must be offered
+// by d + 4.
+task automatic test_pf_record_before_waiting_miss();
+  needs = NeedReads | NeedWrites | NeedRecord | NeedMeasure;
+  for (int round = 0; round < 3; round++) begin
+    logic [ADDR_W-1:0] line;
+    logic [ADDR_W-1:0] first_miss;
+    logic [ADDR_W-1:0] second_miss;
+    longint stop_first;
+    longint drain_first;
+    longint ready_at;
+    longint counted_from;
+    longint due;
+    record_t record;
+    string what;
+    what = $sformatf("pdc_pf_record_before_waiting_miss round %0d, mc_ready_i from d + %0d",
+                     round, round + 1);
+    record_probe_clear();
+
+    apb_write(RegCommitWait, 1);
+    apb_write(RegPfDeadline, 4000);
+    apb_write(RegRecordReserve, 0);
+    apb_write(RegRecordWait, 64);
+    set_rule_energy(8, 0, 1);
+    line = line_at(100 * round);
+    first_miss = line_at(100 * round + READS);
+    second_miss = line_at(100 * round + READS + 1);
+    u_media.set_latency(2, 6);
+    write(line);
+    commit();
+    wait_settled($sformatf("%s: durable write", what));
+    cycles(20);
+
+    // misses held at the media, then two more on the stalled port
+    u_media.set_latency(400, 400);
+    for (int i = 1; i < READS; i++) read(line_at(100 * round + i));
+    wait_requests(what);
+    for (int waited = 0; waited < 200 && u_media.reads_in_flight < READS - 1; waited++) tick();
+    u_media.set_ready_pace(PaceNever);
+    cycles(2);
+    read(first_miss);
+    read(second_miss);
+    wait_requests(what);
+    for (int waited = 0; waited < 200 && mc_valid !== 1'b1; waited++) tick();
+    cycles(4);
+    check(u_media.reads_in_flight == READS - 1 && mc_valid === 1'b1 && mc_write === 1'b0
+          && mc_addr == first_miss && mc_ready !== 1'b1, $sformatf(
+          "%s: %0d reads at the media and mc_valid_o %b with %h on the port, the test needs %0d and a read of %h on the stalled port",
+          what, u_media.reads_in_flight, mc_valid, mc_addr, READS - 1, first_miss));
+
+    apb_write(RegCommand, CommandPfStart);
+    while (pf_active !== 1'b1) tick();
+    stop_first = cycle;
+    drain_first = stop_first + 1;
+    ready_at = drain_first + round + 1;
+    record_watch(ready_at, 400, 1'b1);
+    cycles(20);
+
+    counted_from = record_probe_ack > record_probe_drain ? record_probe_ack : record_probe_drain;
+    due = counted_from + 3;
+    record = sequence_record();
+    $display("record before waiting miss: %s: stop step from cycle %0d, drain step from cycle %0d (expected %0d), last write acknowledge in cycle %0d, mc_ready_i from cycle %0d, record due from cycle %0d, limit %0d, first offered in cycle %0d, acknowledged in cycle %0d, pf_done_o from cycle %0d, %s",
+             what, record_probe_stop, record_probe_drain, drain_first, record_probe_ack, ready_at,
+             due, counted_from + 4, record_probe_offer, record_probe_record_ack, record_probe_done,
+             record_text(record));
+    foreach (watch_offer_cycle[i])
+    $display("record before waiting miss: %s: first offer in cycle %0d, %s %h", what,
+             watch_offer_cycle[i], watch_offer_write[i] ? "write" : "read", watch_offer_addr[i]);
+    check(record_probe_drain == drain_first && record_probe_ack >= 0
+          && record_probe_ack < stop_first, $sformatf(
+          "%s: drain step from cycle %0d and last acknowledge in cycle %0d, the test needs %0d and one before %0d",
+          what, record_probe_drain, record_probe_ack, drain_first, stop_first));
+    foreach (watch_offer_cycle[i])
+    if (watch_offer_cycle[i] >= due && watch_offer_cycle[i] < record_probe_offer)
+      fail($sformatf("%s: %s of %h first offered in cycle %0d, after the record was due in cycle %0d and before the record in cycle %0d",
+                     what, watch_offer_write[i] ? "write" : "read", watch_offer_addr[i],
+                     watch_offer_cycle[i], due, record_probe_offer));
+    record_expect(what, record, RecordClean, 0, 0);
+    check(record_probe_record_ack >= 0 && record_probe_done == record_probe_record_ack + 1,
+          $sformatf("%s: record acknowledged in cycle %0d, pf_done_o first high in cycle %0d",
+                    what, record_probe_record_ack, record_probe_done));
+    measure($sformatf("%s record latency cycles", what), record_probe_offer - counted_from, 4);
+    wait_pending_responses();
+    sequence_round_end(what);
+  end
+endtask
+
+// Writes on separate lines, taken by the media with PF_RETRIES 0,
+// RETRY_LIMIT 3 and COMMIT_WAIT 1, each failing once with its acknowledge
+// placed in a run around the start of the sequence (s - 1 to d, s - 1 to
+// d + 1, and s to d + 1, d = s + 1). The first of a run in s - 1 has its
+// retry decided before the sequence, and the spent reserve loses it. The
+// record must be offered at most 4 cycles after the last acknowledge,
+// counted from d for an earlier one, show every write failed with status
+// RECORD_MEDIA_ERROR, and pf_done_o must follow its acknowledge.
+task automatic test_pf_record_after_spent_reserve();
+  int runs[3][2];
+  needs = NeedWrites | NeedRecord | NeedErrors | NeedMeasure;
+  runs = '{'{-1, 3}, '{-1, 4}, '{0, 3}};
+  for (int round = 0; round < 3; round++) begin
+    int first;
+    int count;
+    int writes;
+    int apb_offset;
+    longint call_at;
+    longint stop_planned;
+    longint stop_first;
+    longint drain_first;
+    longint counted_from;
+    longint planned[$];
+    bit same;
+    record_t record;
+    string what;
+    first = runs[round][0];
+    count = runs[round][1];
+    what = $sformatf("pdc_pf_record_after_spent_reserve round %0d, failing acknowledges from s %0s %0d to d + %0d",
+                     round, first < 0 ? "-" : "+", first < 0 ? -first : first, first + count - 2);
+    record_probe_clear();
+
+    apb_write(RegRetryLimit, 3);
+    apb_write(RegPfDeadline, 4000);
+    apb_write(RegRecordReserve, 0);
+    set_rule_energy(8, 0, 1);
+    writes = u_media.writes;
+    u_media.set_latency(2000, 2000);
+    for (int i = 0; i < count; i++) begin
+      u_media.fail_plan[line_at(20 * round + i)] = '{1'b1};
+      write(line_at(20 * round + i));
+    end
+    commit();
+    wait_requests(what);
+    for (int waited = 0; waited < 200 && (u_media.writes < writes + count || mc_valid === 1'b1);
+         waited++)
+      tick();
+    cycles(4);
+    check(u_media.writes == writes + count && u_media.pending() == count, $sformatf(
+          "%s: %0d writes taken and %0d held at the media, the test needs %0d", what,
+          u_media.writes - writes, u_media.pending(), count));
+    u_media.set_latency(5, 5);
+
+    apb_access_offset(RegCommitWait, 1, apb_offset);
+
+    // COMMAND.PF_START is accepted in its access cycle, s - 1
+    call_at = cycle;
+    stop_planned = call_at + apb_offset + 1;
+    planned.delete();
+    for (int i = 0; i < count; i++) begin
+      int moved;
+      planned.push_back(stop_planned + first + i);
+      moved = u_media.set_due(1'b1, line_at(20 * round + i), stop_planned + first + i - 1);
+      check(moved == 1, $sformatf("%s: %0d held writes to %h", what, moved, line_at(20 * round + i)));
+    end
+    fork
+      apb_write(RegCommand, CommandPfStart);
+    join_none
+    record_watch(-1, 400, 1'b0);
+    wait fork;
+    cycles(20);
+
+    stop_first = record_probe_stop;
+    drain_first = stop_first + 1;
+    counted_from = record_probe_ack > record_probe_drain ? record_probe_ack : record_probe_drain;
+    record = sequence_record();
+    $display("record after spent reserve: %s: stop step from cycle %0d (planned %0d), drain step from cycle %0d (expected %0d), write acknowledges in cycles %s (planned %s), last in cycle %0d, limit %0d, record first offered in cycle %0d, acknowledged in cycle %0d, pf_done_o from cycle %0d, %s",
+             what, stop_first, stop_planned, record_probe_drain, drain_first, cycle_list(watch_ack_q),
+             cycle_list(planned), record_probe_ack, counted_from + 4, record_probe_offer, record_probe_record_ack,
+             record_probe_done, record_text(record));
+    same = watch_ack_q.size() == planned.size();
+    foreach (planned[i]) if (same && watch_ack_q[i] != planned[i]) same = 1'b0;
+    check(stop_first == stop_planned && record_probe_drain == drain_first && same, $sformatf(
+          "%s: stop step from cycle %0d, drain step from cycle %0d and acknowledges in cycles %s, the test needs %0d, %0d and %s",
+          what, stop_first, record_probe_drain, cycle_list(watch_ack_q), stop_planned, drain_first,
+          cycle_list(planned)));
+    record_expect(what, record, RecordMediaError, 0, count);
+    check(record_probe_record_ack >= 0 && record_probe_done == record_probe_record_ack + 1,
+          $sformatf("%s: record acknowledged in cycle %0d, pf_done_o first high in cycle %0d",
+                    what, record_probe_record_ack, record_probe_done));
+    measure($sformatf("%s record latency cycles", what), record_probe_offer - counted_from, 4);
+    sequence_round_end(what);
+  end
+endtask

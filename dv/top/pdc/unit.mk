@@ -97,6 +97,10 @@ $(foreach a,stop_end drain_first drain_second,$(foreach o,durable lost,\
 $(foreach r,before at after late,$(call pdc_add,pdc_pf_abort_held_ready_$(r),pf_abort_held,1,128)\
   $(eval pdc_pf_abort_held_ready_$(r).args += +ready=$(r)))
 $(call pdc_add,pdc_pf_abort_waiting_retry,pf_abort_waiting_retry,1,128)
+# the record with a miss loaded as it falls due, and after the spent reserve's losses
+$(call pdc_add,pdc_pf_record_before_waiting_miss,pf_record_before_waiting_miss,1,128)
+pdc_pf_record_before_waiting_miss.params += READS=8
+$(call pdc_add,pdc_pf_record_after_spent_reserve,pf_record_after_spent_reserve,1,128)
 # counterexamples of the protocol models, one test for each
 $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued fail_all_waiting \
   discard_fails_flushes discard_clamps_marks protect_within_capacity pf_retry_cap \
