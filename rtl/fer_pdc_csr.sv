@@ -164,10 +164,6 @@ module fer_pdc_csr
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  function automatic logic write_to(input logic [WordAddrW-1:0] reg_addr);
-    return write_ok && (write_addr_q == reg_addr);
-  endfunction
-
   // live controls
   config_t config_q;
   logic    shadow_commit_q;
@@ -186,40 +182,41 @@ module fer_pdc_csr
       config_q.drain_high     <= DrainHighReset;
       shadow_commit_q         <= 1'b0;
     end else begin
-      shadow_commit_q <= write_to(RegCommand) && write_bits[0] && (step_i == STEP_IDLE);
-      if (write_to(RegCtrl) && pstrb_i[0]) begin
+      shadow_commit_q <= write_ok && write_addr_q == RegCommand && write_bits[0]
+          && (step_i == STEP_IDLE);
+      if (write_ok && write_addr_q == RegCtrl && pstrb_i[0]) begin
         config_q.protect     <= pwdata_i[0];
         config_q.auto_commit <= pwdata_i[1];
       end
-      if (write_to(RegPfFilter)) begin
+      if (write_ok && write_addr_q == RegPfFilter) begin
         config_q.pf_filter <= 8'(merge(ApbDataW'(config_q.pf_filter), pwdata_i, byte_mask));
       end
-      if (write_to(RegCommitWait)) begin
+      if (write_ok && write_addr_q == RegCommitWait) begin
         config_q.commit_wait <= 16'(merge(ApbDataW'(config_q.commit_wait), pwdata_i, byte_mask));
       end
-      if (write_to(RegPfDeadline)) begin
+      if (write_ok && write_addr_q == RegPfDeadline) begin
         config_q.pf_deadline <= 24'(merge(ApbDataW'(config_q.pf_deadline), pwdata_i, byte_mask));
       end
-      if (write_to(RegRecordReserve)) begin
+      if (write_ok && write_addr_q == RegRecordReserve) begin
         config_q.record_reserve <=
             16'(merge(ApbDataW'(config_q.record_reserve), pwdata_i, byte_mask));
       end
-      if (write_to(RegRecordWait)) begin
+      if (write_ok && write_addr_q == RegRecordWait) begin
         config_q.record_wait <= 16'(merge(ApbDataW'(config_q.record_wait), pwdata_i, byte_mask));
       end
-      if (write_to(RegRecordAddrLo)) begin
+      if (write_ok && write_addr_q == RegRecordAddrLo) begin
         config_q.record_addr[31:0] <= merge(config_q.record_addr[31:0], pwdata_i, byte_mask) &
             AddrMask[31:0];
       end
-      if (write_to(RegRecordAddrHi)) begin
+      if (write_ok && write_addr_q == RegRecordAddrHi) begin
         config_q.record_addr[MaxAddrW-1:32] <=
             HighAddrW'(merge(ApbDataW'(config_q.record_addr[MaxAddrW-1:32]), pwdata_i, byte_mask)) &
             AddrMask[MaxAddrW-1:32];
       end
-      if (write_to(RegRetryLimit)) begin
+      if (write_ok && write_addr_q == RegRetryLimit) begin
         config_q.retry_limit <= 4'(merge(ApbDataW'(config_q.retry_limit), pwdata_i, byte_mask));
       end
-      if (write_to(RegDrainHigh)) begin
+      if (write_ok && write_addr_q == RegDrainHigh) begin
         config_q.drain_high <= CountW'(merge(ApbDataW'(config_q.drain_high), pwdata_i, byte_mask));
       end
     end
@@ -228,7 +225,7 @@ module fer_pdc_csr
   assign config_o = config_q;
   assign shadow_commit_o = shadow_commit_q;
   // the sequence starts in the cycle after the access phase
-  assign sw_pf_start_o = write_to(RegCommand) && write_bits[1];
+  assign sw_pf_start_o = write_ok && write_addr_q == RegCommand && write_bits[1];
 
   // shadowed energy settings
   energy_config_t shadow_q;
@@ -240,16 +237,16 @@ module fer_pdc_csr
       shadow_q.cost_fixed <= '0;
       shadow_q.pf_retries <= '0;
     end else begin
-      if (write_to(RegBudget)) begin
+      if (write_ok && write_addr_q == RegBudget) begin
         shadow_q.budget <= merge(shadow_q.budget, pwdata_i, byte_mask);
       end
-      if (write_to(RegCostLine)) begin
+      if (write_ok && write_addr_q == RegCostLine) begin
         shadow_q.cost_line <= 16'(merge(ApbDataW'(shadow_q.cost_line), pwdata_i, byte_mask));
       end
-      if (write_to(RegCostFixed)) begin
+      if (write_ok && write_addr_q == RegCostFixed) begin
         shadow_q.cost_fixed <= merge(shadow_q.cost_fixed, pwdata_i, byte_mask);
       end
-      if (write_to(RegPfRetries)) begin
+      if (write_ok && write_addr_q == RegPfRetries) begin
         shadow_q.pf_retries <= 8'(merge(ApbDataW'(shadow_q.pf_retries), pwdata_i, byte_mask));
       end
     end
@@ -293,7 +290,7 @@ module fer_pdc_csr
       counter_q <= '0;
     end else begin
       for (int c = 0; c < Counters; c++) begin
-        if (write_to(RegCounterBase + WordAddrW'(c))) begin
+        if (write_ok && write_addr_q == RegCounterBase + WordAddrW'(c)) begin
           counter_q[c] <= counter_q[c] & ~write_bits;
         end else if (counter_q[c] > '1 - CounterW'(increment[c])) begin
           counter_q[c] <= '1;
@@ -346,7 +343,7 @@ module fer_pdc_csr
     end
   end
 
-  assign log_clear = write_to(RegErrLog) && write_bits[0];
+  assign log_clear = write_ok && write_addr_q == RegErrLog && write_bits[0];
 
   // An error arrives LossLatency cycles after the cycle that decides it, so
   // one decided at or before a clear can arrive after it. Such an error is
@@ -390,7 +387,7 @@ module fer_pdc_csr
     cause[CauseOverCapacity] = config_q.protect && over_capacity_i && !exposed_q;
   end
 
-  assign irq_clear = (write_to(RegIrqStatus)) ? write_bits[Causes-1:0] : '0;
+  assign irq_clear = (write_ok && write_addr_q == RegIrqStatus) ? write_bits[Causes-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -404,7 +401,7 @@ module fer_pdc_csr
       pf_active_q  <= pf_active_i;
       pf_done_q    <= pf_done_i;
       exposed_q    <= config_q.protect && over_capacity_i;
-      if (write_to(RegIrqMask)) begin
+      if (write_ok && write_addr_q == RegIrqMask) begin
         irq_mask_q <= Causes'(merge(ApbDataW'(irq_mask_q), pwdata_i, byte_mask));
       end
     end
@@ -553,7 +550,7 @@ module fer_pdc_csr
   for (genvar c = 0; c < Counters; c++) begin : g_counter_checks
     logic counter_written;
 
-    assign counter_written = write_to(RegCounterBase + WordAddrW'(c));
+    assign counter_written = write_ok && write_addr_q == RegCounterBase + WordAddrW'(c);
 
     `FER_ASSERT_IMPLY(counter_never_falls_a, !$past(counter_written), counter_q[c] >= $past(
                       counter_q[c]))
