@@ -430,6 +430,14 @@ seed 13 of the build with ``DEPTH`` 64, which resets the controller with a
 retry decided and not yet issued, and ``pdc_random_seed10_d256`` runs seed
 10 of the build with ``DEPTH`` 256, in which a write is lost through its
 superseding successor and a flush is accepted three cycles after the loss.
+``pdc_random_seed19_d128`` and ``pdc_random_seed5_d256`` run seed 19 of the
+default build and seed 5 of the build with ``DEPTH`` 256, in which a line
+past ``CAPACITY`` is first offered in a power failure just after an earlier
+write is lost with no younger write to its line issued. A change to the
+testbench can shift the random streams, so a kept seed makes its case only
+on the testbench it was found on. Seeds 19 and 5 were checked to make it on
+this one, with the model's trace (``+model_trace``), and seeds 13 and 10 were
+not checked again.
 ``make pdc-regress`` runs the same test
 over a range of seeds and lists every failing one, for example
 ``make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100

@@ -115,6 +115,10 @@ $(call pdc_add,pdc_random_d256,random,1 2,256)
 # seed 10 of the 256-entry sweep accepts a flush three cycles after a write
 # is lost through its superseding successor
 $(call pdc_add,pdc_random_seed10_d256,random,10,256)
+# seed 19 of the 128-entry sweep and seed 5 of the 256-entry sweep offer a line past the capacity
+# of a power failure right after an earlier write is lost with no younger write issued
+$(call pdc_add,pdc_random_seed19_d128,random,19,128)
+$(call pdc_add,pdc_random_seed5_d256,random,5,256)
 
 # The random test over many seeds, outside CI, lists every failing seed:
 # make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100 PDC_REGRESS_DEPTH=128
