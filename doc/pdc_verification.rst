@@ -697,6 +697,61 @@ on this RTL every controller run passed in both simulators, the
 controller's 30 mutant rows gave 28 killed and 2 proved equivalent, and its
 RTL files reached 97.7% of lines and 93.5% of branches.
 
+The tests from ``pdc_pf_record_ack_stop_end_durable`` to
+``pdc_pf_abort_waiting_retry`` and the two record tests after them were
+written next, for faults of the record's latency and of the drain after an
+abort. Each was run on the RTL of that time, in the simulator and in
+Verilator, and failed as below. Cycle d is the first cycle of the drain step
+and A the abort cycle. The cases of ``pdc_pf_record_ack_*`` with the
+acknowledge in d + 1, of ``pdc_pf_abort_held_ready_before`` and
+``pdc_pf_abort_held_ready_late``, and the rounds of the other tests not named
+below passed on that RTL too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - expected
+     - seen
+   * - ``pdc_pf_record_ack_stop_end_*``, ``pdc_pf_record_ack_drain_first_*``,
+       durable and lost
+     - the record first offered by d + 4 after an acknowledge in d - 1 or d
+     - d + 5
+   * - ``pdc_pf_abort_held_ready_at``, ``pdc_pf_abort_held_ready_after``
+     - no write first offered after A + 1
+     - a write first offered in A + 2
+   * - ``pdc_pf_abort_waiting_retry``, three of six rounds
+     - no retry first offered after A + 1
+     - a retry first offered in A + 2
+   * - ``pdc_pf_record_before_waiting_miss``, ``mc_ready_i`` from d + 2
+     - the record first offered by d + 4, ahead of a read miss loaded in
+       d + 2 without room at the media
+     - d + 5
+   * - ``pdc_pf_record_after_spent_reserve``, failing acknowledges from
+       s - 1 to d and to d + 1
+     - the record first offered at most 4 cycles after the last drain
+       acknowledge
+     - 5 cycles after it
+
+With the invariant monitor's record and abort checks added, 9 runs of
+``make pdc-test`` on that RTL failed the record's limit after an
+acknowledge at or before d, among them ``pdc_pf_software``,
+``pdc_pf_retry`` and ``pdc_random`` seed 2.
+
+The controller was then repaired again. The drain step ends from its third
+cycle, the drain loads nothing while the halt is high, the record takes the
+command register at once from a read miss that has not been offered, and a
+spent retry reserve is decided also in a cycle that decides a failed
+acknowledge. The record and abort tests above pass in both simulators on the
+repaired RTL. Seed 19 of the default build and seed 5 of the build with
+``DEPTH`` 256 then failed on a fault of the model, which held a lost write
+open while the port stalled, or until the end of the third cycle after its
+acknowledge, and so took a line first offered past ``CAPACITY`` just after
+the loss for one offered before the earlier write had its outcome. The model
+now judges the wait at a line's first offer and settles there a loss whose
+only possible successor is that line or one behind it, and both seeds are
+kept as tests.
+
 The cases below were found by the random test and a budget test on earlier
 RTL. Each was fixed in the controller, and the test that showed it passed
 after the fix.

@@ -234,10 +234,10 @@ otherwise, in the simulator.
 | protected flush, from the later of its accept and its commit to `rsp_valid_o` | at most 4 cycles | 4 | `make test` (`pdc_budget_flush_latency`) |
 | filtered power fail to `req_ready_o` low | at most 2 cycles | 2 | `make test` (`pdc_budget_pf_stop`) |
 | drain issue rate in a power failure, media always ready, first `CAPACITY` lines | one line per cycle | 1.000 | `make test` (`pdc_budget_pf_drain_rate`) |
-| last drain acknowledge to the record command | at most 4 cycles | 4, after a durable and after a losing acknowledge | `make test` (`pdc_budget_record_latency`, `pdc_pf_record_after_loss`) |
+| last drain acknowledge to the record command, an earlier acknowledge counted from the drain step's first cycle | at most 4 cycles | 4 after a durable and after a losing acknowledge in the last stop cycle and in the first two drain cycles, 4 behind a read miss loaded without room and after a spent retry reserve | `make test` (`pdc_budget_record_latency`, `pdc_pf_record_after_loss`, `pdc_pf_record_ack_*`, `pdc_pf_record_before_waiting_miss`, `pdc_pf_record_after_spent_reserve`) |
 | energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | 279 of 681 units left, never below zero | `make test` (`pdc_energy_ledger`) |
-| worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +65.1 ps (from `rst_ni` through logic, to the ready outputs and into the intake, at least +606.7 ps) | `make synth SYNTH_BLOCK=pdc` |
-| cells and area before placement | | 95,033 cells and 21 register-file macros, 19,114 um2 | `make synth SYNTH_BLOCK=pdc` |
+| worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +164.6 ps, from `md_id_i` (from `rst_ni` through logic, to the ready outputs and into the intake and the register block's counter events, at least +331.0 ps) | `make synth SYNTH_BLOCK=pdc` |
+| cells and area before placement | | 96,233 cells and 21 register-file macros, 19,258 um2 | `make synth SYNTH_BLOCK=pdc` |
 | line and branch coverage of the controller's RTL files, from the same merged Verilator runs of `.ci/run` | 90% | 97.7% of lines (1,331 of 1,363), 93.5% of branches (9,021 of 9,643) | `make coverage` |
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
@@ -460,12 +460,11 @@ Each line is a weakness that is known and not yet fixed.
 - Ordering the error log by decision cycle takes delay registers for the
   read error and the record's report and the clears of the last 4 cycles,
   about 250 flops of the register block.
-- The record misses the specification's limit of 4 cycles after the last
-  drain acknowledge when that acknowledge falls before the second cycle of
-  the drain step. The drain step lasts at least four cycles so that the drop
-  of unreleased writes is counted, so the record is offered in its sixth
-  cycle at the earliest, 5 cycles after an acknowledge in its first cycle.
-  This was found by reading the RTL, and no test makes the case.
+- `pdc_random` never aborts a power-fail sequence, so the invariant
+  monitor's check that no write is first offered after the cycle that
+  follows an abort runs in the directed abort tests only. The monitor's
+  check of the record's latency leaves out sequences with a loss to the
+  retry reserve, which only `pdc_pf_record_after_spent_reserve` checks.
 - The controller has no layout, so the recovery and removal of its reset are
   not timed. The paths from `rst_ni` through logic to the ready outputs are
   timed in synthesis against an estimate of the unbuffered reset net.
