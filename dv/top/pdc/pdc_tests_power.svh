@@ -412,7 +412,7 @@ end
 task automatic test_pf_record_ack();
   localparam int CommitWait = 12;
   localparam int TakeBefore = 8;
-  localparam int RecordLatency = 5;
+  localparam int RecordAckLatency = 5;
   string ack_at;
   string what;
   bit lost;
@@ -435,7 +435,7 @@ task automatic test_pf_record_ack();
   endcase
   if (lost) what = {"pdc_pf_record_ack_", ack_at, "_lost"};
   else what = {"pdc_pf_record_ack_", ack_at, "_durable"};
-  needs = NeedWrites | NeedRecord | NeedMeasure | (lost ? NeedErrors : 0);
+  needs = NeedWrites | NeedRecord | NeedMeasure | NeedRecordLatency | (lost ? NeedErrors : 0);
 
   apb_write(RegRetryLimit, 0);
   apb_write(RegCommitWait, CommitWait);
@@ -472,7 +472,7 @@ task automatic test_pf_record_ack();
   wait_until_cycle(take_at - 1);
   u_media.set_ready_pace(PaceAlways);
   wait_until_cycle(take_at + 1);
-  u_media.set_latency(RecordLatency, RecordLatency);
+  u_media.set_latency(RecordAckLatency, RecordAckLatency);
   wait_done(what);
   cycles(20);
 
@@ -488,17 +488,7 @@ task automatic test_pf_record_ack();
   check(record_probe_take == take_at && record_probe_ack == planned_ack, $sformatf(
         "%s: write taken in cycle %0d and acknowledged in cycle %0d, the test needs %0d and %0d",
         what, record_probe_take, record_probe_ack, take_at, planned_ack));
-  check(record.status == u_model.record_expected.status
-        && record.written == u_model.record_expected.written
-        && record.failed == u_model.record_expected.failed
-        && record.dropped == u_model.record_expected.dropped
-        && record.unwritten == u_model.record_expected.unwritten, $sformatf(
-        "%s: record %s, the model predicts %s", what, record_text(record),
-        record_text(u_model.record_expected)));
-  check(record.status == (lost ? RecordMediaError : RecordClean) && record.written == !lost
-        && record.failed == lost && record.dropped == 0 && record.unwritten == 0, $sformatf(
-        "%s: record %s, expected status %0d with the write counted %s", what,
-        record_text(record), lost ? RecordMediaError : RecordClean, lost ? "failed" : "written"));
+  record_expect(what, record, lost ? RecordMediaError : RecordClean, !lost, lost);
   check(record_probe_record_ack >= 0 && record_probe_done == record_probe_record_ack + 1,
         $sformatf("%s: record acknowledged in cycle %0d, pf_done_o first high in cycle %0d",
                   what, record_probe_record_ack, record_probe_done));
@@ -608,7 +598,7 @@ endfunction
 // first offered from then until the record, and the record must be offered
 // by d + 4.
 task automatic test_pf_record_before_waiting_miss();
-  needs = NeedReads | NeedWrites | NeedRecord | NeedMeasure;
+  needs = NeedReads | NeedWrites | NeedRecord | NeedMeasure | NeedRecordLatency;
   for (int round = 0; round < 3; round++) begin
     logic [ADDR_W-1:0] line;
     logic [ADDR_W-1:0] first_miss;

@@ -245,7 +245,7 @@ endtask
 // first, and the others are lost.
 task automatic test_pf_retry_offered();
   int round;
-  needs = NeedWrites | NeedRecord | NeedErrors;
+  needs = NeedWrites | NeedRecord | NeedErrors | NeedAbortOffers;
   round = 0;
   for (int reserve = 0; reserve <= 2; reserve++)
   for (int waiting = 0; waiting <= 2; waiting++) begin
@@ -387,7 +387,7 @@ endtask
 task automatic test_pf_abort_after_drain(bit counters = 1'b0);
   localparam int Latency = 10;
   int round;
-  needs = NeedWrites | NeedRecord | NeedErrors;
+  needs = NeedWrites | NeedRecord | NeedErrors | NeedAbortOffers;
   round = 0;
   for (int holdup = 0; holdup < 2; holdup++)
   for (int lost = 0; lost < 2; lost++)
@@ -853,7 +853,7 @@ task automatic test_pf_abort_held();
   longint abort_at;
   longint ready_at;
   string what;
-  needs = NeedWrites | NeedRecord;
+  needs = NeedWrites | NeedRecord | NeedAbortOffers;
   if (!$value$plusargs("ready=%s", ready)) ready = "at";
   case (ready)
     "before": offset = -1;
@@ -908,7 +908,7 @@ endtask
 // offered after A + 1.
 task automatic test_pf_abort_waiting_retry();
   int round;
-  needs = NeedWrites | NeedRecord | NeedErrors;
+  needs = NeedWrites | NeedRecord | NeedErrors | NeedAbortOffers;
   round = 0;
   for (int waiting = 1; waiting <= 2; waiting++)
   for (int offset = 0; offset <= 2; offset++) begin
