@@ -245,7 +245,7 @@ endtask
 // first, and the others are lost.
 task automatic test_pf_retry_offered();
   int round;
-  needs = NeedWrites | NeedRecord | NeedErrors | NeedAbortOffers;
+  needs = NeedWrites | NeedRecord | NeedErrors;
   round = 0;
   for (int reserve = 0; reserve <= 2; reserve++)
   for (int waiting = 0; waiting <= 2; waiting++) begin
