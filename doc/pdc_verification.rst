@@ -752,6 +752,16 @@ now judges the wait at a line's first offer and settles there a loss whose
 only possible successor is that line or one behind it, and both seeds are
 kept as tests.
 
+On the final RTL every controller test passes: the 115 runs of ``make
+pdc-test`` in the simulator and in Verilator, the buffer, drain and read
+unit testbenches with the drain's directed cases in each simulator, and
+seeds 1 to 20 of the random test at ``DEPTH`` 64, 128 and 256 in the
+simulator. The sweeps were not run in Verilator. In ``.ci/run`` on this RTL
+every controller run passed in both simulators, the controller's 30 mutant
+rows gave 28 killed and 2 proved equivalent, and its RTL files reached 97.6%
+of lines and 92.1% of branches, against 93.5% before, with 1,330 more
+branch points counted. Which changes added them was not broken down.
+
 The cases below were found by the random test and a budget test on earlier
 RTL. Each was fixed in the controller, and the test that showed it passed
 after the fix.

@@ -170,7 +170,7 @@ one seed, and the simulator's figures are given.
 | cells and area after routing | | 190,929 cells (39,868 of them hold buffers: 14,131 behind inputs, 6 toward outputs, 25,731 between registers) and 10 macros, 26,571 um2; clock arrival at the flops 321.4 to 376.9 ps at WC and 197.2 to 230.5 ps at BC | `make pnr` |
 | routed netlist against the RTL, macros as boxes | proved | proved | `make pnr` |
 | synthesized netlist from unknown values: `top_traffic` (2 seeds) and `top_reset_known` (2 seeds) with every control output and transmit lane known after reset | pass | 4 passed | `make gls` |
-| line and branch coverage of the RTL of both blocks | 90% | 98.9% of lines (2,994 of 3,027), 93.6% of branches (21,099 of 22,545), merged from the Verilator runs of `.ci/run` on the final RTL | `make coverage` |
+| line and branch coverage of the RTL of both blocks | 90% | 98.9% of lines (3,003 of 3,037), 92.9% of branches (22,185 of 23,875), merged from the Verilator runs of `.ci/run` on the final RTL | `make coverage` |
 | proofs by k-induction, five jobs | all proved | all five proved | `make formal` |
 | protocol models, two verifier threads | no error, each run within five minutes | containment model 15,110,930 states in 185 s (safety and deadlock, full size) and 3,322,152 in 52 s (liveness, one class, no limit change), switch model 586,550 in 4 s, pipeline model 395,432 in 24 s, no error (machine shared with other builds, load average 11 to 28) | `make model` |
 | containment model liveness at full size | no error | 15,110,930 states in 436 s, no error | `make model-liveness-full` |
@@ -236,9 +236,9 @@ otherwise, in the simulator.
 | drain issue rate in a power failure, media always ready, first `CAPACITY` lines | one line per cycle | 1.000 | `make test` (`pdc_budget_pf_drain_rate`) |
 | last drain acknowledge to the record command, an earlier acknowledge counted from the drain step's first cycle | at most 4 cycles | 4 after a durable and after a losing acknowledge in the last stop cycle and in the first two drain cycles, 4 behind a read miss loaded without room and after a spent retry reserve | `make test` (`pdc_budget_record_latency`, `pdc_pf_record_after_loss`, `pdc_pf_record_ack_*`, `pdc_pf_record_before_waiting_miss`, `pdc_pf_record_after_spent_reserve`) |
 | energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | 279 of 681 units left, never below zero | `make test` (`pdc_energy_ledger`) |
-| worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +164.6 ps, from `md_id_i` (from `rst_ni` through logic, to the ready outputs and into the intake and the register block's counter events, at least +331.0 ps) | `make synth SYNTH_BLOCK=pdc` |
+| worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +164.6 ps, from `md_id_i` (every path from `rst_ni` through logic at least +331.0 ps, the worst into the register block's counter events) | `make synth SYNTH_BLOCK=pdc` |
 | cells and area before placement | | 96,233 cells and 21 register-file macros, 19,258 um2 | `make synth SYNTH_BLOCK=pdc` |
-| line and branch coverage of the controller's RTL files, from the same merged Verilator runs of `.ci/run` | 90% | 97.7% of lines (1,331 of 1,363), 93.5% of branches (9,021 of 9,643) | `make coverage` |
+| line and branch coverage of the controller's RTL files, from the same merged Verilator runs of `.ci/run` | 90% | 97.6% of lines (1,340 of 1,373), 92.1% of branches (10,107 of 10,973), against 93.5% of 9,643 branches on the RTL before the record and abort repairs. Which changes added the 1,330 branch points was not broken down | `make coverage` |
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
 | rule choices of the controller's models set back | a counterexample each | 15 of 15 | `make model-variants` |
@@ -358,12 +358,12 @@ Each line is a weakness that is known and not yet fixed.
   load average of about 20 and 292 s at about 32 on an 8-core machine shared
   with other builds, against the five-minute limit. Its time on two free
   cores was not measured.
-- `.ci/run` was timed only on a machine shared with other work. From a fresh
-  clone with an empty home folder it took 29 minutes 23 seconds with both
-  blocks on the final tree (load average about 9, a Verilator sweep beside
-  it for its first minutes), against 23 minutes 47 seconds for the link
-  alone on the release tree. Its time on an idle machine was not
-  measured.
+- `.ci/run` was timed on an 8-core machine. From a fresh clone with an
+  empty home folder it took 15 minutes 57 seconds with both blocks on the
+  final RTL and testbench and no other work on the machine, against 29 minutes 23
+  seconds on an earlier tree with other builds beside it and 23 minutes 47
+  seconds for the link alone on the release tree. Its time on two cores was
+  not measured.
 - A lane of the active receive map that loses its lock shortly after each
   boundary at which the map is read, once a flit has been received,
   restarts the recovery delay each time. The link then goes through a
