@@ -308,14 +308,14 @@ module fer_pdc_invariant_monitor
   // after the acknowledge that decided the last outcome, one before the drain
   // step counting as its first cycle. An abort before the drain has ended by
   // itself (every write decided, two cycles after that acknowledge, and not
-  // before the fourth drain cycle) leaves the limit out, and so does a loss
+  // before the third drain cycle) leaves the limit out, and so does a loss
   // to the retry reserve, which is decided without an acknowledge.
   function automatic void check_record_latency();
     longint anchor;
     longint limit;
     anchor = record_anchor > drain_start ? record_anchor : drain_start;
     limit  = anchor + 4;
-    if (abort_at >= 0 && (writes_open || drain_start < 0 || abort_at < drain_start + 3
+    if (abort_at >= 0 && (writes_open || drain_start < 0 || abort_at < drain_start + 2
                           || abort_at < record_anchor + 2))
       latency_skips["aborted"]++;
     else if (record_anchor < 0) latency_skips["with no acknowledge"]++;
