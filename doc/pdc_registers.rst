@@ -342,7 +342,8 @@ as an accepted commit ends the stop step in its own cycle.
      - 3:0
      - RW
      - 3
-     - retries of one failed write, 0 for none
+     - retries of one failed write, 0 for none. An error acknowledge is held
+       to the value in use in the cycle after it.
    * - ``DRAIN_HIGH``
      - 8:0
      - RW
