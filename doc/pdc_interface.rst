@@ -582,7 +582,9 @@ writes), the read misses and the shutdown record. The record goes first.
 Otherwise the drain and the read misses alternate when both have a command
 waiting. The drain goes first while more than ``DRAIN_HIGH`` released writes
 wait to be issued, while the usage is above the capacity, and from the start
-of a power-fail sequence. A read miss is never passed by a write accepted
+of a power-fail sequence. The priority is judged from the state of the
+cycle before, so it follows a change of ``DRAIN_HIGH``, the usage or the
+capacity one cycle late. A read miss is never passed by a write accepted
 after it, so a drain held at a waiting miss lets the miss go first whatever
 the priority. The order between a miss and a write accepted before it is
 free.
@@ -628,7 +630,8 @@ the capacity only adds lines behind them. While the usage is above the
 capacity, after a large commit, with a slow media or after the budget
 shrank, flushes wait for the media rule and the drain has priority. The
 ``OVER_CAPACITY`` interrupt cause is raised when the usage rises above the
-capacity while ``CTRL.PROTECT`` is set.
+capacity while ``CTRL.PROTECT`` is set, and when ``CTRL.PROTECT`` is set
+while the usage is above the capacity.
 
 Admission never depends on energy. Software sets the costs so that the
 energy rule is true of the module:
@@ -666,14 +669,18 @@ Power failure
 filtered level rises in the cycle after the synchronized input has been high
 for ``PF_FILTER`` consecutive cycles (0 and 1 both mean one cycle), so shorter
 pulses are ignored, and falls in the cycle after the synchronized input falls.
-A sequence starts when the filtered ``pf_i`` rises, or in the cycle after
-software writes ``COMMAND.PF_START``, if no sequence has started since reset.
-A ``pf_i`` that is high when reset ends starts no sequence until the
-synchronized input has been low for ``PF_FILTER`` consecutive cycles, because
-the buffer is empty then, and a sequence would write a record to
-``RECORD_ADDR`` before software has set it. Once started, the sequence runs to
-its end whatever ``pf_i`` does, and the controller leaves it only through
-reset. ``STATUS.STEP`` shows the step.
+A ``PF_FILTER`` written above the number of cycles that an input has been
+high takes its filtered level low again until the input has been high for the
+new length. A sequence starts when the filtered ``pf_i`` rises, or in the
+cycle after software writes ``COMMAND.PF_START``, if no sequence has started
+since reset. After reset the filtered ``pf_i`` starts no sequence until the
+synchronized input has been low for ``PF_FILTER`` consecutive cycles, so a
+``pf_i`` that is high when reset ends starts none until it has fallen,
+because the buffer is empty then and a sequence would write a record to
+``RECORD_ADDR`` before software has set it. Once the input has been low that
+long, no later ``PF_FILTER`` holds the filtered ``pf_i`` back again. Once
+started, the sequence runs to its end whatever ``pf_i`` does, and the
+controller leaves it only through reset. ``STATUS.STEP`` shows the step.
 
 .. list-table::
    :header-rows: 1

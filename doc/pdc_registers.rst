@@ -212,7 +212,8 @@ Control
      - 1
      - RW
      - 0
-     - release every write in the cycle after its accept
+     - release every write in the cycle after its accept, if the bit is set
+       in that cycle
 
 .. list-table:: ``COMMAND``, 0x014
    :header-rows: 1
@@ -253,8 +254,10 @@ power-fail sequence is ignored. One whose access phase is in the cycle
 before the first cycle of a sequence, as a shadow commit written together
 with ``COMMAND.PF_START`` is, still takes effect at the end of that first
 cycle, and the retry reserve and the costs of the sequence are then the new
-values. The capacity formula is in *Persistence-domain controller
-interface*, section *Energy and protection*.
+values. The drain still judges the retries of that first cycle by the old
+reserve, so a retry loaded in the cycle before it or in it can go out beyond
+a smaller new reserve. The capacity formula is in *Persistence-domain
+controller interface*, section *Energy and protection*.
 
 .. list-table:: Shadowed registers, 0x020 to 0x02C
    :header-rows: 1
@@ -352,8 +355,10 @@ as an accepted commit ends the stop step in its own cycle.
 
 Address bits at and above ``ADDR_W`` are not stored in ``RECORD_ADDR_LO``
 and ``RECORD_ADDR_HI`` and read as zero. ``RECORD_ADDR_HI`` reads zero in a
-build with ``ADDR_W`` of 32 or less. A ``DRAIN_HIGH`` of ``DEPTH`` or more
-never gives the drain priority by itself.
+build with ``ADDR_W`` of 32 or less. A sequence writes its record to the
+``RECORD_ADDR`` in use in its first cycle, and a failed record is logged
+with that address. A ``DRAIN_HIGH`` of ``DEPTH`` or more never gives the
+drain priority by itself.
 
 Status
 ------
@@ -411,10 +416,11 @@ Counters
 
 Every counter is 32 bits, resets to zero and stops at 0xFFFFFFFF. Writing 1
 to a bit clears it, so writing the value read, or all ones, clears the
-counter. A counter adds the events of one cycle together, in the second cycle
-after they reach the register block. A write to a counter in the cycle of its
-update wins, and that update is lost. Acknowledges and read data ignored
-before ``mc_idle_i`` is seen are not counted.
+counter. A counter adds the events that reach the register block in one
+cycle together, at the end of the next cycle, so a read shows them from the
+second cycle after they reach it. A write to a counter whose access phase is
+that next cycle wins, and those events are lost. Acknowledges and read data
+ignored before ``mc_idle_i`` is seen are not counted.
 
 .. list-table::
    :header-rows: 1
@@ -518,8 +524,10 @@ Interrupt
 ``IRQ_MASK`` (a 1 enables). It is formed from the two registers alone and
 changes with them. A cause is set at the end of the cycle in which its event
 reaches the register block, and an event and a clear of its cause in the
-same cycle leave the cause set. Both registers have the fields below, with
-reset value 0.
+same cycle leave the cause set. A write loss reaches the register block in
+the fourth cycle after the cycle that decides it, and read data with
+``md_error_i`` in the cycle after it arrives. Both registers have the fields
+below, with reset value 0.
 
 .. list-table:: ``IRQ_STATUS`` (W1C), 0x0D0, and ``IRQ_MASK`` (RW), 0x0D4
    :header-rows: 1
