@@ -465,6 +465,13 @@ Each line is a weakness that is known and not yet fixed.
   follows an abort runs in the directed abort tests only. The monitor's
   check of the record's latency leaves out sequences with a loss to the
   retry reserve, which only `pdc_pf_record_after_spent_reserve` checks.
+- A shadow commit in the cycle before a sequence starts puts a new
+  `PF_RETRIES` into effect at the end of the sequence's first cycle, but the
+  drain judges the retries of that cycle by the old reserve. With a smaller
+  new reserve, a retry loaded in that cycle or the one before can go out
+  beyond it (*Persistence-domain controller registers*, Shadow commit). This
+  was found by review and shown in a scratch simulation; no test of the
+  suite makes it.
 - The controller has no layout, so the recovery and removal of its reset are
   not timed. The paths from `rst_ni` through logic to the ready outputs are
   timed in synthesis against an estimate of the unbuffered reset net.
