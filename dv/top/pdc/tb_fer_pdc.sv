@@ -72,13 +72,18 @@ module tb_fer_pdc #(
   initial clk = 1'b0;
   always #1.5 clk = ~clk;
 
-  fer_pdc #(
+  // The synthesized netlist is of one build and takes no parameters.
+  fer_pdc
+`ifndef FER_GATE_LEVEL
+  #(
       .DEPTH  (DEPTH),
       .ADDR_W (ADDR_W),
       .TAG_W  (TAG_W),
       .READS  (READS),
       .FLUSHES(FLUSHES)
-  ) dut (
+  )
+`endif
+  dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .req_valid_i     (req_valid),
