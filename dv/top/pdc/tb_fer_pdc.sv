@@ -366,15 +366,17 @@ module tb_fer_pdc #(
 
   always @(negedge clk) begin
     if (rst_n === 1'b1) begin
-      if ($isunknown({req_ready, commit_ready, rsp_valid, mc_valid, pready, irq, pf_active, pf_done})
+      if ($isunknown(
+              {req_ready, commit_ready, rsp_valid, mc_valid, pready, pslverr, irq, pf_active, pf_done}
+          )
           || rsp_valid === 1'b1 && $isunknown({rsp_op, rsp_tag, rsp_status})
           || mc_valid === 1'b1 && $isunknown({mc_write, mc_id, mc_addr})) begin
         unknown_cycles++;
         if (unknown_cycles <= 10)
           fail($sformatf(
-               "unknown output at cycle %0d: req_ready %b commit_ready %b rsp_valid %b mc_valid %b pready %b irq %b pf_active %b pf_done %b",
-               cycle, req_ready, commit_ready, rsp_valid, mc_valid, pready, irq, pf_active,
-               pf_done));
+               "unknown output at cycle %0d: req_ready %b commit_ready %b rsp_valid %b mc_valid %b pready %b pslverr %b irq %b pf_active %b pf_done %b",
+               cycle, req_ready, commit_ready, rsp_valid, mc_valid, pready, pslverr, irq,
+               pf_active, pf_done));
       end
     end
   end
