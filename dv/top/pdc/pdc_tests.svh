@@ -1,5 +1,6 @@
 string test_name;
 longint watchdog_cycles;
+int reset_cycles;
 int write_serial;
 int tag_next;
 bit tag_busy[int];
@@ -191,7 +192,7 @@ endtask
 
 // the reset falls after time zero, so that its edge reaches every flop
 task automatic start_block();
-  cycles(4);
+  cycles(reset_cycles);
   @(posedge clk);
   rst_n <= 1'b1;
   tick();
@@ -298,6 +299,7 @@ initial begin
   measures = 0;
   if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no test named, give +test=<name>");
   if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = DefaultWatchdog;
+  if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 4;
   $display("test %s, depth %0d, reads %0d, flushes %0d, seed %0d", test_name, DEPTH, READS,
            FLUSHES, test_seed());
   start_block();
@@ -378,6 +380,7 @@ initial begin
     "pf_abort_waiting_retry": test_pf_abort_waiting_retry();
     "pf_record_before_waiting_miss": test_pf_record_before_waiting_miss();
     "pf_record_after_spent_reserve": test_pf_record_after_spent_reserve();
+    "reset_known": test_reset_known();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
@@ -394,3 +397,4 @@ end
 // were.
 `include "pdc_tests_ports.svh"
 `include "pdc_tests_sequence.svh"
+`include "pdc_tests_reset.svh"

@@ -101,6 +101,9 @@ $(call pdc_add,pdc_pf_abort_waiting_retry,pf_abort_waiting_retry,1,128)
 $(call pdc_add,pdc_pf_record_before_waiting_miss,pf_record_before_waiting_miss,1,128)
 pdc_pf_record_before_waiting_miss.params += READS=8
 $(call pdc_add,pdc_pf_record_after_spent_reserve,pf_record_after_spent_reserve,1,128)
+# from unknown state through a reset held for 16 cycles, also run on the netlist by make gls
+$(call pdc_add,pdc_reset_known,reset_known,1 2,128)
+pdc_reset_known.args += +reset_cycles=16
 # counterexamples of the protocol models, one test for each
 $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued fail_all_waiting \
   discard_fails_flushes discard_clamps_marks protect_within_capacity pf_retry_cap \
