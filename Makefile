@@ -281,17 +281,26 @@ $(SYNTH_DIR)/$(SYNTH_TOP).v: FORCE
 	@! grep -E '$(SYNTH_LOG_ERRORS)' $(SYNTH_DIR)/synth.log || { echo "error: synthesis reported the lines above" >&2; exit 1; }
 	@[ -s $@ ] || { echo "error: no netlist written" >&2; exit 1; }
 
-# gate-level runs of the default build's netlist from unknown values, outside CI
+# gate-level runs of the default build's netlist from unknown values, of the
+# link or of the controller (make gls SYNTH_BLOCK=pdc), outside CI
 
+ifeq ($(SYNTH_BLOCK),pdc)
+GLS_DIR := build/gls-pdc
+GLS_TESTS := pdc_pf_unreleased pdc_reset_known
+# the controller's testbench takes its port types from the RTL package
+GLS_PACKAGES := $(RTL_DIR)/fer_pdc_pkg.sv
+else
 GLS_DIR := build/gls
-GLS_NETLIST := $(SYNTH_DIR)/$(TOP).v
 GLS_TESTS := top_traffic top_reset_known
+GLS_PACKAGES :=
+endif
+GLS_NETLIST := $(SYNTH_DIR)/$(SYNTH_TOP).v
 GLS_TIMEOUT ?= 3600
 CELL_MODEL_DIR = $(PLATFORM_DIR)/verilog/stdcell
 CELL_MODELS = $(addprefix $(CELL_MODEL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
   OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v) $(CELL_MODEL_DIR)/empty.v
 GLS_RUNS = $(foreach t,$(GLS_TESTS),$(foreach s,$(or $($(t).seeds),1),$(GLS_DIR)/$(t)/$(s)/status))
-gls_sources = $(MACRO_MODELS) $(GLS_NETLIST) +define+FER_GATE_LEVEL \
+gls_sources = $(MACRO_MODELS) $(GLS_NETLIST) $(GLS_PACKAGES) +define+FER_GATE_LEVEL \
   $(foreach f,$($(1).files),-F $(f)) $(addprefix -G,$($(1).params))
 
 gls: $(GLS_RUNS)
@@ -314,7 +323,7 @@ $(GLS_DIR)/%/status: FORCE
 	@stale=$$(find rtl -newer $(GLS_NETLIST) -type f | head -1); \
 	[ -z "$$stale" ] || { echo "error: $$stale is newer than $(GLS_NETLIST), run make synth" >&2; exit 1; }
 	@name=$(call test_name,$*); \
-	[ "$($(call test_name,$*).params)" = "$(subst -G,,$(call build_params,$(SYNTH_BUILD)))" ] \
+	[ "$($(call test_name,$*).params)" = "$(synth_params)" ] \
 	  || { echo "error: $$name is not a test of the synthesized build $(SYNTH_BUILD)" >&2; exit 1; }
 	@rm -rf $(@D); mkdir -p $(@D)
 	@rc=0; start=$$(date +%s); \
