@@ -410,6 +410,20 @@ idle, unless it ends in a power failure.
        the loss of W2 are both required.
    * - ``pdc_budget_*``, ``pdc_energy_ledger``
      - The budgets below.
+   * - ``pdc_reset_known``
+     - Every flop starts unknown and ``rst_ni`` falls at 1 ns and is held low
+       for 16 cycles. The control outputs (``req_ready_o``,
+       ``commit_ready_o``, ``rsp_valid_o``, ``mc_valid_o``, ``pf_active_o``,
+       ``pf_done_o``, ``irq_o``, ``pready_o`` and ``pslverr_o``) and
+       ``prdata_o`` must be low at every falling edge in reset. From the end
+       of reset the control outputs must be known in every cycle. For a
+       quiet window of about 30 cycles, in which only registers are accessed,
+       both ready outputs must be high, nothing may be offered, ``irq_o``
+       must be low, ``pready_o`` high from the second cycle and
+       ``pslverr_o`` low in each access phase. The registers must read their
+       reset values. Then every interrupt cause is enabled, and writes, a
+       commit, reads from the buffer and from the media and two flushes run,
+       checked by the model, with no interrupt raised.
    * - ``pdc_random``
      - Random mixed events on fixed seeds (below).
 
@@ -483,6 +497,30 @@ and ``READS`` 8.
        writes must be offered within 4 cycles of their release while the
        miss waits, and once room returns the miss must go ahead of the later
        writes.
+
+Gate-level runs
+---------------
+
+``make gls SYNTH_BLOCK=pdc`` runs ``pdc_pf_unreleased`` and both seeds of
+``pdc_reset_known`` on the netlist that ``make synth SYNTH_BLOCK=pdc`` wrote
+for the default build, outside CI. The netlist is simulated with the
+platform's standard-cell models and the register-file models of
+``rtl/macros``, every register starting unknown, with delays and timing
+checks off. ``pdc_pf_unreleased`` was chosen because it carries writes, a
+commit, read misses and a flush through a power failure that arrives on
+``pf_i`` through the synchronizer, drops unreleased writes, fails the flush
+and ends in a shutdown record, all compared with the reference model and
+the invariant monitor. The testbench is compiled with ``FER_GATE_LEVEL``,
+which only leaves the parameters off the controller's instance. It never
+refers into the controller's hierarchy, so no check of the testbench is left
+out, but it takes its port types from ``fer_pdc_pkg``, which the gate-level
+build reads beside the netlist. A missing or stale netlist, or a test of
+another build, fails the target.
+
+The runs leave out the controller's own assertions, which synthesis does
+not keep, and every timing effect, because the cell models are of the
+typical corner and carry no delays. The netlist is the synthesized one, not
+a routed one, since the controller has no layout.
 
 Budgets
 -------
@@ -864,4 +902,10 @@ where the ports do not show which of two outcomes the controller chose:
 
 Line and branch coverage of the controller was taken only from its tests'
 runs in Verilator on earlier RTL. The tests were not run from a random
-initial state or on a netlist.
+initial state, and only the gate-level runs above use a netlist.
+
+The register chapter gives ``pready_o`` high in every cycle out of reset, and
+also low in the first cycle after reset when an access phase is running. The
+controller holds ``pready_o`` low in the first cycle after reset while the
+first access is only in its setup phase, where the master does not sample
+it, so ``pdc_reset_known`` checks it high from the second cycle only.

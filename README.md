@@ -116,7 +116,7 @@ make lint test elab mutants coverage formal
 | `formal` | the proofs in `formal/` |
 | `model` | the Murphi models of both blocks on two verifier threads (needs the Debian package `rumur`), outside CI; `model-liveness-full` checks the containment model's liveness at full size and `model-variants` each rule choice set back, also outside CI |
 | `synth` | synthesis of the link's default build at the slow corner; `SYNTH_BUILD=4x128` takes the 4-lane build, and `SYNTH_BLOCK=pdc` the controller's default build |
-| `gls` | after `make synth`, `top_traffic` and `top_reset_known` on the synthesized netlist from unknown values, outside CI |
+| `gls` | after `make synth`, the link's `top_traffic` and `top_reset_known` on its synthesized netlist from unknown values; with `SYNTH_BLOCK=pdc`, after `make synth SYNTH_BLOCK=pdc`, the controller's `pdc_pf_unreleased` and `pdc_reset_known` on its netlist; outside CI |
 | `regress` | the link's random mixed-event test on 200 seeds from seed 1 (`REGRESS_SEEDS`, `REGRESS_FIRST`, `REGRESS_BUILD`), listing failing seeds and coverage holes, outside CI |
 | `pdc-regress` | the controller's random test on 50 seeds from seed 1 (`PDC_REGRESS_SEEDS`, `PDC_REGRESS_FIRST`, `PDC_REGRESS_DEPTH`), outside CI |
 | `pnr` | place and route of the link, then equivalence of the routed netlist, outside CI |
@@ -238,6 +238,7 @@ otherwise, in the simulator.
 | energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | 279 of 681 units left, never below zero | `make test` (`pdc_energy_ledger`) |
 | worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +164.6 ps, from `md_id_i` (every path from `rst_ni` through logic at least +331.0 ps, the worst into the register block's counter events) | `make synth SYNTH_BLOCK=pdc` |
 | cells and area before placement | | 96,233 cells and 21 register-file macros, 19,258 um2 | `make synth SYNTH_BLOCK=pdc` |
+| synthesized netlist from unknown values: `pdc_pf_unreleased` (traffic and a power failure, 1 seed) and `pdc_reset_known` (2 seeds), with every control output low in reset and known after it | pass | 3 passed | `make gls SYNTH_BLOCK=pdc` |
 | line and branch coverage of the controller's RTL files, from the same merged Verilator runs of `.ci/run` | 90% | 97.6% of lines (1,340 of 1,373), 92.1% of branches (10,107 of 10,973), against 93.5% of 9,643 branches on the RTL before the record and abort repairs. Which changes added the 1,330 branch points was not broken down | `make coverage` |
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
@@ -472,6 +473,14 @@ Each line is a weakness that is known and not yet fixed.
   beyond it (*Persistence-domain controller registers*, Shadow commit). This
   was found by review and shown in a scratch simulation; no test of the
   suite makes it.
+- The controller's gate-level runs use the typical-corner cell models
+  without delays, on the synthesized netlist of the default build, and leave
+  out the controller's own assertions, which synthesis does not keep.
+- The controller holds `pready_o` low in the first cycle after reset, while
+  the first register access is in its setup phase. The register chapter
+  says both that `pready_o` is high in every cycle out of reset and that it
+  is low in that cycle when an access phase is running, so
+  `pdc_reset_known` checks it high from the second cycle on.
 - The controller has no layout, so the recovery and removal of its reset are
   not timed. The paths from `rst_ni` through logic to the ready outputs are
   timed in synthesis against an estimate of the unbuffered reset net.
