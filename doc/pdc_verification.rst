@@ -522,6 +522,14 @@ not keep, and every timing effect, because the cell models are of the
 typical corner and carry no delays. The netlist is the synthesized one, not
 a routed one, since the controller has no layout.
 
+On the final RTL the three runs pass. As a wider probe outside the target,
+every top-level test of the default build was also run once on the same
+netlist, 101 runs in all (``make gls SYNTH_BLOCK=pdc`` with ``GLS_TESTS``
+naming each test of ``dv/top/pdc/unit.mk`` with ``DEPTH`` 128 and the
+default widths, and ``GLS_DIR`` set apart), and every run passed. That
+leaves out only ``pdc_pf_record_before_waiting_miss``, whose build has
+``READS`` 8.
+
 Budgets
 -------
 
@@ -799,6 +807,13 @@ every controller run passed in both simulators, the controller's 30 mutant
 rows gave 28 killed and 2 proved equivalent, and its RTL files reached 97.6%
 of lines and 92.1% of branches, against 93.5% before, with 1,330 more
 branch points counted. Which changes added them was not broken down.
+
+With ``pdc_reset_known`` added and ``pslverr_o`` joined to the check of
+known outputs after reset, the 117 runs of ``make pdc-test`` passed in the
+simulator, and ``pdc_reset_known`` passed on both seeds in Verilator (``make
+test TESTS_ONLY=pdc_reset_known SIM=verilator``), where the flops start from
+random values instead of unknown ones. The other tests were not rerun in
+Verilator.
 
 The cases below were found by the random test and a budget test on earlier
 RTL. Each was fixed in the controller, and the test that showed it passed

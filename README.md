@@ -239,6 +239,7 @@ otherwise, in the simulator.
 | worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +164.6 ps, from `md_id_i` (every path from `rst_ni` through logic at least +331.0 ps, the worst into the register block's counter events) | `make synth SYNTH_BLOCK=pdc` |
 | cells and area before placement | | 96,233 cells and 21 register-file macros, 19,258 um2 | `make synth SYNTH_BLOCK=pdc` |
 | synthesized netlist from unknown values: `pdc_pf_unreleased` (traffic and a power failure, 1 seed) and `pdc_reset_known` (2 seeds), with every control output low in reset and known after it | pass | 3 passed | `make gls SYNTH_BLOCK=pdc` |
+| the same netlist with every top-level test of the default build but `pdc_pf_record_before_waiting_miss` (`READS` 8), a probe outside the target | | 101 of 101 runs passed | `make gls SYNTH_BLOCK=pdc` with `GLS_TESTS` and `GLS_DIR` set |
 | line and branch coverage of the controller's RTL files, from the same merged Verilator runs of `.ci/run` | 90% | 97.6% of lines (1,340 of 1,373), 92.1% of branches (10,107 of 10,973), against 93.5% of 9,643 branches on the RTL before the record and abort repairs. Which changes added the 1,330 branch points was not broken down | `make coverage` |
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
@@ -265,7 +266,9 @@ the other known issues are weaknesses and figures.
 
 The persistence-domain controller is new and not yet released. Every unit
 is in RTL and wired into `fer_pdc`, the default build meets the clock in
-synthesis, and its known issues below list the tests that still fail.
+synthesis, its synthesized netlist passes its gate-level runs from unknown
+values (`make gls SYNTH_BLOCK=pdc`), and its known issues below list the
+tests that still fail.
 
 ## Known issues
 
