@@ -17,7 +17,10 @@ state, an address outside the map or a write to a read-only register is
 refused with ``pslverr_o``, ``pstrb_i`` selects the bytes written, and
 ``pprot_i`` is ignored. ``COMMAND`` is of type W1P and reads zero without
 error. While ``rst_ni`` is low ``pready_o``, ``pslverr_o``, ``prdata_o`` and
-``irq_o`` are low. A write takes effect at the end of its access phase, and
+``irq_o`` are low. ``pready_o`` stays low in the first cycle after reset and
+is high from the second, so an access phase running when reset ends
+completes a cycle later, and one that starts in the second cycle has no wait
+state. A write takes effect at the end of its access phase, and
 a control or setting written there is used from the next cycle on. Bits not
 listed in a register read as zero and ignore writes.
 

@@ -419,7 +419,7 @@ idle, unless it ends in a power failure.
        of reset the control outputs must be known in every cycle. For a
        quiet window of about 30 cycles, in which only registers are accessed,
        both ready outputs must be high, nothing may be offered, ``irq_o``
-       must be low, ``pready_o`` high from the second cycle and
+       must be low, ``pready_o`` low in the first cycle and high from the second, and
        ``pslverr_o`` low in each access phase. The registers must read their
        reset values. Then every interrupt cause is enabled, and writes, a
        commit, reads from the buffer and from the media and two flushes run,
@@ -918,9 +918,3 @@ where the ports do not show which of two outcomes the controller chose:
 Line and branch coverage of the controller was taken only from its tests'
 runs in Verilator on earlier RTL. The tests were not run from a random
 initial state, and only the gate-level runs above use a netlist.
-
-The register chapter gives ``pready_o`` high in every cycle out of reset, and
-also low in the first cycle after reset when an access phase is running. The
-controller holds ``pready_o`` low in the first cycle after reset while the
-first access is only in its setup phase, where the master does not sample
-it, so ``pdc_reset_known`` checks it high from the second cycle only.

@@ -11,7 +11,7 @@ APB behaviour
 -------------
 
 Every access completes with no wait state: ``pready_o`` is high in every
-cycle out of reset. The register block decodes the address and reads the
+cycle from the second after reset. The register block decodes the address and reads the
 register in the setup phase and presents the registered result in the access
 phase, so a read returns the value the register held at the end of the setup
 phase. Reads have no side effects. A write takes effect at the end of its

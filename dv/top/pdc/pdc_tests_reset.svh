@@ -48,15 +48,13 @@ always @(negedge clk) begin
         reset_watch_fail({"control output unknown after reset: ", control_outputs()});
 
       // Nothing is offered to the block until the test ends the quiet
-      // window, but the registers are accessed in it. pready_o may be low in
-      // the first cycle after reset, because the register chapter has it low
-      // there when an access phase is running, although it also says it is
-      // high in every cycle out of reset.
+      // window, but the registers are accessed in it. pready_o is low in the
+      // first cycle after reset and high from the second.
       if (reset_watch_quiet) begin
         reset_watch_quiet_checks++;
         if (req_ready !== 1'b1 || commit_ready !== 1'b1 || rsp_valid !== 1'b0
             || mc_valid !== 1'b0 || pf_active !== 1'b0 || pf_done !== 1'b0 || irq !== 1'b0
-            || pready !== 1'b1 && reset_watch_cycles_out > 1
+            || pready !== (reset_watch_cycles_out > 1)
             || psel && penable && pslverr !== 1'b0)
           reset_watch_fail({"control output not at its value out of reset: ", control_outputs()});
       end

@@ -479,11 +479,6 @@ Each line is a weakness that is known and not yet fixed.
 - The controller's gate-level runs use the typical-corner cell models
   without delays, on the synthesized netlist of the default build, and leave
   out the controller's own assertions, which synthesis does not keep.
-- The controller holds `pready_o` low in the first cycle after reset, while
-  the first register access is in its setup phase. The register chapter
-  says both that `pready_o` is high in every cycle out of reset and that it
-  is low in that cycle when an access phase is running, so
-  `pdc_reset_known` checks it high from the second cycle on.
 - The controller has no layout, so the recovery and removal of its reset are
   not timed. The paths from `rst_ni` through logic to the ready outputs are
   timed in synthesis against an estimate of the unbuffered reset net.
