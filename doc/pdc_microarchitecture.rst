@@ -326,9 +326,13 @@ New durable and lost outcomes of a cycle are counted by one population count
 each, against one flag per entry that holds the outcomes already seen.
 
 The sequencer synchronizes ``pf_i`` and ``holdup_low_i`` with ``fer_sync``,
-filters each with a counter, arms the start once the filtered ``pf_i`` has
-been low, and runs the steps and the deadline counter. The step wait counter
-is zero in the first cycle of the stop and record steps. The stop step ends
+filters each with a counter, and runs the steps and the deadline counter. A
+third counter measures how long the synchronized ``pf_i`` has been low since
+reset, and the start is armed from the cycle in which it reaches
+``PF_FILTER``. The armed state is then held in a register that only reset
+clears, because the counter is compared with the current ``PF_FILTER`` and a
+higher value written later would otherwise disarm the start. The step wait
+counter is zero in the first cycle of the stop and record steps. The stop step ends
 at the end of the cycle in which a commit or discard is accepted or the
 counter reaches ``COMMIT_WAIT - 1``, and the record step at the end of the
 cycle of the record's acknowledge or of the counter reaching

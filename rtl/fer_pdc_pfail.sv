@@ -60,6 +60,7 @@ module fer_pdc_pfail
   logic [FilterW-1:0] pf_low_run_q;
   logic               pf_filtered;
   logic               pf_armed;
+  logic               pf_armed_q;
   logic               holdup_filtered;
 
   // The power-fail input reads high until it has been sampled, so that a
@@ -79,15 +80,20 @@ module fer_pdc_pfail
   assign pf_filtered = pf_run_q >= filter_length;
   assign holdup_filtered = holdup_run_q >= filter_length;
 
-  // a rise counts only after the filtered level has been low since reset
-  assign pf_armed = pf_low_run_q >= filter_length;
+  // A rise counts only once the input has been low for the filter length
+  // after reset. The armed state is kept, so that a filter length raised
+  // later above the low run cannot hold back a failure.
+  assign pf_armed = pf_armed_q || (pf_low_run_q >= filter_length);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_run_q     <= '0;
       pf_low_run_q <= '0;
+      pf_armed_q   <= 1'b0;
       holdup_run_q <= '0;
     end else begin
+      pf_armed_q <= pf_armed;
+
       if (!pf_sync) begin
         pf_run_q <= '0;
       end else if (pf_run_q != '1) begin
@@ -430,6 +436,7 @@ module fer_pdc_pfail
 
   `FER_ASSERT(step_legal_a,
               step_q inside {STEP_IDLE, STEP_STOP, STEP_DRAIN, STEP_RECORD, STEP_DONE})
+  `FER_ASSERT_IMPLY(armed_stays_a, pf_armed, ##1 pf_armed)
   `FER_ASSERT_HOLD(record_hold_a, record_valid_o, record_ready_i, record_addr_o)
   `FER_ASSERT_IMPLY(done_stays_a, step_q == STEP_DONE, ##1 step_q == STEP_DONE)
   `FER_ASSERT_IMPLY(sequence_never_leaves_a, sequence_on, ##1 step_q != STEP_IDLE)
