@@ -371,6 +371,14 @@ bytes combined with an XOR network over the status and count bytes. It is
 computed from the registered counts in the cycle the record is first offered
 and held with the line from then on.
 
+The record address is loaded from ``RECORD_ADDR`` into a register at the end
+of the first cycle of the sequence, which is the first cycle of the stop
+step. The register drives the record's address and the address of a failed
+record's error report, so a later write of ``RECORD_ADDR`` moves neither,
+even while the record waits at a stalled port. The record step starts in the
+second cycle of the sequence at the earliest, so the register is loaded
+before the record can be offered or fail.
+
 Registers
 ---------
 

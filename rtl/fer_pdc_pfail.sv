@@ -305,6 +305,22 @@ module fer_pdc_pfail
     end
   end
 
+  // record address
+  // The address in use in the first cycle of the sequence is kept, so that a
+  // later write of RECORD_ADDR moves neither the record nor its error log.
+  logic              sequence_first;
+  logic [ADDR_W-1:0] record_addr_q;
+
+  assign sequence_first = sequence_on && (sequence_age_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_addr_q <= '0;
+    end else if (sequence_first) begin
+      record_addr_q <= config_i.record_addr[ADDR_W-1:0];
+    end
+  end
+
   assign counting = sequence_on && !record_formed_q && !record_valid_o;
   assign counting_outcomes = counting && sequence_age_q >= 2'(OutcomeLatency);
 
@@ -421,7 +437,7 @@ module fer_pdc_pfail
   // end of its step stays offered.
   assign record_valid_o = !record_sent_q && (drop_age_q == 2'd2)
       && (step_q inside {STEP_RECORD, STEP_DONE});
-  assign record_addr_o = config_i.record_addr[ADDR_W-1:0];
+  assign record_addr_o = record_addr_q;
   assign record_line_o = record_formed_q ? record_line_q : record_now;
 
   assign event_drained_o = event_drained_q;
@@ -438,6 +454,8 @@ module fer_pdc_pfail
               step_q inside {STEP_IDLE, STEP_STOP, STEP_DRAIN, STEP_RECORD, STEP_DONE})
   `FER_ASSERT_IMPLY(armed_stays_a, pf_armed, ##1 pf_armed)
   `FER_ASSERT_HOLD(record_hold_a, record_valid_o, record_ready_i, record_addr_o)
+  `FER_ASSERT_IMPLY(record_after_address_a, record_valid_o || record_failed, !sequence_first)
+  `FER_ASSERT_IMPLY(record_address_kept_a, !sequence_first, ##1 $stable(record_addr_q))
   `FER_ASSERT_IMPLY(done_stays_a, step_q == STEP_DONE, ##1 step_q == STEP_DONE)
   `FER_ASSERT_IMPLY(sequence_never_leaves_a, sequence_on, ##1 step_q != STEP_IDLE)
   `FER_ASSERT_IMPLY(drop_once_a, pf_drop_o, ##1 !pf_drop_o)
