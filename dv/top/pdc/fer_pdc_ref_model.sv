@@ -172,6 +172,9 @@ module fer_pdc_ref_model
   longint record_reserve;
   longint record_wait;
   logic [63:0] record_addr;
+  // RECORD_ADDR before this cycle's write, and as in use from the first cycle of a sequence
+  logic [63:0] record_addr_before;
+  logic [63:0] pf_record_addr;
 
   // power failure
   bit in_pf;
@@ -249,6 +252,7 @@ module fer_pdc_ref_model
     record_reserve = 256;
     record_wait = 1024;
     record_addr = '0;
+    pf_record_addr = '0;
     in_pf = 1'b0;
     pf_start_cycle = -1;
     stop_end_cycle = -1;
@@ -645,7 +649,7 @@ module fer_pdc_ref_model
   function automatic void take_command();
     int serial;
     if (!mc_write) return;
-    if (in_pf && mc_addr == record_addr[ADDR_W-1:0] && !record_seen) begin
+    if (in_pf && mc_addr == pf_record_addr[ADDR_W-1:0] && !record_seen) begin
       take_record();
       return;
     end
@@ -1117,6 +1121,11 @@ module fer_pdc_ref_model
     else read_errors_owed[addr] = 1;
   endfunction
 
+  // the record's line, fixed in the first cycle of a sequence
+  function automatic logic [63:0] record_target();
+    return in_pf ? pf_record_addr : record_addr;
+  endfunction
+
   // the hold-up low input as it passes the filter
   function automatic void holdup_low_at(longint at);
     holdup_cycle = at;
@@ -1144,12 +1153,14 @@ module fer_pdc_ref_model
     if (rst_n !== 1'b1) begin
       if (epoch_start != writes.size() || !sync_wanted) block_reset();
     end else begin
+      record_addr_before = record_addr;
       if (psel && penable && pready && pwrite && !pslverr) take_register_write();
 
       if (pf_active && !in_pf) begin
         if (trace) $display("model: cycle %0d power-fail sequence starts", cycle);
         in_pf = 1'b1;
         pf_start_cycle = cycle;
+        pf_record_addr = record_addr_before;
         stop_end_cycle = cycle + commit_wait;
         claim_waiting_retries();
       end

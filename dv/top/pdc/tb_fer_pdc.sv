@@ -334,7 +334,7 @@ module tb_fer_pdc #(
   always @(negedge clk) begin
     model_protected <= u_model.protected_now();
     model_auto_release <= u_model.auto_commit || u_model.cycle <= u_model.mode_change_cycle + 3;
-    model_record_addr <= u_model.record_addr;
+    model_record_addr <= u_model.record_target();
     model_deadline <= int'(u_model.pf_deadline > u_model.record_reserve ?
                            u_model.pf_deadline - u_model.record_reserve : 0);
     model_pf_filter <= u_model.pf_filter;
