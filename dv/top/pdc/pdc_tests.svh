@@ -381,6 +381,8 @@ initial begin
     "pf_record_before_waiting_miss": test_pf_record_before_waiting_miss();
     "pf_record_after_spent_reserve": test_pf_record_after_spent_reserve();
     "reset_known": test_reset_known();
+    "pf_filter_raised": test_pf_filter_raised();
+    "pf_record_addr_write": test_pf_record_addr_write();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
@@ -398,3 +400,4 @@ end
 `include "pdc_tests_ports.svh"
 `include "pdc_tests_sequence.svh"
 `include "pdc_tests_reset.svh"
+`include "pdc_tests_settings.svh"

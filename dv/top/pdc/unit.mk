@@ -104,6 +104,9 @@ $(call pdc_add,pdc_pf_record_after_spent_reserve,pf_record_after_spent_reserve,1
 # from unknown state through a reset held for 16 cycles, also run on the netlist by make gls
 $(call pdc_add,pdc_reset_known,reset_known,1 2,128)
 pdc_reset_known.args += +reset_cycles=16
+# PF_FILTER raised after the arming, and RECORD_ADDR written around and during a sequence
+$(call pdc_add,pdc_pf_filter_raised,pf_filter_raised,1,128)
+$(call pdc_add,pdc_pf_record_addr_write,pf_record_addr_write,1,128)
 # counterexamples of the protocol models, one test for each
 $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued fail_all_waiting \
   discard_fails_flushes discard_clamps_marks protect_within_capacity pf_retry_cap \
