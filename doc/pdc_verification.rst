@@ -95,7 +95,8 @@ writes it computes the capacity by the energy rule. From these it predicts:
   reserve, and every outcome, superseded writes taking that of their
   successor;
 * the shutdown record, field by field, with a CRC-32 computed in the
-  testbench.
+  testbench, at the ``RECORD_ADDR`` in use in the first cycle of its
+  sequence.
 
 Where the interface leaves an outcome free, the model accepts each allowed
 one and no other:
@@ -351,6 +352,39 @@ idle, unless it ends in a power failure.
        A of the stop step. ``mc_ready_i`` rises in A, A + 1 or A + 2. No
        retry may be first offered after A + 1, with the same checks of the
        record as above.
+   * - ``pdc_pf_filter_raised``
+     - ``pf_i`` is low from reset, so the reset ``PF_FILTER`` of 4 arms the
+       start, and ``PF_FILTER`` is then raised to 100 or 255 while the
+       synchronized low run is still shorter (access 24 and 40 cycles after
+       reset), or once it is longer (150 and 300 cycles). ``pf_i`` then
+       rises and stays high, with eight released writes held on the stalled
+       port. The stop step must start no earlier than the cycle in which the
+       filtered level rises by the new length, two flops and ``PF_FILTER``
+       cycles after the cycle in which ``pf_i`` rose, and at most 2 cycles
+       after it, and the sequence must run to the model's record. Two rounds
+       hold ``pf_i`` high through reset with ``PF_FILTER`` 20 and 100. No
+       sequence may start while it stays high or after a low pulse of half
+       the filter, and one must start by the same rule after a low run of
+       ``PF_FILTER`` + 10 cycles. A last round raises ``PF_FILTER`` from 20
+       to 60 when ``holdup_low_i`` has been high for 6 synchronized cycles in
+       the stop step, and ``commit_ready_o`` must fall in the cycle after the
+       filtered level rises by 60, with the record ``RECORD_HOLDUP_LOW``.
+   * - ``pdc_pf_record_addr_write``
+     - ``RECORD_ADDR_LO`` or ``RECORD_ADDR_HI`` is written with its access
+       phase in the cycle before the first cycle s of a sequence started by
+       ``pf_i`` and in s, 2 cycles before and 2 cycles after
+       ``COMMAND.PF_START``, in the drain step with sixteen writes held on
+       the stalled port, and while the record is offered on the stalled
+       port. The record must be offered and taken at the line in use in s,
+       the new one only for the write in s - 1 and the one before
+       ``COMMAND.PF_START``, and the model must compare it there. Two more
+       rounds fail the record after such writes, by an error acknowledge and
+       by no acknowledge within ``RECORD_WAIT`` 24, and ``ERR_LOG`` must
+       then hold ``ERROR_RECORD_FAILED`` with that line in ``ERR_ADDR_LO``
+       and ``ERR_ADDR_HI``. The test takes s for ``pf_i`` from the stop
+       step's delay after the filtered rise in its first round, and checks
+       every access cycle and s at the ports, so a controller whose delay
+       varied would fail the rounds that place a write around s.
    * - ``pdc_budget_change``
      - The budget shrinks and grows under traffic with flushes.
    * - ``pdc_mode_live``
@@ -814,6 +848,36 @@ simulator, and ``pdc_reset_known`` passed on both seeds in Verilator (``make
 test TESTS_ONLY=pdc_reset_known SIM=verilator``), where the flops start from
 random values instead of unknown ones. The other tests were not rerun in
 Verilator.
+``pdc_pf_filter_raised`` and ``pdc_pf_record_addr_write`` were written
+for the rules on a ``PF_FILTER`` raised after the start has armed and on the
+record's line. On the current RTL both fail in the simulator, as below, and
+both are listed as known failing. In Verilator each stops at the first
+failed check, the first row of its test below. The rounds not named below
+pass, the hold-up round and the rounds with a write in s - 1, before
+``COMMAND.PF_START`` or while the record waits on the stalled port among
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - expected
+     - seen
+   * - ``pdc_pf_filter_raised``, ``PF_FILTER`` 100 and 255 written before
+       the low run reached them
+     - the stop step from 2 to 4 cycles plus ``PF_FILTER`` after the cycle
+       in which ``pf_i`` rose (cycle 291 to 293 for a rise in cycle 189 and
+       100)
+     - no sequence, also when waited for 3,000 cycles more
+   * - ``pdc_pf_record_addr_write``, ``RECORD_ADDR_LO`` or ``_HI`` written
+       in s, or 2 cycles after ``COMMAND.PF_START``, or in the drain step
+     - the record at the line in use in s (``0x3FFF00`` after a write of
+       ``0x3FFE00`` in s)
+     - the record at the line written last (``0x3FFE00``)
+   * - ``pdc_pf_record_addr_write``, failed record after writes in the drain
+       step or the record step
+     - ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` the line in use in s
+     - the line written last
 
 The cases below were found by the random test and a budget test on earlier
 RTL. Each was fixed in the controller, and the test that showed it passed
