@@ -263,8 +263,8 @@ task automatic filter_round_holdup(string what);
            what, changed, FilterRaised, settings_access[RegPfFilter] + 1, seen, filtered + 1);
   check(seen == filtered + 1, $sformatf(
         "%s: commit_ready_o first low in cycle %0d for holdup_low_i raised in cycle %0d, expected %0d by PF_FILTER %0d (%0d by the old %0d)",
-        what, seen, changed, filtered + 1, FilterRaised, settings_filtered(changed, FilterFirst) + 1,
-        FilterFirst));
+        what, seen, changed, filtered + 1, FilterRaised,
+        settings_filtered(changed, FilterFirst) + 1, FilterFirst));
   settings_wait_done(what);
   check(u_model.record_expected.status == RecordHoldupLow && u_model.record_expected.dropped == 4,
         $sformatf("%s: record status %0d with %0d lines dropped, expected %0d and 4", what,
