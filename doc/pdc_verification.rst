@@ -848,21 +848,22 @@ simulator, and ``pdc_reset_known`` passed on both seeds in Verilator (``make
 test TESTS_ONLY=pdc_reset_known SIM=verilator``), where the flops start from
 random values instead of unknown ones. The other tests were not rerun in
 Verilator.
+
 ``pdc_pf_filter_raised`` and ``pdc_pf_record_addr_write`` were written
 for the rules on a ``PF_FILTER`` raised after the start has armed and on the
-record's line. On the current RTL both fail in the simulator, as below, and
-both are listed as known failing. In Verilator each stops at the first
-failed check, the first row of its test below. The rounds not named below
-pass, the hold-up round and the rounds with a write in s - 1, before
-``COMMAND.PF_START`` or while the record waits on the stalled port among
-them.
+record's line, and both failed on the RTL before the power-fail unit kept its
+armed state and captured the record's line, as below. Both pass on the
+mended RTL in the simulator and in Verilator (``make test``). The rounds not
+named below passed before the mends too, the hold-up round and the rounds
+with a write in s - 1, before ``COMMAND.PF_START`` or while the record waits
+on the stalled port among them.
 
 .. list-table::
    :header-rows: 1
 
    * - test
      - expected
-     - seen
+     - seen before the mends
    * - ``pdc_pf_filter_raised``, ``PF_FILTER`` 100 and 255 written before
        the low run reached them
      - the stop step from 2 to 4 cycles plus ``PF_FILTER`` after the cycle

@@ -433,12 +433,6 @@ Each line is a weakness that is known and not yet fixed.
   predecessor's data arrives keeps one read per cycle at the media. It is
   timed with the ports' 30% budgets on each side (`make synth
   SYNTH_BLOCK=pdc`).
-- A `PF_FILTER` raised after `pf_i` has armed the power-fail start, while
-  the low run is still shorter than the new value, disarms it, so a `pf_i`
-  that then rises and stays high starts no sequence. The record is written
-  to, and a failed record is logged with, the `RECORD_ADDR` written last
-  rather than the one in use in the first cycle of the sequence
-  (`pdc_pf_filter_raised` and `pdc_pf_record_addr_write`, known failing).
 - `pdc_budget_pf_stop` takes the filtered `pf_i` to rise one cycle before
   the filter rule of *Persistence-domain controller interface* (Power
   failure) makes it rise. Its figure is therefore one cycle above the stop
