@@ -198,7 +198,9 @@ module fer_pdc_ref_model
   record_t either_records[$];
   bit drain_running;
   longint drain_end_cycle;
-  record_t abort_record[3];
+  record_t abort_record[2];
+  // the counts one cycle after the abort, named in a failure only
+  record_t late_record;
   int abort_records;
   longint abort_cycle;
   bit done_seen;
@@ -435,14 +437,17 @@ module fer_pdc_ref_model
 
   // Retries that waited past the reserve at the start of the sequence are lost
   // in its second cycle. Which ones is the block's choice, so the model marks
-  // them once the retries the reserve covers have been taken on the port.
+  // them once the retries the reserve covers have been taken on the port, or
+  // the last of them is offered. The retry on the port is never lost, and the
+  // cycle that decided the loss is kept for an abort.
   function automatic void lose_excess_retries();
     for (int i = retry_q.size() - 1; i >= 0; i--) begin
       int serial;
       serial = retry_q[i];
-      if (offered_before_pf(serial)) continue;
+      if (writes[serial].retry_offer >= 0) continue;
       retry_q.delete(i);
       writes[serial].reserve_lost = 1'b1;
+      writes[serial].loss_cycle = cycle > pf_start_cycle ? cycle : pf_start_cycle + 1;
       if (trace) $display("model: cycle %0d write %0d lost by the retry reserve", cycle, serial);
       finish(serial, WriteLost, pf_start_cycle + 1);
     end
@@ -776,6 +781,13 @@ module fer_pdc_ref_model
     foreach (retry_q[i])
     if (same_line(retry_q[i]) && writes[retry_q[i]].retry_offer < 0)
       writes[retry_q[i]].retry_offer = cycle;
+    // the last retry the reserve covers, offered, spends it
+    if (in_pf && cycle > pf_start_cycle && dirty_status < 0 && pf_retry_excess > 0
+        && pf_retries_used + 1 >= pf_retries)
+      foreach (retry_q[i]) if (same_line(retry_q[i])) begin
+        lose_excess_retries();
+        break;
+      end
     next = issue_next;
     while (next < writes.size() && writes[next].state != WriteUnreleased
            && writes[next].state != WriteReleased)
@@ -825,16 +837,31 @@ module fer_pdc_ref_model
     for (int i = epoch_start; i < writes.size(); i++) begin
       case (writes[i].state)
         WriteDurable: if (writes[i].final_cycle >= pf_start_cycle) record.written++;
-        WriteLost: if (writes[i].final_cycle >= pf_start_cycle) record.failed++;
+        // a reserve loss that an earlier abort forestalled is left unwritten
+        WriteLost:
+        if (writes[i].final_cycle >= pf_start_cycle) begin
+          if (dirty_status >= 0 && writes[i].reserve_lost && writes[i].loss_cycle > abort_cycle)
+            record.unwritten++;
+          else record.failed++;
+        end
         WriteUnreleased: record.dropped++;
         WriteDropped: if (writes[i].final_cycle >= pf_start_cycle) record.dropped++;
         WriteReleased: record.unwritten++;
         default: ;
       endcase
     end
-    // waiting retries past the reserve are lost, whichever of them the block picks
-    record.unwritten -= pf_retry_excess;
-    record.failed += pf_retry_excess;
+    // Waiting retries past the reserve are lost, whichever of them the block
+    // picks, unless an abort comes before the reserve is spent. A loss still
+    // being settled was decided at its acknowledge.
+    if (dirty_status < 0) begin
+      record.unwritten -= pf_retry_excess;
+      record.failed += pf_retry_excess;
+    end
+    foreach (loss_q[i])
+    if (writes[loss_q[i]].state == WriteReleased) begin
+      record.unwritten--;
+      if (writes[loss_q[i]].loss_cycle >= pf_start_cycle) record.failed++;
+    end
     if (dirty_status >= 0) record.status = dirty_status;
     else record.status = record.failed > 0 ? RecordMediaError : RecordClean;
     return record;
@@ -899,8 +926,11 @@ module fer_pdc_ref_model
       expected = record_line(record_expected);
     end
     if (mc_data !== expected || mc_meta !== '0 || mc_poison !== 1'b0)
-      fail($sformatf("shutdown record %h, meta %h, poison %b; expected %s, line %h", mc_data,
-                     mc_meta, mc_poison, record_text(record_expected), expected));
+      fail($sformatf("shutdown record %h, meta %h, poison %b; expected %s, line %h%s", mc_data,
+                     mc_meta, mc_poison, record_text(record_expected), expected,
+                     abort_records > 0 && mc_data === record_line(late_record) ? $sformatf(
+                     ", which counts the acknowledges of cycle %0d after the abort in cycle %0d",
+                     abort_cycle + 1, abort_cycle) : ""));
     else $display("model: shutdown record at cycle %0d, %s", cycle, record_text(record_expected));
     if (dirty_status < 0 && usage > 0)
       fail($sformatf("clean shutdown record with %0d released lines not durable", usage));
@@ -920,10 +950,7 @@ module fer_pdc_ref_model
     bit running;
     if (!in_pf || record_seen) return;
     if (dirty_status >= 0) begin
-      if (abort_records == 2) begin
-        abort_record[2] = predict_record();
-        abort_records = 3;
-      end
+      if (cycle == abort_cycle + 1) late_record = predict_record();
       return;
     end
     deadline_at = pf_start_cycle + pf_deadline - record_reserve;
@@ -934,21 +961,32 @@ module fer_pdc_ref_model
     if (running && holdup_cycle >= 0 && cycle >= holdup_cycle) dirty_status = RecordHoldupLow;
     else if (running && cycle >= deadline_at) dirty_status = RecordDeadline;
     if (dirty_status >= 0) begin
+      abort_cycle = cycle;
       drop_unreleased();
       abort_record[0] = last_prediction;
       abort_record[0].status = dirty_status;
       abort_record[1] = predict_record();
       abort_records = 2;
-      abort_cycle = cycle;
       // an acknowledge of the cycle before the trigger may also count as left unwritten
       either_records.push_back(prediction_before);
       either_records[$].status = dirty_status;
+      // those earlier predictions took the reserve as spent, which the abort forestalled
+      abort_record[0].failed -= pf_retry_excess;
+      abort_record[0].unwritten += pf_retry_excess;
+      either_records[$].failed -= pf_retry_excess;
+      either_records[$].unwritten += pf_retry_excess;
     end else begin
       // An acknowledge that ended the drain in the trigger cycle or the one
       // before may also count as left unwritten, with the trigger's status.
+      // Where the drain ended in the trigger cycle, an acknowledge of the
+      // cycle before may be left unwritten with it.
       if (drain_end_cycle >= cycle - 1 && (cycle == holdup_cycle || cycle == deadline_at)) begin
         either_records.push_back(drain_end_cycle == cycle ? last_prediction : prediction_before);
         either_records[$].status = cycle == holdup_cycle ? RecordHoldupLow : RecordDeadline;
+        if (drain_end_cycle == cycle) begin
+          either_records.push_back(prediction_before);
+          either_records[$].status = cycle == holdup_cycle ? RecordHoldupLow : RecordDeadline;
+        end
       end
       prediction_before = last_prediction;
       last_prediction = predict_record();
