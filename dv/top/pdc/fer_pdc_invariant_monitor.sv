@@ -97,6 +97,7 @@ module fer_pdc_invariant_monitor
   int reads_of[logic [ADDR_W-1:0]][$];
   flush_t flushes[int];
   bit idle_seen;
+  bit auto_release_before;
   int pf_cycles;
   longint pf_start;
   int pf_commits;
@@ -144,6 +145,7 @@ module fer_pdc_invariant_monitor
     released_to = 0;
     unreleased_from = 0;
     idle_seen = 1'b0;
+    auto_release_before = 1'b0;
     pf_cycles = 0;
     pf_commits = 0;
     record_status = -1;
@@ -429,6 +431,13 @@ module fer_pdc_invariant_monitor
         end else writes[i].released = 1'b1;
         released_to = writes.size();
       end
+      // setting AUTO_COMMIT releases every write still unreleased, as a commit
+      if (auto_release && !auto_release_before) begin
+        for (int i = released_to; i < writes.size(); i++)
+        if (!writes[i].discarded) writes[i].released = 1'b1;
+        released_to = writes.size();
+      end
+      auto_release_before = auto_release;
       if (req_valid && req_ready) take_request();
 
       if (mc_valid === 1'b1 && mc_ready) begin
