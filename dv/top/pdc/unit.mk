@@ -125,6 +125,15 @@ $(call pdc_add,pdc_random_seed10_d256,random,10,256)
 # of a power failure right after an earlier write is lost with no younger write issued
 $(call pdc_add,pdc_random_seed19_d128,random,19,128)
 $(call pdc_add,pdc_random_seed5_d256,random,5,256)
+# the random test with deadline and hold-up low aborts of its power failures
+$(call pdc_add,pdc_random_abort,random,1 2 3,128)
+$(call pdc_add,pdc_random_abort_d64,random,1 2,64)
+$(call pdc_add,pdc_random_abort_d256,random,1 2,256)
+# seed 4 of the 128-entry abort sweep counts an acknowledge of the cycle after
+# a hold-up low abort in the stop step in the shutdown record
+$(call pdc_add,pdc_random_abort_seed4_d128,random,4,128)
+$(foreach t,pdc_random_abort pdc_random_abort_d64 pdc_random_abort_d256 pdc_random_abort_seed4_d128,\
+  $(eval $(t).args += +abort_mix))
 
 # The random test over many seeds, outside CI, lists every failing seed:
 # make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100 PDC_REGRESS_DEPTH=128
