@@ -114,7 +114,11 @@ one and no other:
   write must be retried or lost, and a younger write offered ahead of its
   retry is an error;
 * at an abort, the record may count an acknowledge of the trigger cycle or
-  the one before it either way;
+  the one before it either way. A loss decided by an earlier acknowledge
+  counts as failed even where the model has not yet settled it, and retries
+  past the power-fail reserve count as failed only where the reserve was
+  found spent before the abort, by a retry taken or offered, and as left
+  unwritten otherwise;
 * around a change of ``CTRL.AUTO_COMMIT`` a write accepted within three
   cycles may be released either way, and a media write of it marks it
   released.
@@ -151,6 +155,9 @@ checks these rules:
   not taken;
 * after a deadline or hold-up low abort in cycle A, no write but the record
   is first offered after cycle A + 1.
+
+When ``CTRL.AUTO_COMMIT`` is set, the monitor releases every write still
+unreleased in the cycle after the register write, as a commit would.
 
 For the last two rules the monitor takes the first cycle of the drain step
 from ``commit_ready_o`` falling, the deadline from ``PF_DEADLINE`` and
@@ -460,6 +467,17 @@ idle, unless it ends in a power failure.
        checked by the model, with no interrupt raised.
    * - ``pdc_random``
      - Random mixed events on fixed seeds (below).
+   * - ``pdc_random_abort``, ``pdc_random_abort_d64``,
+       ``pdc_random_abort_d256``
+     - The same with ``+abort_mix``, which adds deadline and hold-up low
+       aborts to its power failures (below), on seeds 1 to 3 of the default
+       build and 1 and 2 of the others. All pass in the simulator. In
+       Verilator seed 2 of each fails on the case of
+       ``pdc_random_abort_seed4_d128``, so the three are listed as known
+       failing.
+   * - ``pdc_random_abort_seed4_d128``
+     - Seed 4 of the default build with ``+abort_mix``, kept as known
+       failing (Results).
 
 Random mixed events
 -------------------
@@ -490,6 +508,34 @@ not checked again.
 over a range of seeds and lists every failing one, for example
 ``make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100
 PDC_REGRESS_DEPTH=64``.
+
+With ``+abort_mix`` four episodes in ten end in a power failure, two in a
+reset and four settle, and the last episode ends in a power failure if no
+abort has yet been watched up to the record. Each power failure is drawn as
+one of three kinds with equal weight: no abort, a deadline abort or a
+hold-up low abort. Before an aborted one, half of the draws raise the write
+error rate to 10% to 40% and half hold the command port for 5 to 40 cycles
+across the start of the sequence, so that retries wait when it starts, some
+of them past ``PF_RETRIES``. The abort is aimed at the stop step, into the
+drain or near the drain's end, from an estimate of the drain's length (the
+lines waiting times the cycles per line of the media's pace, plus its
+longest latency and the held cycles). A deadline sets ``PF_DEADLINE`` to the
+aimed cycle plus a ``RECORD_RESERVE`` of 0 to 64, and a third of those aimed
+at the stop step set ``RECORD_RESERVE`` at least ``PF_DEADLINE``, so that
+the abort comes in the first cycle of the sequence. A hold-up low makes the
+supply model raise ``holdup_low_i`` so that the filtered level rises in the
+aimed cycle, or, near the end, 0 to 6 cycles after the model's usage falls
+to 0 to 10 lines. The write errors and media back-pressure of the episode
+stay as drawn. After an aborted sequence the test waits for every read and
+for each flush that a loss or drop failed or whose writes are all durable or
+lost. A flush behind a write left unwritten may never complete, and the
+reset drops it. Every run prints one line per power failure with the aim,
+the abort cycle, where it landed and the record, and a count of each kind.
+The draws are made only with ``+abort_mix``, so ``pdc_random`` and its kept
+seeds draw the same streams as without it. The sweep takes the plusarg
+through the sweep test's arguments, for example ``make pdc-regress
+PDC_REGRESS_SEEDS=30 'pdc_random_sweep_d128.args=+test=random +abort_mix'``,
+with the depth in the variable's name matching ``PDC_REGRESS_DEPTH``.
 
 Unit testbenches
 ----------------
@@ -857,6 +903,26 @@ mended RTL in the simulator and in Verilator (``make test``). The rounds not
 named below passed before the mends too, the hold-up round and the rounds
 with a write in s - 1, before ``COMMAND.PF_START`` or while the record waits
 on the stalled port among them.
+The random test with ``+abort_mix`` was then swept in the simulator on
+seeds 1 to 30 at each depth, with ``make pdc-regress PDC_REGRESS_SEEDS=30
+PDC_REGRESS_DEPTH=<depth> 'pdc_random_sweep_d<depth>.args=+test=random
++abort_mix'``. The first sweeps found three faults of the testbench and one
+of the controller. The model formed the record of an abort without the
+losses it had not yet settled, which had been decided by earlier
+acknowledges (seed 16 at ``DEPTH`` 64, writes lost in cycles 4369 and 4379
+before a hold-up low abort in cycle 4385), and without the second candidate
+where the drain's last acknowledge came in the abort cycle and another in
+the cycle before (seed 22 at ``DEPTH`` 128, acknowledges in cycles 2412 and
+2413, both left unwritten by the controller). The invariant monitor did not
+release the waiting writes when ``CTRL.AUTO_COMMIT`` was set, as *Commit and
+discard* requires, and so failed a protected flush behind one of them (seed
+24 at ``DEPTH`` 64 and 256, flush completed in cycle 2698). The test waited
+after an abort for a flush that the protected rule had allowed for three
+cycles only and whose writes the abort left unwritten (seed 16 at ``DEPTH``
+256). Each was fixed in the testbench. The model had also accepted a record
+one cycle after the abort, which the interface does not allow, and that
+allowance was removed, which showed the controller's fault below. On the
+final testbench the sweep gave:
 
 .. list-table::
    :header-rows: 1
@@ -879,6 +945,59 @@ on the stalled port among them.
        step or the record step
      - ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` the line in use in s
      - the line written last
+   * - ``DEPTH``
+     - seeds
+     - passed
+     - failed
+   * - 64
+     - 1 to 30
+     - 25
+     - 5 (5, 15, 18, 25, 26)
+   * - 128
+     - 1 to 30
+     - 25
+     - 5 (4, 17, 18, 25, 30)
+   * - 256
+     - 1 to 30
+     - 25
+     - 5 (5, 15, 18, 22, 25)
+
+The 90 runs made 282 power failures: 73 with no abort, 117 with a deadline
+(63 landing in the stop step, 19 in the drain step and 35 after the drain
+had ended) and 92 with hold-up low (38, 25 and 29). The monitor watched 159
+aborts up to the record. In 5 sequences an abort came before the retries
+past ``PF_RETRIES`` were lost, and the controller left them unwritten, as
+the model predicts. Every one of the 15 failures is the same case, an abort
+in the stop step with an acknowledge in the next cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - example
+     - expected
+     - seen
+   * - After a deadline or hold-up low abort in the stop step in cycle A,
+       the record counts an acknowledge of cycle A + 1 as written or
+       failed. *Persistence-domain controller interface*, Power failure and
+       Shutdown record, ends the step at once, lets only acknowledges of A - 1
+       and A go either way, and counts a write not acknowledged when the
+       record is formed as left unwritten. After an abort in the drain step
+       the controller leaves such acknowledges unwritten (19 cases seen).
+     - ``pdc_random_abort_seed4_d128``: sequence from cycle 1325, filtered
+       ``holdup_low_i`` in cycle 1341, ``commit_ready_o`` low from cycle 1342,
+       a durable acknowledge in cycle 1342, the record taken in cycle 1346
+     - ``RECORD_HOLDUP_LOW``, 13 written, 0 failed, 0 dropped, 19 unwritten
+     - 14 written and 18 unwritten
+
+The controller was not changed. Seed 4 of the default build is kept as
+``pdc_random_abort_seed4_d128``, listed as known failing. The sweeps were
+not run in Verilator. The CI runs of the abort tests were run in both
+simulators. In the simulator all seven pass, and in Verilator seed 2 of
+each test stops at a hold-up low record that counts an acknowledge of
+cycle 661 after an abort in cycle 660, the same case. The eight runs of
+the four abort tests took about 3 s in the simulator and 3 s in Verilator,
+whose builds are those of the other controller tests.
 
 The cases below were found by the random test and a budget test on earlier
 RTL. Each was fixed in the controller, and the test that showed it passed
@@ -976,9 +1095,14 @@ where the ports do not show which of two outcomes the controller chose:
   Nor is it checked where the record waits behind a command not taken in the
   cycle before the limit. Each run prints how many records it left out, and
   why.
-* ``pdc_random`` never aborts a sequence. The deadline keeps its reset value
-  and ``holdup_low_i`` stays low, so only directed tests exercise the rule
-  after an abort.
+* ``pdc_random`` without ``+abort_mix`` never aborts a sequence. With it
+  the aborts are aimed by an estimate of the drain, so their place varies
+  from seed to seed, and a deadline lowered during a sequence is left to
+  ``pdc_pf_commit_wait``.
+* At an abort the model counts a loss still being settled as failed. Where
+  a younger write to its line is first offered after the abort, the loss
+  could also have been a supersede that leaves the write unwritten, which
+  the model would reject.
 
 Line and branch coverage of the controller was taken only from its tests'
 runs in Verilator on earlier RTL. The tests were not run from a random

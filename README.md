@@ -73,7 +73,7 @@ slots.
 | read hits from the buffer, misses to the media with `READS` in flight, response RAM, response arbitration | `fer_pdc_read` | `pdc_budget_hit_latency`, `pdc_budget_miss_latency`, `pdc_p7_read_after_loss`, `pdc_p11_miss_discard` |
 | flush queue with the protected and media rules, failure of every waiting flush at a discard or a loss | `fer_pdc_flush` | `pdc_p6_flush_fail_all`, `pdc_budget_flush_latency` |
 | shadowed energy settings, capacity by an iterative divider, usage, protection | `fer_pdc_energy` | `pdc_budget_change`, `pdc_p15_budget_short`, `pdc_energy_ledger` |
-| power-fail sequence (stop, drain, record, done), filters, deadline and hold-up-low aborts, retry reserve, shutdown record with its CRC-32 | `fer_pdc_pfail`, `fer_pdc_drain` (retry reserve) | `pdc_pf_deadline`, `pdc_pf_holdup_low`, `pdc_p4_retry_reserve`, `pdc_p14_pf_at_reset`, `pdc_budget_record_latency` |
+| power-fail sequence (stop, drain, record, done), filters, deadline and hold-up-low aborts, retry reserve, shutdown record with its CRC-32 | `fer_pdc_pfail`, `fer_pdc_drain` (retry reserve) | `pdc_pf_deadline`, `pdc_pf_holdup_low`, `pdc_p4_retry_reserve`, `pdc_p14_pf_at_reset`, `pdc_budget_record_latency`, `pdc_random_abort` |
 | wait for `mc_idle_i` after a reset alone, with commands of the media kept | `fer_pdc_drain` | `pdc_p5_reset_inflight` |
 | APB4 registers, shadow commit, counters, first-error log, interrupt | `fer_pdc_csr`, `include/fer_pdc_regs.h` | `pdc_registers` |
 
@@ -118,7 +118,7 @@ make lint test elab mutants coverage formal
 | `synth` | synthesis of the link's default build at the slow corner; `SYNTH_BUILD=4x128` takes the 4-lane build, and `SYNTH_BLOCK=pdc` the controller's default build |
 | `gls` | after `make synth`, the link's `top_traffic` and `top_reset_known` on its synthesized netlist from unknown values; with `SYNTH_BLOCK=pdc`, after `make synth SYNTH_BLOCK=pdc`, the controller's `pdc_pf_unreleased` and `pdc_reset_known` on its netlist; outside CI |
 | `regress` | the link's random mixed-event test on 200 seeds from seed 1 (`REGRESS_SEEDS`, `REGRESS_FIRST`, `REGRESS_BUILD`), listing failing seeds and coverage holes, outside CI |
-| `pdc-regress` | the controller's random test on 50 seeds from seed 1 (`PDC_REGRESS_SEEDS`, `PDC_REGRESS_FIRST`, `PDC_REGRESS_DEPTH`), outside CI |
+| `pdc-regress` | the controller's random test on 50 seeds from seed 1 (`PDC_REGRESS_SEEDS`, `PDC_REGRESS_FIRST`, `PDC_REGRESS_DEPTH`), outside CI; with `'pdc_random_sweep_d128.args=+test=random +abort_mix'` (the depth as in `PDC_REGRESS_DEPTH`) its power failures are aborted too |
 | `pnr` | place and route of the link, then equivalence of the routed netlist, outside CI |
 
 `.ci/run` installs what a fresh machine lacks (make, the C++ compiler, pip
@@ -422,12 +422,21 @@ Each line is a weakness that is known and not yet fixed.
   acknowledge. It lets two lines more than `CAPACITY` go out in a power
   failure before a line must wait, and it does not check the cycle in which
   a retry beyond the power-fail reserve is lost, which only
-  `pdc_pf_retry_offered` checks. At an abort between the start of a
-  sequence and the loss of the retries beyond the reserve, the model counts
-  those retries failed where the controller leaves them unwritten, and no
-  test makes this case. The invariant monitor checks the read-miss
+  `pdc_pf_retry_offered` checks. At an abort it counts a loss that it has
+  not yet settled as failed, although a younger write first offered after
+  the abort could make it a supersede left unwritten. The invariant monitor checks the read-miss
   order only for lines with no write since reset (*Persistence-domain
   controller verification*, Limits of the testbench).
+- After a deadline or hold-up low abort in the stop step, the shutdown
+  record counts an acknowledge of the cycle after the abort as written or
+  failed, where *Persistence-domain controller interface* (Power failure,
+  Shutdown record) leaves it unwritten. After an abort in the drain step
+  such an acknowledge is left unwritten. The random test with aborts
+  (`make pdc-regress` with `+abort_mix`) showed it in 15 of 90 seeds, and
+  `pdc_random_abort_seed4_d128` keeps one of them as known failing. In
+  Verilator seed 2 of `pdc_random_abort`, `pdc_random_abort_d64` and
+  `pdc_random_abort_d256` shows it too, so these are listed as known
+  failing as well (*Persistence-domain controller verification*, Results).
 - The read-miss path has a combinational path from `md_valid_i` and the kind
   bits of `md_id_i` to `mc_valid_o`, so that a read offered in the cycle its
   predecessor's data arrives keeps one read per cycle at the media. It is
