@@ -285,7 +285,10 @@ module fer_pdc_pfail
   // reports a cycle later, so those losses are counted too. The counts stop
   // in the cycle the record is first offered, because the record is formed
   // from the registered counts of that cycle, and the counters of the
-  // register block take the same increments.
+  // register block take the same increments. The record of an abort in the
+  // stop step waits for the drop count, but an acknowledge after the abort
+  // cycle must not reach its written or failed lines, so outcomes shown
+  // after the abort stay among the lines left unwritten.
   localparam int unsigned OutcomeLatency = 2;
 
   logic              counting;
@@ -293,6 +296,8 @@ module fer_pdc_pfail
   logic [       1:0] sequence_age_q;
   logic [CountW-1:0] written_add;
   logic [CountW-1:0] failed_add;
+  logic [CountW-1:0] unwritten_add;
+  logic [CountW-1:0] unwritten_late_q;
   logic [CountW-1:0] dropped_add;
   logic [CountW-1:0] event_drained_q;
   logic [CountW-1:0] event_dropped_q;
@@ -324,23 +329,26 @@ module fer_pdc_pfail
   assign counting = sequence_on && !record_formed_q && !record_valid_o;
   assign counting_outcomes = counting && sequence_age_q >= 2'(OutcomeLatency);
 
-  assign written_add = counting_outcomes ? durable_count_i : '0;
-  assign failed_add = counting_outcomes ? lost_count_i : '0;
+  assign written_add = (counting_outcomes && !aborted_q) ? durable_count_i : '0;
+  assign failed_add = (counting_outcomes && !aborted_q) ? lost_count_i : '0;
+  assign unwritten_add = (counting_outcomes && aborted_q) ? outcomes : '0;
   assign dropped_add = (counting && drop_seen_q) ? drop_seen_count_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written_q       <= '0;
-      failed_q        <= '0;
-      dropped_lines_q <= '0;
-      event_drained_q <= '0;
-      event_dropped_q <= '0;
+      written_q        <= '0;
+      failed_q         <= '0;
+      dropped_lines_q  <= '0;
+      unwritten_late_q <= '0;
+      event_drained_q  <= '0;
+      event_dropped_q  <= '0;
     end else begin
-      written_q       <= written_q + written_add;
-      failed_q        <= failed_q + failed_add;
-      dropped_lines_q <= dropped_lines_q + dropped_add;
-      event_drained_q <= written_add;
-      event_dropped_q <= dropped_add;
+      written_q        <= written_q + written_add;
+      failed_q         <= failed_q + failed_add;
+      dropped_lines_q  <= dropped_lines_q + dropped_add;
+      unwritten_late_q <= unwritten_late_q + unwritten_add;
+      event_drained_q  <= written_add;
+      event_dropped_q  <= dropped_add;
     end
   end
 
@@ -415,7 +423,7 @@ module fer_pdc_pfail
     record_body[95:64]   = LineCountW'(written_q);
     record_body[127:96]  = LineCountW'(failed_q);
     record_body[159:128] = LineCountW'(dropped_lines_q);
-    record_body[191:160] = LineCountW'(usage_i);
+    record_body[191:160] = LineCountW'(usage_i + unwritten_late_q);
 
     record_now           = '0;
     record_now.data      = {record_crc(record_body), record_body};
