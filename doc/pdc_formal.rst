@@ -102,7 +102,8 @@ freed.
        sequence sends at most ``PF_RETRIES`` retries, or one if a retry was
        already offered at its start, no retry is loaded once the retries sent
        and the one in the command register reach the reserve, and none waits
-       after the reserve is spent. In a sequence a new line past the capacity
+       after the reserve is spent. The held losses of a spent reserve are
+       set in exactly the cycles that follow a spend. In a sequence a new line past the capacity
        is loaded only when every line offered before it has finished. While
        the drain holds a read miss taken from the read unit and not yet
        offered, its mark lies between the issue pointer and tail, and no new

@@ -73,7 +73,8 @@ module fer_pdc_drain_props
     input logic                          miss_held,
     input logic                          tail_back,
     input logic [  PtrW-1:0]             held_mark_q,
-    input logic [ DEPTH-1:0]             waits_retry_q
+    input logic [ DEPTH-1:0]             waits_retry_q,
+    input logic [ DEPTH-1:0]             spend_held_q
 );
 
   localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
@@ -327,6 +328,7 @@ module fer_pdc_drain_props
       retry_loaded_within_reserve :
       assert (!(retry_loaded && pf_drain_i) || reserve_taken < 9'(pf_retries_i));
       no_retry_waits_after_spend : assert (!spend_q || (retry_wait_q == '0 && !retry_in_skid));
+      spend_held_exactly_after_spend : assert (spend_q == (spend_held_q != '0));
       line_loaded_within_capacity :
       assert (!(pick_drain && !drain_line_retry && pf_drain_i
                 && pf_lines >= (fer_pdc_pkg::CountW + 1)'(capacity_i)) || !offered_open);

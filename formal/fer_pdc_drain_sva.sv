@@ -73,7 +73,8 @@ module fer_pdc_drain_sva
     input logic                          miss_held,
     input logic                          tail_back,
     input logic [  PtrW-1:0]             held_mark_q,
-    input logic [ DEPTH-1:0]             waits_retry_q
+    input logic [ DEPTH-1:0]             waits_retry_q,
+    input logic [ DEPTH-1:0]             spend_held_q
 );
 
   localparam int unsigned CountW = $clog2(2 * DEPTH + 1);
@@ -422,6 +423,12 @@ module fer_pdc_drain_sva
   end
   no_retry_waits_after_spend :
   assert property (!spend_q || (retry_wait_q == '0 && !retry_in_skid))
+  else begin
+    failures++;
+    $error("%m");
+  end
+  spend_held_exactly_after_spend :
+  assert property (spend_q == (spend_held_q != '0))
   else begin
     failures++;
     $error("%m");

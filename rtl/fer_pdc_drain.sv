@@ -232,7 +232,6 @@ module fer_pdc_drain
   logic [DEPTH-1:0]             lost_new_q;
   logic [DEPTH-1:0]             spend_lost;
   logic [DEPTH-1:0]             spend_held_q;
-  logic                         spend_q;
   logic [DEPTH-1:0]             finished_now;
 
   assign finished_now = durable_q | lost_q;
@@ -907,7 +906,6 @@ module fer_pdc_drain
       waits_retry_q <= '0;
       lost_new_q    <= '0;
       spend_held_q  <= '0;
-      spend_q       <= 1'b0;
     end else begin
       issued_q      <= issued_d;
       offered_q     <= offered_d;
@@ -920,7 +918,6 @@ module fer_pdc_drain
       waits_retry_q <= waits_retry_d;
       lost_new_q    <= (lost_d & ~lost_q & ~spend_lost) | spend_held_q;
       spend_held_q  <= spend_lost & ~lost_q;
-      spend_q       <= spend;
     end
   end
 
@@ -1001,8 +998,14 @@ module fer_pdc_drain
     end
   end
 
+  // Every spend loses at least one retry that was not yet lost, so the held
+  // losses mark exactly the cycles after a spend.
+  logic spent_before;
+
+  assign spent_before = |spend_held_q;
+
   assign loss_pending_o = (ma_valid_i && ma_error_i && ma_kind == ID_WRITE && idle_seen_q)
-      || loss_decided || spend || spend_q || |lost_new_q;
+      || loss_decided || spend || spent_before || |lost_new_q;
 
   // address of each issued entry, read back for the error log
   logic              report_q;
@@ -1079,7 +1082,7 @@ module fer_pdc_drain
   `FER_ASSERT_IMPLY(retry_sent_was_pending_a, sent_retry, retries_pending_q != '0)
   `FER_ASSERT_IMPLY(loss_event_latency_a, ack_loss, ##2 loss_valid_o)
   `FER_ASSERT_IMPLY(spend_event_latency_a, spend, ##3 loss_valid_o)
-  `FER_ASSERT_IMPLY(spend_apart_a, spend, !spend_q)
+  `FER_ASSERT_IMPLY(spend_apart_a, spend, !spent_before)
   `FER_ASSERT_IMPLY(loss_event_cause_a, loss_valid_o, $past(ack_loss, 2) || $past(spend, 3))
   `FER_ASSERT_IMPLY(ack_in_flight_a, ack_write, in_flight_q[ma_id_i[IndexW-1:0]])
   `FER_ASSERT(ack_select_matches_a, ack_select_q == DEPTH'(1) << ack_entry_q)
