@@ -328,7 +328,7 @@ module fer_pdc_read
     for (int index = 0; index < Slots; index++) begin
       if (miss_push && miss_write_q == SlotW'(index)) begin
         miss_queue_q[index] <= miss_in;
-      end else if (tail_back) begin
+      end else begin
         miss_queue_q[index].mark <=
             pulled_back(miss_queue_q[index].mark, tail_back, head_i, tail_i);
       end
