@@ -274,6 +274,13 @@ and response registers. A response slot or a flush queue entry is freed at
 the end of the cycle in which its response is taken (``rsp_valid_o`` and
 ``rsp_ready_i`` high), and it can be allocated again in the next cycle.
 
+The slot index has codes past the last slot (52 to 63 in the default build).
+No slot takes them, because every slot comes from the free list or from a
+media id checked against the slot count, and the slot queues' pointers wrap
+at the last slot. Assertions check this at every read by slot. Those reads
+still give zero for such a code, so that synthesis chooses no value of its
+own for it.
+
 Flush queue
 -----------
 

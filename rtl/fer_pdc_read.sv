@@ -123,6 +123,13 @@ module fer_pdc_read
     return slot == SlotW'(Slots - 1) ? '0 : slot + SlotW'(1);
   endfunction
 
+  // A slot index has codes past the last slot, which no slot stored here
+  // ever takes. Reads by slot are bounded all the same, so that synthesis
+  // never leaves a value of its own choosing for them.
+  function automatic logic within_slots(input logic [SlotW-1:0] slot);
+    return 32'(slot) < Slots;
+  endfunction
+
   // free list of response slots
   logic [Slots-1:0] free_q;
   logic             release_valid;
@@ -173,6 +180,7 @@ module fer_pdc_read
   logic [QueueCountW-1:0] hit_count_q;
   logic                   hit_new;
   hit_t                   hit_in;
+  hit_t                   hit_queued;
   hit_t                   hit_head;
   logic                   hit_push;
   logic                   hit_pop;
@@ -185,7 +193,8 @@ module fer_pdc_read
   assign hit_new = result_valid_i && result_hit_i;
   assign hit_in.slot = result_slot_i;
   assign hit_in.entry = result_entry_i;
-  assign hit_head = hit_count_q != '0 ? hit_queue_q[hit_read_q] : hit_in;
+  assign hit_queued = within_slots(hit_read_q) ? hit_queue_q[hit_read_q] : '0;
+  assign hit_head = hit_count_q != '0 ? hit_queued : hit_in;
 
   assign hit_room = skid_count_q == '0 || (skid_count_q == SkidCountW'(1) && !hit_pending_q);
   assign hit_read_valid_o = (hit_count_q != '0 || hit_new) && hit_room;
@@ -259,18 +268,21 @@ module fer_pdc_read
   assign miss_push = result_valid_i && !result_hit_i;
   assign miss_in.slot = result_slot_i;
   assign miss_in.mark = pulled_back(result_mark_i, tail_back, head_i, tail_i);
-  assign miss_head = miss_queue_q[miss_read_q];
+  assign miss_head = within_slots(miss_read_q) ? miss_queue_q[miss_read_q] : '0;
 
   // read data for a slot in flight
   id_kind_e             md_kind;
   logic                 md_take;
   logic     [Slots-1:0] media_busy_q;
   logic                 md_in_range;
+  logic     [SlotW-1:0] md_slot;
+  logic                 md_busy;
 
   assign md_kind = id_kind_e'(md_id_i[IdW-1-:2]);
   assign md_in_range = 32'(md_id_i[IdIndexW-1:0]) < Slots;
-  assign md_take = md_valid_i && idle_seen_i && md_kind == ID_READ && md_in_range
-      && media_busy_q[md_id_i[SlotW-1:0]];
+  assign md_slot = md_id_i[SlotW-1:0];
+  assign md_busy = within_slots(md_slot) && media_busy_q[md_slot];
+  assign md_take = md_valid_i && idle_seen_i && md_kind == ID_READ && md_in_range && md_busy;
 
   // At most READS reads at the media, and one more waiting for the port, for
   // which the drain checks the room again when it first offers it. A read
@@ -299,7 +311,7 @@ module fer_pdc_read
     end
   end
   assign miss_slot_o = miss_head.slot;
-  assign miss_addr_o = addr_q[miss_head.slot];
+  assign miss_addr_o = within_slots(miss_head.slot) ? addr_q[miss_head.slot] : '0;
 
   // A miss marks the drain from its lookup result on, a cycle before it is
   // queued, because a write released just after the read can be issued then.
@@ -350,7 +362,7 @@ module fer_pdc_read
       md_valid_q <= md_take;
       if (md_take) begin
         md_error_q <= md_error_i;
-        md_slot_q  <= md_id_i[SlotW-1:0];
+        md_slot_q  <= md_slot;
       end
     end
   end
@@ -389,7 +401,7 @@ module fer_pdc_read
     read_error_o                  = '0;
     read_error_o.valid            = md_valid_q && md_error_q;
     read_error_o.kind             = ERROR_READ;
-    read_error_o.addr[ADDR_W-1:0] = addr_q[md_slot_q];
+    read_error_o.addr[ADDR_W-1:0] = within_slots(md_slot_q) ? addr_q[md_slot_q] : '0;
   end
 
   // Media data has no ready and takes the response ram first. Hit data
@@ -457,7 +469,7 @@ module fer_pdc_read
   logic  [      SlotW-1:0] done_write_q;
   logic  [QueueCountW-1:0] done_count_q;
 
-  assign done_head = done_queue_q[done_read_q];
+  assign done_head = within_slots(done_read_q) ? done_queue_q[done_read_q] : '0;
 
   fer_ram_1r1w #(
       .DEPTH(Slots),
@@ -507,6 +519,11 @@ module fer_pdc_read
   status_e              stage_status_q;
   logic    [ SlotW-1:0] rsp_slot_q;
   logic    [FlushW-1:0] rsp_flush_q;
+  logic    [ TAG_W-1:0] done_tag;
+  logic                 done_error;
+
+  assign done_tag = within_slots(done_head) ? tag_q[done_head] : '0;
+  assign done_error = within_slots(done_head) && error_q[done_head];
 
   assign out_free = !rsp_valid_o || rsp_ready_i;
   assign stage_free = !stage_valid_q || out_free;
@@ -537,8 +554,8 @@ module fer_pdc_read
       if (pick_read) begin
         stage_op_q     <= RSP_READ;
         stage_slot_q   <= done_head;
-        stage_tag_q    <= tag_q[done_head];
-        stage_status_q <= error_q[done_head] ? STATUS_ERROR : STATUS_OK;
+        stage_tag_q    <= done_tag;
+        stage_status_q <= done_error ? STATUS_ERROR : STATUS_OK;
       end else if (pick_flush) begin
         stage_op_q     <= RSP_FLUSH;
         stage_flush_q  <= flush_rsp_slot_i;
@@ -623,6 +640,16 @@ module fer_pdc_read
   `FER_ASSERT_IMPLY(sent_with_room_a, miss_sent_i, 32'(at_media_q - InFlightW'(md_take)) < READS)
   `FER_ASSERT(at_media_loaded_a, 32'(at_media_q) <= 32'(in_flight_q))
   `FER_ASSERT_IMPLY(miss_slot_idle_a, miss_ready_i, !media_busy_q[miss_head.slot])
+
+  // slots within the arrays
+  `FER_ASSERT_IMPLY(result_slot_in_range_a, result_valid_i, within_slots(result_slot_i))
+  `FER_ASSERT(hit_pointers_in_range_a, within_slots(hit_read_q) && within_slots(hit_write_q))
+  `FER_ASSERT(miss_pointers_in_range_a, within_slots(miss_read_q) && within_slots(miss_write_q))
+  `FER_ASSERT(done_pointers_in_range_a, within_slots(done_read_q) && within_slots(done_write_q))
+  `FER_ASSERT_IMPLY(hit_slot_in_range_a, hit_grant, within_slots(hit_head.slot))
+  `FER_ASSERT_IMPLY(miss_slot_in_range_a, miss_count_q != '0, within_slots(miss_head.slot))
+  `FER_ASSERT_IMPLY(store_slot_in_range_a, store_valid, within_slots(store_slot))
+  `FER_ASSERT_IMPLY(done_slot_in_range_a, pick_read, within_slots(done_head))
   `FER_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
 
 endmodule

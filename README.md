@@ -466,6 +466,11 @@ Each line is a weakness that is known and not yet fixed.
   so no command is affected.
 - The controller's proofs run at 4 to 8 entries, below the shipped 64 to
   256, and the read, energy, power-fail and register units have none.
+- In the 192-entry build, whose `DEPTH` is not a power of two, elaboration
+  finds fourteen reads in the buffer and drain units whose entry index has
+  codes past the last entry, where synthesis may choose any value. Whether
+  any of them can take such a code was not examined. The other shipped
+  builds have no such read (`make elab`).
 - The `READ_ERROR` interrupt cause can be set up to 3 cycles before the
   error log shows the read error. Read errors pass a 3-cycle delay in the
   register block so that the log is ordered by decision cycle, and the
