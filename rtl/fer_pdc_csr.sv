@@ -511,7 +511,8 @@ module fer_pdc_csr
         writable              = 1'b1;
       end
       default: begin
-        if (word_addr >= RegCounterBase && counter_offset < WordAddrW'(Counters)) begin
+        // an address below the base wraps to a large offset
+        if (counter_offset < WordAddrW'(Counters)) begin
           read_data = counter_q[counter_offset[$clog2(Counters)-1:0]];
           writable  = 1'b1;
         end else begin
