@@ -236,8 +236,8 @@ otherwise, in the simulator.
 | drain issue rate in a power failure, media always ready, first `CAPACITY` lines | one line per cycle | 1.000 | `make test` (`pdc_budget_pf_drain_rate`) |
 | last drain acknowledge to the record command, an earlier acknowledge counted from the drain step's first cycle | at most 4 cycles | 4 after a durable and after a losing acknowledge in the last stop cycle and in the first two drain cycles, 4 behind a read miss loaded without room and after a spent retry reserve | `make test` (`pdc_budget_record_latency`, `pdc_pf_record_after_loss`, `pdc_pf_record_ack_*`, `pdc_pf_record_before_waiting_miss`, `pdc_pf_record_after_spent_reserve`) |
 | energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | 279 of 681 units left, never below zero | `make test` (`pdc_energy_ledger`) |
-| worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +164.6 ps, from `md_id_i` (every path from `rst_ni` through logic at least +331.0 ps, the worst into the register block's counter events) | `make synth SYNTH_BLOCK=pdc` |
-| cells and area before placement | | 96,233 cells and 21 register-file macros, 19,258 um2 | `make synth SYNTH_BLOCK=pdc` |
+| worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +235.1 ps, from the buffer's tail pointer to the read unit's hit queue count, and +263.3 ps from `md_id_i` (every path from `rst_ni` through logic at least +662.5 ps, the worst into the register block's counter events) | `make synth SYNTH_BLOCK=pdc` |
+| cells and area before placement | | 96,395 cells and 21 register-file macros, 19,306 um2 | `make synth SYNTH_BLOCK=pdc` |
 | synthesized netlist from unknown values: `pdc_pf_unreleased` (traffic and a power failure, 1 seed) and `pdc_reset_known` (2 seeds), with every control output low in reset and known after it | pass | 3 passed | `make gls SYNTH_BLOCK=pdc` |
 | the same netlist with every top-level test of the default build but `pdc_pf_record_before_waiting_miss` (`READS` 8), a probe outside the target | | 101 of 101 runs passed | `make gls SYNTH_BLOCK=pdc` with `GLS_TESTS` and `GLS_DIR` set |
 | line and branch coverage of the controller's RTL files, from the same merged Verilator runs of `.ci/run` | 90% | 97.6% of lines (1,340 of 1,373), 92.1% of branches (10,107 of 10,973), against 93.5% of 9,643 branches on the RTL before the record and abort repairs. Which changes added the 1,330 branch points was not broken down | `make coverage` |
