@@ -491,21 +491,8 @@ write and read error rates) and the response port pattern, and offers 100 to
 another can start with a discard after a cold start. It ends in one of three
 ways: the sources stop and everything settles, a reset in mid-traffic with
 the media keeping its commands, or a power failure with writes unreleased or
-released and errors on, then a reset. ``pdc_random_seed13_d64`` runs
-seed 13 of the build with ``DEPTH`` 64, which resets the controller with a
-retry decided and not yet issued, and ``pdc_random_seed10_d256`` runs seed
-10 of the build with ``DEPTH`` 256, in which a write is lost through its
-superseding successor and a flush is accepted three cycles after the loss.
-``pdc_random_seed19_d128`` and ``pdc_random_seed5_d256`` run seed 19 of the
-default build and seed 5 of the build with ``DEPTH`` 256, in which a line
-past ``CAPACITY`` is first offered in a power failure just after an earlier
-write is lost with no younger write to its line issued. A change to the
-testbench can shift the random streams, so a kept seed makes its case only
-on the testbench it was found on. Seeds 19 and 5 were checked to make it on
-this one, with the model's trace (``+model_trace``), and seeds 13 and 10 were
-not checked again.
-``make pdc-regress`` runs the same test
-over a range of seeds and lists every failing one, for example
+released and errors on, then a reset. ``make pdc-regress`` runs the same
+test over a range of seeds and lists every failing one, for example
 ``make pdc-regress PDC_REGRESS_FIRST=1 PDC_REGRESS_SEEDS=100
 PDC_REGRESS_DEPTH=64``.
 
@@ -536,6 +523,70 @@ seeds draw the same streams as without it. The sweep takes the plusarg
 through the sweep test's arguments, for example ``make pdc-regress
 PDC_REGRESS_SEEDS=30 'pdc_random_sweep_d128.args=+test=random +abort_mix'``,
 with the depth in the variable's name matching ``PDC_REGRESS_DEPTH``.
+
+Four seeds are kept as tests, each for a fault of the reference model that
+a seed once showed (see Results). A seed makes its case only on the
+testbench and RTL it was checked on, because a change to either can shift
+the random streams. Each kept seed was therefore checked on the current
+ones in the simulator. The model's fault was put back in a copy of the
+model in the build folder, which a copy of ``tb.f`` named in place of the
+real one (``pdc_random_seed105_d64.files=<copy>`` on the make command
+line). The seed had to fail on the copy as below and pass on the real
+model, and the model's trace (``+model_trace``) had to show the case. For
+the first two the copies also traced resets, supersedes and accepted
+flushes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+     - failure with the fault put back
+   * - ``pdc_random_seed105_d64``
+     - Writes 279 and 280 fail in cycles 873 and 875, and the block is reset
+       in cycle 876 with both retries decided and not yet issued. The next
+       write to the line of write 279 is offered in cycle 1815 on a free
+       port.
+     - The model keeps write 279 waiting for its retry across the reset and
+       fails write 621 in cycle 1815 for passing it.
+   * - ``pdc_random_seed794_d256``
+     - Write 552 fails in cycle 2044 and is superseded by write 567, which is
+       lost by its error acknowledge in cycle 2137. The model holds that loss
+       open until cycle 2189 while the port stalls with a younger write to
+       the line waiting, and flushes are accepted in cycles 2183 and 2189.
+     - The model dates the loss of write 552 by cycle 2189 and rejects the
+       ``STATUS_OK`` of both flushes, in cycles 2199 and 2200.
+   * - ``pdc_random_seed19_d128``
+     - Write 735 is lost by its error acknowledge in cycle 2337. Write 736,
+       the next line, is first offered in cycle 2340 as line 26 of a power
+       failure with ``CAPACITY`` 6 and taken in cycle 2349 after a stall.
+     - The model fails write 736 in cycle 2349 for going out before write
+       735 had its outcome.
+   * - ``pdc_random_seed5_d256``
+     - Write 408 is lost by its error acknowledge in cycle 1243. Write 409
+       is offered and taken in cycle 1246 as line 7 of a power failure with
+       ``CAPACITY`` 3.
+     - The model fails write 409 in cycle 1246 for going out before write
+       408 had its outcome.
+
+Seeds 19 and 5 still made their cases. Seeds 13 and 10, kept earlier for
+the first two faults, no longer did. With the fault put back both passed,
+because seed 13 reset the block with no retry waiting and seed 10 lost no
+write through its successor. They were replaced by the first seeds found
+that make the case. Seeds 1 to 500 of the build with ``DEPTH`` 64 were
+swept on the copy without the reset fix (``make pdc-regress
+PDC_REGRESS_DEPTH=64`` with ``PDC_REGRESS_FIRST`` and ``PDC_REGRESS_SEEDS``,
+and the sweep's ``.files`` set as above). Seeds 105, 195 and 251 failed on
+it as described, and seeds 244 and 395 reset the block with a retry waiting
+but offered no later write to its line on a free port. Seeds 1 to 900 of
+the build with ``DEPTH`` 256 were swept on the copy without the dating fix,
+and only seed 794 failed as described. In both sweeps the other failures
+were the invariant monitor's, which took a write as released only by a
+commit or by ``CTRL.AUTO_COMMIT`` set at its accept, and missed that setting
+the bit releases every write still unreleased. The monitor was mended
+afterwards. In Verilator the kept seeds draw other
+streams, so there they run as further random seeds only, and whether they
+make their cases there was not checked.
 
 Unit testbenches
 ----------------
@@ -710,10 +761,11 @@ later with its retry decided and not yet issued. The model dropped the retry
 at the reset but kept the write marked as waiting for it, so it failed the
 first later write to the line, in cycle 1728, for passing that retry. A
 reset loses every write the controller holds, and the model was changed to
-clear the mark at a reset. The seed is kept as ``pdc_random_seed13_d64``, a
-test of a reset with a retry pending. With the fixed model it passed in both
-simulators, as did ``pdc_random``, ``pdc_random_d64`` and
-``pdc_random_d256``, and seeds 1 to 20 of the build with ``DEPTH`` 64 passed
+clear the mark at a reset. The seed was kept as a test of a reset with a
+retry pending, which now runs seed 105 (see Random mixed events). With the
+fixed model seed 13 passed in both simulators, as did ``pdc_random``,
+``pdc_random_d64`` and ``pdc_random_d256``, and seeds 1 to 20 of the build
+with ``DEPTH`` 64 passed
 (``make pdc-regress PDC_REGRESS_DEPTH=64 PDC_REGRESS_SEEDS=20``). The sweep
 was not run in Verilator.
 
@@ -730,8 +782,9 @@ it rejected the ``STATUS_OK`` of a flush accepted in cycle 545. By *Drain
 and write outcomes* in *Persistence-domain controller interface* both losses
 are decided in cycle 542, and a flush accepted after a loss is not failed by
 it. The model was changed to give a superseded write the later of its own
-failing acknowledge and its successor's outcome, and the seed is kept as
-``pdc_random_seed10_d256``. With the fixed model the three sweeps were run
+failing acknowledge and its successor's outcome, and the seed was kept as a
+test, which now runs seed 794 (see Random mixed events). With the fixed
+model the three sweeps were run
 again, and only seed 2 of the build with ``DEPTH`` 64 failed, on the same
 assertion. The sweeps were not run in Verilator.
 
@@ -998,6 +1051,16 @@ each test stops at a hold-up low record that counts an acknowledge of
 cycle 661 after an abort in cycle 660, the same case. The eight runs of
 the four abort tests took about 3 s in the simulator and 3 s in Verilator,
 whose builds are those of the other controller tests.
+
+On the final RTL and testbench the kept seeds were checked again, as
+*Random mixed events* describes, in the simulator only. Seeds 1 to 500 of
+the random test at ``DEPTH`` 64 were also swept on the real model (``make
+pdc-regress PDC_REGRESS_SEEDS=500 PDC_REGRESS_DEPTH=64``), and all passed
+but seeds 283 and 382, which fail the invariant monitor (see Limits of the
+testbench). At ``DEPTH`` 256 only seeds 283, 382, 561, 646, 715, 794 and 841
+were run on the real model: seed 794 passed and the others failed the
+monitor. The four kept tests pass on the real model in the simulator and in
+Verilator (``make test SIM=verilator`` with the four in ``TESTS_ONLY``).
 
 The cases below were found by the random test and a budget test on earlier
 RTL. Each was fixed in the controller, and the test that showed it passed

@@ -115,12 +115,12 @@ $(foreach c,released_only supersede_when_younger_issued supersede_only_if_issued
   $(call pdc_add,pdc_cex_$(c),cex_$(c),1,128))
 $(call pdc_add,pdc_random,random,1 2 3 4,128)
 $(call pdc_add,pdc_random_d64,random,1 2 3,64)
-# seed 13 of the 64-entry sweep resets the block with a retry decided and not yet issued
-$(call pdc_add,pdc_random_seed13_d64,random,13,64)
+# seed 105 of the 64-entry sweep resets the block with a retry decided and not yet issued
+$(call pdc_add,pdc_random_seed105_d64,random,105,64)
 $(call pdc_add,pdc_random_d256,random,1 2,256)
-# seed 10 of the 256-entry sweep accepts a flush three cycles after a write
-# is lost through its superseding successor
-$(call pdc_add,pdc_random_seed10_d256,random,10,256)
+# seed 794 of the 256-entry sweep accepts flushes after a write is lost through its
+# superseding successor and before the model settles that loss
+$(call pdc_add,pdc_random_seed794_d256,random,794,256)
 # seed 19 of the 128-entry sweep and seed 5 of the 256-entry sweep offer a line past the capacity
 # of a power failure right after an earlier write is lost with no younger write issued
 $(call pdc_add,pdc_random_seed19_d128,random,19,128)

@@ -493,6 +493,10 @@ Each line is a weakness that is known and not yet fixed.
 - The controller's gate-level runs use the typical-corner cell models
   without delays, on the synthesized netlist of the default build, and leave
   out the controller's own assertions, which synthesis does not keep.
+- The four random seeds kept for faults of the controller's model were checked
+  to make their cases on the current testbench and RTL in the simulator only,
+  seeds 105 and 794 replacing 13 and 10, which no longer did. In Verilator the
+  same seeds draw other streams.
 - The controller has no layout, so the recovery and removal of its reset are
   not timed. The paths from `rst_ni` through logic to the ready outputs are
   timed in synthesis against an estimate of the unbuffered reset net.
