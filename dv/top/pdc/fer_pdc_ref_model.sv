@@ -91,6 +91,7 @@ module fer_pdc_ref_model
     bit                superseded;
     int                successor;
     int                retries;
+    int                held_limit;
     bit                either_mode;
     longint            loss_cycle;
     bit                out_of_usage;
@@ -472,6 +473,7 @@ module fer_pdc_ref_model
   function automatic void write_failed(int serial);
     int younger;
     writes[serial].fail_cycle = cycle;
+    writes[serial].held_limit = retry_limit;
     younger = youngest_issued(serial);
     if (younger >= 0) supersede(serial, younger);
     else if (may_retry(serial)) begin
@@ -605,6 +607,7 @@ module fer_pdc_ref_model
         write.superseded = 1'b0;
         write.successor = -1;
         write.retries = 0;
+        write.held_limit = 0;
         write.loss_cycle = -1;
         write.out_of_usage = 1'b0;
         write.first_offer = -1;
@@ -694,9 +697,10 @@ module fer_pdc_ref_model
                        pf_retries_used, serial, pf_retries));
       writes[serial].retry_offer = -1;
       if (pf_retry_excess > 0 && pf_retries_used >= pf_retries) lose_excess_retries();
-      if (writes[serial].retries > retry_limit)
+      // a retry is judged by the limit its failing acknowledge was held to
+      if (writes[serial].retries > writes[serial].held_limit)
         fail($sformatf("write %0d retried %0d times, limit %0d", serial, writes[serial].retries,
-                       retry_limit));
+                       writes[serial].held_limit));
     end else begin
       while (issue_next < writes.size() && writes[issue_next].state != WriteUnreleased
              && writes[issue_next].state != WriteReleased)
