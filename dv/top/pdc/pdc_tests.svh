@@ -368,6 +368,7 @@ initial begin
     "media_errors_record": test_media_errors_record();
     "retries_counted_at_issue": test_retries_counted_at_issue();
     "drain_past_waiting_miss": test_drain_past_waiting_miss();
+    "retry_limit_write": test_retry_limit_write();
     "pf_retry_waiting": test_pf_retry_waiting();
     "pf_record_after_loss": test_pf_record_after_loss();
     "pf_abort_after_drain": test_pf_abort_after_drain();
@@ -401,3 +402,4 @@ end
 `include "pdc_tests_sequence.svh"
 `include "pdc_tests_reset.svh"
 `include "pdc_tests_settings.svh"
+`include "pdc_tests_retry_limit.svh"

@@ -84,6 +84,7 @@ $(call pdc_add,pdc_log_clear_by_decision,log_clear_by_decision,1,128)
 $(call pdc_add,pdc_media_errors_record,media_errors_record,1,128)
 $(call pdc_add,pdc_retries_counted_at_issue,retries_counted_at_issue,1,128)
 $(call pdc_add,pdc_drain_past_waiting_miss,drain_past_waiting_miss,1,128)
+$(call pdc_add,pdc_retry_limit_write,retry_limit_write,1,128)
 # power-fail sequence: retry reserve, record, aborts, counters, stop step, capacity count,
 # offered retry
 $(foreach t,retry_waiting record_after_loss abort_after_drain counters_record commit_wait capacity_count \
