@@ -439,6 +439,16 @@ idle, unless it ends in a power failure.
        within the commit budget and be taken before any read data, in
        normal operation and with the commit ending the stop step of a
        sequence started by ``COMMAND.PF_START``.
+   * - ``pdc_retry_limit_write``
+     - One write fails once while ``RETRY_LIMIT`` is written from 0 to 2 and
+       from 2 to 0, with the error acknowledge in the cycle before the access
+       phase W of the register write, in W or in W + 1, both cycles measured
+       at the ports. An acknowledge in W - 1 must be held to the old value and
+       one in W or W + 1 to the new value, so under 2 the write is retried and
+       its retry is durable, and under 0 it is lost. The commands taken,
+       ``CNT_RETRIES`` and ``CNT_WRITES_LOST`` (cleared before each case), the
+       ``WRITE_LOST`` cause, the error log and a read of the line are compared
+       with that rule and with the model.
    * - ``pdc_cex_*``
      - One test for each counterexample in *Persistence-domain controller
        models*, named there, repeating its trace. Where the trace needs the
@@ -1061,6 +1071,22 @@ testbench). At ``DEPTH`` 256 only seeds 283, 382, 561, 646, 715, 794 and 841
 were run on the real model: seed 794 passed and the others failed the
 monitor. The four kept tests pass on the real model in the simulator and in
 Verilator (``make test SIM=verilator`` with the four in ``TESTS_ONLY``).
+``pdc_retry_limit_write`` was added after that and run with ``make test
+TESTS_ONLY=pdc_retry_limit_write``, with and without ``SIM=verilator``. For
+it the model was changed to check a retry against the ``RETRY_LIMIT`` that
+its failing acknowledge was held to, where it had used the value in effect
+when the media took the retry, and so failed a retry decided just before a
+write lowered the limit. The test passes in the simulator, with all six
+acknowledges in their intended cycles and the outcomes of the rule. In
+Verilator the controller's assertion ``counter_never_falls_a`` fails for
+``CNT_WRITES_LOST`` in cycle 68, after the access phase in cycle 67 of the
+second case's clear of the counter from 1, and the run stops there with the
+first case passed. The test is listed as known failing. Variants of the test
+that were run in Verilator and not kept showed the same assertion failing
+for ``CNT_RETRIES`` cleared from 1 and none for ``CNT_MEDIA_ERRORS`` cleared
+from 2, and one that read both counters before each case and compared the
+differences passed all six cases with the cycles and outcomes of the
+simulator's run. ``pdc_counter_clear`` passes in Verilator.
 
 The cases below were found by the random test and a budget test on earlier
 RTL. Each was fixed in the controller, and the test that showed it passed
