@@ -1086,7 +1086,11 @@ that were run in Verilator and not kept showed the same assertion failing
 for ``CNT_RETRIES`` cleared from 1 and none for ``CNT_MEDIA_ERRORS`` cleared
 from 2, and one that read both counters before each case and compared the
 differences passed all six cases with the cycles and outcomes of the
-simulator's run. ``pdc_counter_clear`` passes in Verilator.
+simulator's run. ``pdc_counter_clear`` passes in Verilator. The assertion
+took the counter's clear by ``$past`` of a signal that follows the APB
+inputs, which in Verilator missed the clear of the cycle before. It now keeps
+the clear in a register of its own, and ``pdc_retry_limit_write``,
+``pdc_counter_clear`` and ``pdc_registers`` pass in both simulators.
 
 The cases below were found by the random test and a budget test on earlier
 RTL. Each was fixed in the controller, and the test that showed it passed

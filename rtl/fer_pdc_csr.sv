@@ -548,14 +548,25 @@ module fer_pdc_csr
   `FER_ASSERT_IMPLY(loss_latency_a, write_error_i.valid && !pf_active_i,
                     $past(events_i.media_errors != '0, LossLatency - 1))
   `FER_ASSERT_IMPLY(loss_counted_a, write_error_i.valid, $past(events_i.writes_lost != '0))
+`ifndef FER_NO_ASSERT
+  // The write is kept in a register rather than taken by $past, because a
+  // $past of this signal, which follows the APB inputs, missed a clear in
+  // the cycle before when the testbench ran in Verilator.
   for (genvar c = 0; c < Counters; c++) begin : g_counter_checks
-    logic counter_written;
+    logic counter_written_q;
 
-    assign counter_written = write_ok && write_addr_q == RegCounterBase + WordAddrW'(c);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        counter_written_q <= 1'b0;
+      end else begin
+        counter_written_q <= write_ok && write_addr_q == RegCounterBase + WordAddrW'(c);
+      end
+    end
 
-    `FER_ASSERT_IMPLY(counter_never_falls_a, !$past(counter_written), counter_q[c] >= $past(
-                      counter_q[c]))
+    `FER_ASSERT_IMPLY(counter_never_falls_a, !counter_written_q, counter_q[c] >= $past(counter_q[c]
+                      ))
   end
+`endif
 
   `FER_COVER(log_cleared_c, log_clear && log_q.valid)
   `FER_COVER(irq_raised_c, irq_o)

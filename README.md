@@ -497,11 +497,6 @@ Each line is a weakness that is known and not yet fixed.
   to make their cases on the current testbench and RTL in the simulator only,
   seeds 105 and 794 replacing 13 and 10, which no longer did. In Verilator the
   same seeds draw other streams.
-- In Verilator the controller's assertion `counter_never_falls_a` fails
-  when a W1C write clears `CNT_WRITES_LOST` or `CNT_RETRIES` from 1, which
-  stops `pdc_retry_limit_write` (known failing) at its second case. The
-  simulator reports no failure and reads the counters cleared, and the
-  clears of `pdc_counter_clear` pass in both. The cause has not been found.
 - The controller has no layout, so the recovery and removal of its reset are
   not timed. The paths from `rst_ni` through logic to the ready outputs are
   timed in synthesis against an estimate of the unbuffered reset net.
