@@ -1069,7 +1069,9 @@ pdc-regress PDC_REGRESS_SEEDS=500 PDC_REGRESS_DEPTH=64``), and all passed
 but seeds 283 and 382, which fail the invariant monitor (see Limits of the
 testbench). At ``DEPTH`` 256 only seeds 283, 382, 561, 646, 715, 794 and 841
 were run on the real model: seed 794 passed and the others failed the
-monitor. The four kept tests pass on the real model in the simulator and in
+monitor. Once the monitor was mended, those seven seeds and seeds 283 and 382
+at ``DEPTH`` 64 passed (``make pdc-regress`` with ``PDC_REGRESS_FIRST`` set to
+each seed and ``PDC_REGRESS_SEEDS=1``). The four kept tests pass on the real model in the simulator and in
 Verilator (``make test SIM=verilator`` with the four in ``TESTS_ONLY``).
 ``pdc_retry_limit_write`` was added after that and run with ``make test
 TESTS_ONLY=pdc_retry_limit_write``, with and without ``SIM=verilator``. For
