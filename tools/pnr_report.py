@@ -15,6 +15,7 @@ TOTALS = ("nets", "routed_nets", "cells", "macros", "hold_buffers", "hold_buffer
           "hold_buffers_registers", "area", "insertion_min", "insertion_max")
 SLACKS = ("setup_wns", "setup_tns", "setup_worst_slack", "hold_wns", "hold_tns", "hold_worst_slack")
 INSERTIONS = ("flop_insertion_min", "flop_insertion_max", "macro_insertion_min", "macro_insertion_max")
+RESET_SLACKS = ("recovery_worst_slack", "removal_worst_slack")
 
 
 def fail(message):
@@ -44,8 +45,9 @@ def route_count(logs):
     return counts[-1]
 
 
-def figures(reports, corners):
-    wanted = [(name, None) for name in TOTALS] + [(name, c) for c in corners for name in SLACKS + INSERTIONS]
+def figures(reports, corners, reset):
+    per_corner = SLACKS + INSERTIONS + (RESET_SLACKS if reset else ())
+    wanted = [(name, None) for name in TOTALS] + [(name, c) for c in corners for name in per_corner]
     values = {}
     for line in read(reports / "6_signoff.rpt"):
         match = FIGURE.fullmatch(line)
@@ -60,14 +62,18 @@ def figures(reports, corners):
 
 
 def main():
-    if len(sys.argv) < 4:
-        fail("usage: pnr_report.py REPORTS_DIR LOGS_DIR CORNER...")
-    reports, logs, corners = Path(sys.argv[1]), Path(sys.argv[2]), sys.argv[3:]
+    arguments = sys.argv[1:]
+    reset = arguments[:1] == ["--reset"]
+    if reset:
+        arguments = arguments[1:]
+    if len(arguments) < 3:
+        fail("usage: pnr_report.py [--reset] REPORTS_DIR LOGS_DIR CORNER...")
+    reports, logs, corners = Path(arguments[0]), Path(arguments[1]), arguments[2:]
     drc = drc_count(reports)
     last = route_count(logs)
     if drc != last:
         fail(f"5_route_drc.rpt lists {drc} violations and the route log ends at {last}")
-    values = figures(reports, corners)
+    values = figures(reports, corners, reset)
 
     nets, routed = int(values[("nets", None)]), int(values[("routed_nets", None)])
     print(f"routed nets      {routed} of {nets}")
@@ -89,8 +95,14 @@ def main():
         v = {name: values[(name, corner)] for name in SLACKS}
         print(f"{corner:6} {v['setup_wns']:10.1f} {v['setup_tns']:10.1f} {v['hold_wns']:9.1f} {v['hold_tns']:9.1f}"
               f"  ({v['setup_worst_slack']:+.1f}, {v['hold_worst_slack']:+.1f})")
+    if reset:
+        print("corner  reset recovery  reset removal  (ps, worst slack at the flops)")
+        for corner in corners:
+            print(f"{corner:6} {values[('recovery_worst_slack', corner)]:+15.1f}"
+                  f" {values[('removal_worst_slack', corner)]:+14.1f}")
 
-    negative = [c for c in corners for name in ("setup_wns", "hold_wns") if values[(name, c)] < 0]
+    checked = ("setup_wns", "hold_wns") + (RESET_SLACKS if reset else ())
+    negative = [c for c in corners for name in checked if values[(name, c)] < 0]
     if routed != nets or drc or negative:
         print("error: the layout is not clean", file=sys.stderr)
         sys.exit(2)
