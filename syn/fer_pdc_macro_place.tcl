@@ -1,0 +1,68 @@
+# register-file macros in seven columns of three, pins toward the logic
+
+set block [ord::get_db_block]
+set dbu [$block getDefUnits]
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros [list [$inst getName] $inst]
+  }
+}
+set macros [lsort -dictionary -index 0 $macros]
+
+# The columns follow the link's: pins on the east edge (MY), a 27 um pitch
+# that is a multiple of the 5.4 um strap pitch, and channels of 18.64 um whose
+# rows stay 14 um wide inside the row halos. Sorted by name, the data RAM
+# fills the first columns, the drain's address RAM follows and the read
+# response RAM takes the last. The block is centred on the core's height,
+# with every y on the 48 nm M4 pitch so that the pins lie on M4 tracks.
+set column_pitch 27.0
+set first_x 1.168
+set rows 3
+set row_pitch 35.76
+set tallest 33.6
+
+set pitch [expr {round(0.048 * $dbu)}]
+set core [$block getCoreArea]
+set middle [expr {([$core yMin] + [$core yMax]) / 2.0}]
+set height [expr {(($rows - 1) * $row_pitch + $tallest) * $dbu}]
+set first_y [expr {round(($middle - $height / 2.0) / $pitch) * $pitch}]
+
+set index 0
+foreach entry $macros {
+  set inst [lindex $entry 1]
+  set column [expr {$index / $rows}]
+  set x [expr {round(($first_x + $column * $column_pitch) * $dbu)}]
+  set y [expr {$first_y + round(($index % $rows) * $row_pitch * $dbu)}]
+  $inst setOrient MY
+  $inst setLocation $x $y
+  $inst setPlacementStatus FIRM
+  incr index
+}
+
+# A via dropped from M5 onto a signal pin breaks the end-of-line spacing to
+# the macro's own supply pins, so M5 and V4 are blocked over each pin column
+# and the pins are reached along M4 only, as for the link.
+set margin [expr {round(0.024 * $dbu)}]
+foreach entry $macros {
+  set inst [lindex $entry 1]
+  set box {}
+  foreach iterm [$inst getITerms] {
+    if {[$iterm getSigType] in {POWER GROUND}} {
+      continue
+    }
+    set pin [$iterm getBBox]
+    if {$box eq {}} {
+      set box [list [$pin xMin] [$pin yMin] [$pin xMax] [$pin yMax]]
+    } else {
+      lassign $box x1 y1 x2 y2
+      set box [list [expr {min($x1, [$pin xMin])}] [expr {min($y1, [$pin yMin])}] \
+        [expr {max($x2, [$pin xMax])}] [expr {max($y2, [$pin yMax])}]]
+    }
+  }
+  lassign $box x1 y1 x2 y2
+  foreach layer {V4 M5} {
+    odb::dbObstruction_create $block [[ord::get_db_tech] findLayer $layer] \
+      [expr {$x1 - $margin}] $y1 [expr {$x2 + $margin}] $y2
+  }
+}
