@@ -333,29 +333,40 @@ $(GLS_DIR)/%/status: FORCE
 	$(call judge,$(@D)/sim.log,$(SIM_CHECK_PATTERN)) > $@
 
 # place and route of the synthesized netlist at both corners, then equivalence
-# of the routed netlist with the RTL; outside CI
+# of the routed netlist with the RTL, of the link's default build or of the
+# controller's (make pnr SYNTH_BLOCK=pdc); outside CI
 
+ifeq ($(SYNTH_BLOCK),pdc)
+PNR_DIR := build/pnr-pdc
+PNR_CONFIG := syn/fer_pdc_config.mk
+PNR_SOURCES = $(call pdc_build_params,$(SYNTH_BUILD)) -F $(PDC_LIST)
+# the controller's report adds the reset's recovery and removal slack
+PNR_REPORT_OPTIONS := --reset
+else
 PNR_DIR := build/pnr
-PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
+PNR_CONFIG := syn/config.mk
+PNR_SOURCES = $(call build_params,$(SYNTH_BUILD)) -F $(RTL_LIST)
+PNR_REPORT_OPTIONS :=
+endif
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(SYNTH_TOP)/base
 PNR_CORNERS := WC BC
 
 pnr: synth
-	@[ "$(SYNTH_BLOCK)" = link ] || { echo "error: place and route takes the link only" >&2; exit 1; }
-	@[ "$(SYNTH_BUILD)" = "$(DEFAULT_BUILD)" ] || { echo "error: place and route takes the default build only" >&2; exit 1; }
+	@[ "$(SYNTH_BUILD)" = "$(firstword $(SYNTH_BUILDS))" ] || { echo "error: place and route takes the default build only" >&2; exit 1; }
 	@[ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: the flow scripts are not found under FLOW_HOME" >&2; exit 1; }
 	@$(call need_tool,$(PNR_EXE))
 	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)
-	@$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  FER_ROOT=$(CURDIR) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(TOP).v \
+	@$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
+	  FER_ROOT=$(CURDIR) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(SYNTH_TOP).v \
 	  OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(JOBS) finish > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/flow.log; echo "error: place and route failed (see $(PNR_DIR)/flow.log)" >&2; exit 1; }
-	@status=0; $(PNR_REPORT_RUN) $(PNR_DIR)/reports/asap7/$(TOP)/base $(PNR_DIR)/logs/asap7/$(TOP)/base \
-	  $(PNR_CORNERS) > $(PNR_DIR)/summary.txt || status=$$?; cat $(PNR_DIR)/summary.txt; \
-	  [ $$status -ne 1 ] || exit 1; echo $$status > $(PNR_DIR)/summary.status
+	@status=0; $(PNR_REPORT_RUN) $(PNR_REPORT_OPTIONS) $(PNR_DIR)/reports/asap7/$(SYNTH_TOP)/base \
+	  $(PNR_DIR)/logs/asap7/$(SYNTH_TOP)/base $(PNR_CORNERS) > $(PNR_DIR)/summary.txt || status=$$?; \
+	  cat $(PNR_DIR)/summary.txt; [ $$status -ne 1 ] || exit 1; echo $$status > $(PNR_DIR)/summary.status
 	@mkdir -p $(PNR_DIR)/equiv/in
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/equiv/in/routed.v
-	@$(call equiv_ref,$(TOP),$(call build_params,$(DEFAULT_BUILD)) -F $(RTL_LIST),$(SLOW_LIBS) $(MACRO_LIBS),$(PNR_DIR)/equiv/in/ref.v)
-	@$(call equiv_job,$(TOP),in/ref.v,in/routed.v,$(SLOW_LIBS) $(MACRO_LIBS),$(CURDIR)/$(SYNTH_DIR)/stages) > $(PNR_DIR)/equiv/job.yaml
+	@$(call equiv_ref,$(SYNTH_TOP),$(PNR_SOURCES),$(SLOW_LIBS) $(MACRO_LIBS),$(PNR_DIR)/equiv/in/ref.v)
+	@$(call equiv_job,$(SYNTH_TOP),in/ref.v,in/routed.v,$(SLOW_LIBS) $(MACRO_LIBS),$(CURDIR)/$(SYNTH_DIR)/stages) > $(PNR_DIR)/equiv/job.yaml
 	@cd $(PNR_DIR)/equiv && $(call equiv_run,job.yaml) > equiv.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/equiv/equiv.log; echo "error: the routed netlist is not proved equal to the RTL" >&2; exit 1; }
 	@echo "routed netlist proved equal to the RTL"
