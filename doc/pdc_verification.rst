@@ -661,15 +661,17 @@ another build, fails the target.
 The runs leave out the controller's own assertions, which synthesis does
 not keep, and every timing effect, because the cell models are of the
 typical corner and carry no delays. The netlist is the synthesized one, not
-a routed one, since the controller has no layout.
+the routed one.
 
-On the final RTL the three runs pass. As a wider probe outside the target,
-every top-level test of the default build was also run once on the same
-netlist, 101 runs in all (``make gls SYNTH_BLOCK=pdc`` with ``GLS_TESTS``
+On the shipped RTL, synthesized under the layout's constraints
+(*Synthesis and layout*), the three runs pass. As a wider probe outside the
+target, every top-level test of the default build was also run on the same
+netlist, 107 runs in all (``make gls SYNTH_BLOCK=pdc`` with ``GLS_TESTS``
 naming each test of ``dv/top/pdc/unit.mk`` with ``DEPTH`` 128 and the
-default widths, and ``GLS_DIR`` set apart), and every run passed. That
-leaves out only ``pdc_pf_record_before_waiting_miss``, whose build has
-``READS`` 8.
+default widths, and ``GLS_DIR`` set apart). 106 passed, and
+``pdc_random_abort_seed4_d128`` failed on the shutdown record, as it does on
+the RTL, where it is listed as known failing. That leaves out only
+``pdc_pf_record_before_waiting_miss``, whose build has ``READS`` 8.
 
 Budgets
 -------
@@ -1136,6 +1138,151 @@ after the fix.
      - ``pdc_budget_read_rate``
      - one read per cycle, no stall
      - 0.994 per cycle, 3 stalls
+
+Synthesis and layout
+--------------------
+
+``make synth SYNTH_BLOCK=pdc`` synthesizes the default build at the slow
+corner under ``syn/fer_pdc_synth.sdc``. That file reads the layout's
+constraints, ``syn/fer_pdc.sdc``, and adds one false path, from ``rst_ni`` to
+the flops' asynchronous pins, because the reset net is not buffered before
+placement. The paths from ``rst_ni`` through logic stay timed.
+
+``make pnr SYNTH_BLOCK=pdc`` places and routes that netlist with the settings
+of ``syn/fer_pdc_config.mk`` at 3.0 ns, times it at WC and BC on the extracted
+parasitics and proves the routed netlist equal to the RTL, outside CI. The
+utilization, density, repair margins and clock tree buffers are the link's.
+The 21 register-file macros are placed in seven columns of three on the west
+side of the core, centred on its height, with their pins toward the logic
+and a channel of cells after each column. Sorted by instance name, the data
+RAM takes the first columns, the drain's address RAM follows and the read
+response RAM takes the last.
+
+Every port but the clock is timed against a virtual clock whose source
+latency of 120 ps is a lower bound of the earliest flop arrival in the routed
+tree, because the chip's registers at the other end hang on the same tree.
+The latency was set before the first layout, below the link's 145 ps, and the
+routed trees below put their earliest flop at 168.9 and 181.4 ps. Unlike the
+link's, the outputs are captured on the virtual clock too. The read-miss
+path from ``md_valid_i`` and ``md_id_i`` to ``mc_valid_o`` runs from port to
+port, and with an ideal capture it would lose the latency from its budget.
+
+``rst_ni`` carries the same input delays as the other inputs (900 ps and
+100 ps), since its release is synchronous to ``clk_i``. After the tree is
+built, the recovery and removal checks at the flops' asynchronous pins are
+therefore timed at both corners. The sign-off hook
+``syn/fer_pdc_signoff.tcl`` adds their worst slack at each corner to the
+link's figures, and a negative one fails the target like any other.
+
+The equivalence job of the controller lets an x of the reference take any
+value. The read unit and the register block read past the end of some
+arrays (seven reads of arrays of ``READS + 20`` entries in
+``fer_pdc_read``, one of the counters in ``fer_pdc_csr``), which the
+reference writes as x and the netlist fills with any value. With every x to
+be matched by every value, the check of the first layout ended with no
+answer after 23 minutes. Run by hand on the same routed netlist with an x
+free to take any value, it proved the netlist equal in 40 seconds, and the
+target now runs it so.
+
+Each column is one ``make pnr SYNTH_BLOCK=pdc`` run of the default build.
+The first ran on the RTL before the power-fail unit captured the record
+address at the start of a sequence and kept its start armed, the second on
+the shipped RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - RTL before the record-address and arming changes
+     - shipped RTL
+   * - routed nets, router DRC violations
+     - all routed, none
+     - 142,816 of 142,816, 0
+     - 140,729 of 140,729, 0
+   * - worst setup and hold slack, WC
+     - at least 0
+     - +653.6 ps, +55.5 ps
+     - +591.9 ps, +32.6 ps
+   * - worst setup and hold slack, BC
+     - at least 0
+     - +904.5 ps, +2.1 ps
+     - +907.7 ps, -1.0 ps (TNS -1.9 ps)
+   * - worst recovery and removal slack of ``rst_ni``, WC
+     - at least 0
+     - +1200.8 ps, +84.5 ps
+     - +1280.6 ps, +99.0 ps
+   * - worst recovery and removal slack of ``rst_ni``, BC
+     - at least 0
+     - +1602.8 ps, +99.1 ps
+     - +1646.8 ps, +102.5 ps
+   * - cells (macros apart), hold buffers
+     -
+     - 138,671, 31,645
+     - 136,586, 28,950
+   * - hold buffers behind inputs, toward outputs, between registers
+     -
+     - 16,767, 10, 14,868
+     - 15,279, 8, 13,663
+   * - area with the 21 macros
+     -
+     - 22,972 um2
+     - 22,695 um2
+   * - clock at the flops, WC and BC
+     -
+     - 314.5 to 349.0 ps, 181.4 to 210.8 ps
+     - 284.9 to 325.7 ps, 168.9 to 193.7 ps
+   * - clock at the macros, WC and BC
+     -
+     - 226.0 to 344.2 ps, 133.2 to 206.0 ps
+     - 206.5 to 313.3 ps, 123.7 to 186.8 ps
+   * - routed netlist against the RTL, macros as boxes
+     - proved
+     - no answer; proved by hand with an x free to take any value
+     - proved
+   * - time of the whole target
+     -
+     - 28 minutes, 23 of them in the equivalence check
+     - 3 minutes
+
+The synthesized netlist of the shipped RTL has 95,880 cells. Under the
+earlier constraints, with every port on the ideal clock, the RTL before the
+record-address and arming changes gave 96,233 cells and +164.6 ps, and under
+the present ones 95,684 cells and +188.8 ps. The virtual clock moves no path
+before the tree, since the ideal clock carries the same latency, but
+synthesis chose other structures under it.
+
+The shipped RTL misses hold at BC by 1.0 ps on three paths from the write
+line register of the buffer into the write data of two data RAM macros:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - hold slack at BC
+   * - ``u_buffer/ram_write_line_q[548]``
+     - ``wdata_in[36]`` of data RAM column 8
+     - -1.02 ps
+   * - ``u_buffer/ram_write_line_q[573]``
+     - ``wdata_in[61]`` of data RAM column 8
+     - -0.73 ps
+   * - ``u_buffer/ram_write_line_q[371]``
+     - ``wdata_in[51]`` of data RAM column 5
+     - -0.11 ps
+
+Each is a flop and one inverter into the macro, clocked about 21 ps after
+the macro, against the macro's hold time of 50 ps and the uncertainty of
+50 ps. The repair after global routing reported every hold check within its
+aim of 15 ps, and the extracted wires of the detailed route took these
+16 ps or more further. The paths were traced in a separate timing run on the final layout,
+outside any target.
+
+More than half of the hold buffers sit behind inputs. An input launches at
+no earlier than 220 ps (the latency and the minimum input delay), while the
+latest flop at WC is clocked at 326 to 349 ps. In both runs the hold repair
+after clock tree synthesis stopped at its buffer limit with violations
+left, and the repair after global routing took up the rest.
 
 Limits of the testbench
 -----------------------
