@@ -119,7 +119,7 @@ make lint test elab mutants coverage formal
 | `gls` | after `make synth`, the link's `top_traffic` and `top_reset_known` on its synthesized netlist from unknown values; with `SYNTH_BLOCK=pdc`, after `make synth SYNTH_BLOCK=pdc`, the controller's `pdc_pf_unreleased` and `pdc_reset_known` on its netlist; outside CI |
 | `regress` | the link's random mixed-event test on 200 seeds from seed 1 (`REGRESS_SEEDS`, `REGRESS_FIRST`, `REGRESS_BUILD`), listing failing seeds and coverage holes, outside CI |
 | `pdc-regress` | the controller's random test on 50 seeds from seed 1 (`PDC_REGRESS_SEEDS`, `PDC_REGRESS_FIRST`, `PDC_REGRESS_DEPTH`), outside CI; with `'pdc_random_sweep_d128.args=+test=random +abort_mix'` (the depth as in `PDC_REGRESS_DEPTH`) its power failures are aborted too |
-| `pnr` | place and route of the link, then equivalence of the routed netlist, outside CI |
+| `pnr` | place and route of the link's default build, or with `SYNTH_BLOCK=pdc` of the controller's, then equivalence of the routed netlist, outside CI |
 
 `.ci/run` installs what a fresh machine lacks (make, the C++ compiler, pip
 and the PyPI package `galois`, used by the codec test to build its vectors),
@@ -222,7 +222,10 @@ false path before placement and `pprot_i` is unused.
 ### Persistence-domain controller
 
 The figures were measured on the default build unless the row says
-otherwise, in the simulator.
+otherwise, those of tests in the simulator. The ports are timed against a
+virtual clock whose 120 ps latency is a lower bound of the earliest flop
+arrival in the routed tree, the outputs included (*Persistence-domain
+controller verification*, Synthesis and layout).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -236,10 +239,15 @@ otherwise, in the simulator.
 | drain issue rate in a power failure, media always ready, first `CAPACITY` lines | one line per cycle | 1.000 | `make test` (`pdc_budget_pf_drain_rate`) |
 | last drain acknowledge to the record command, an earlier acknowledge counted from the drain step's first cycle | at most 4 cycles | 4 after a durable and after a losing acknowledge in the last stop cycle and in the first two drain cycles, 4 behind a read miss loaded without room and after a spent retry reserve | `make test` (`pdc_budget_record_latency`, `pdc_pf_record_after_loss`, `pdc_pf_record_ack_*`, `pdc_pf_record_before_waiting_miss`, `pdc_pf_record_after_spent_reserve`) |
 | energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | 279 of 681 units left, never below zero | `make test` (`pdc_energy_ledger`) |
-| worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +235.1 ps, from the buffer's tail pointer to the read unit's hit queue count, and +263.3 ps from `md_id_i` (every path from `rst_ni` through logic at least +662.5 ps, the worst into the register block's counter events) | `make synth SYNTH_BLOCK=pdc` |
-| cells and area before placement | | 96,395 cells and 21 register-file macros, 19,306 um2 | `make synth SYNTH_BLOCK=pdc` |
+| worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +261.8 ps, from `md_id_i` (every path from `rst_ni` through logic at least +576.0 ps, the worst into the register block's counter events) | `make synth SYNTH_BLOCK=pdc` |
+| cells and area before placement | | 95,880 cells and 21 register-file macros, 19,285 um2 | `make synth SYNTH_BLOCK=pdc` |
 | synthesized netlist from unknown values: `pdc_pf_unreleased` (traffic and a power failure, 1 seed) and `pdc_reset_known` (2 seeds), with every control output low in reset and known after it | pass | 3 passed | `make gls SYNTH_BLOCK=pdc` |
-| the same netlist with every top-level test of the default build but `pdc_pf_record_before_waiting_miss` (`READS` 8), a probe outside the target | | 101 of 101 runs passed | `make gls SYNTH_BLOCK=pdc` with `GLS_TESTS` and `GLS_DIR` set |
+| the same netlist with every top-level test of the default build but `pdc_pf_record_before_waiting_miss` (`READS` 8), a probe outside the target | | 106 of 107 runs passed, `pdc_random_abort_seed4_d128` failing on the shutdown record as on the RTL (known failing) | `make gls SYNTH_BLOCK=pdc` with `GLS_TESTS` and `GLS_DIR` set |
+| layout: routed nets, router DRC violations | all routed, none | 140,729 of 140,729 nets routed, 0 violations | `make pnr SYNTH_BLOCK=pdc` |
+| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +591.9 ps, hold +32.6 ps; BC setup +907.7 ps, hold -1.0 ps (missed, TNS -1.9 ps, see the known issues) | `make pnr SYNTH_BLOCK=pdc` |
+| worst recovery and removal slack of `rst_ni` at the flops after routing, WC and BC corners | at least 0 | WC recovery +1280.6 ps, removal +99.0 ps; BC recovery +1646.8 ps, removal +102.5 ps | `make pnr SYNTH_BLOCK=pdc` |
+| cells and area after routing | | 136,586 cells (28,950 of them hold buffers: 15,279 behind inputs, 8 toward outputs, 13,663 between registers) and 21 macros, 22,695 um2; clock arrival at the flops 284.9 to 325.7 ps at WC and 168.9 to 193.7 ps at BC | `make pnr SYNTH_BLOCK=pdc` |
+| routed netlist against the RTL, macros as boxes | proved | proved | `make pnr SYNTH_BLOCK=pdc` |
 | line and branch coverage of the controller's RTL files, from the same merged Verilator runs of `.ci/run` | 90% | 97.6% of lines (1,340 of 1,373), 92.1% of branches (10,107 of 10,973), against 93.5% of 9,643 branches on the RTL before the record and abort repairs. Which changes added the 1,330 branch points was not broken down | `make coverage` |
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
@@ -266,9 +274,12 @@ the other known issues are weaknesses and figures.
 
 The persistence-domain controller is new and not yet released. Every unit
 is in RTL and wired into `fer_pdc`, the default build meets the clock in
-synthesis, its synthesized netlist passes its gate-level runs from unknown
-values (`make gls SYNTH_BLOCK=pdc`), and its known issues below list the
-tests that still fail.
+synthesis, and its synthesized netlist passes its gate-level runs from
+unknown values (`make gls SYNTH_BLOCK=pdc`). Its layout routes with no
+violation, meets setup and the reset's recovery and removal at WC and BC and
+hold at WC, but misses hold at BC by 1.0 ps, and the routed netlist is
+proved equal to the RTL (`make pnr SYNTH_BLOCK=pdc`). Its known issues below
+list the tests that still fail.
 
 ## Known issues
 
@@ -497,6 +508,29 @@ Each line is a weakness that is known and not yet fixed.
   to make their cases on the current testbench and RTL in the simulator only,
   seeds 105 and 794 replacing 13 and 10, which no longer did. In Verilator the
   same seeds draw other streams.
-- The controller has no layout, so the recovery and removal of its reset are
-  not timed. The paths from `rst_ni` through logic to the ready outputs are
-  timed in synthesis against an estimate of the unbuffered reset net.
+- The recovery and removal of the controller's reset are timed only in the
+  layout, after the clock tree (removal at WC is the closest, +99.0 ps, `make
+  pnr SYNTH_BLOCK=pdc`). Synthesis leaves them out because the reset net is
+  unbuffered before placement, and times the paths from `rst_ni` through
+  logic against an estimate of that net.
+- The controller's layout misses hold at BC by 1.0 ps (TNS -1.9 ps) on
+  three paths from `u_buffer/ram_write_line_q` into the write data of data
+  RAM columns 8 and 5, the worst from bit 548 to `wdata_in[36]` of column 8
+  (`make pnr SYNTH_BLOCK=pdc`). Hold repair left them within its 15 ps aim
+  on global routes, and the extracted wires took them 16 ps or more
+  further. The
+  earlier layout of the RTL before the record-address and arming changes
+  met hold at BC by +2.1 ps. No third layout was made.
+- In the controller's layout 28,950 of 136,586 cells are hold buffers,
+  15,279 of them behind inputs. The inputs launch on the virtual clock at
+  120 ps, 49 ps below the earliest routed flop at BC, and the latest flop at
+  WC is clocked at 326 ps. A latency closer to the routed arrival was not
+  tried.
+- The controller's equivalence check lets an x of the reference take any
+  value. Its read unit and register block read past the end of some arrays
+  (seven reads of queues of `READS + 20` entries in `fer_pdc_read`, one of
+  the counters in `fer_pdc_csr`, each warned of by synthesis), which the
+  reference writes as x and the netlist fills with any value. The routed
+  netlist is therefore proved equal only where those reads stay in range.
+  With every x to be matched by every value, the check of an earlier layout
+  ended with no answer after 23 minutes.
