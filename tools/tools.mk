@@ -43,19 +43,13 @@ synth_paths = awk '/^=== unit /,/^=== end/' $(1)
 # $(call equiv_ref,top,sources and options,libraries,output)
 equiv_ref = gatesyn ref --top $(1) -D FER_NO_ASSERT $(foreach l,$(3),--lib $(l)) -o $(4) $(2)
 
-# job file: $(call equiv_job,top,reference,netlist,libraries,stages folder,block)
+# job file: $(call equiv_job,top,reference,netlist,libraries,stages folder)
 equiv_job = printf '%s\n' "input_paths:" \
   "  - ['$(2)', '$(2).boxes']" "  - ['$(3)', '$(2).boxes']" \
   "verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
   "liberty_files: [$(subst $(space),$(comma) ,$(foreach l,$(4),'$(l)'))]" \
-  "mode: replace" "golden_x: $(equiv_x.$(6))" "coarse_cells: true" "clock: ['clk_i']" \
+  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" \
   "hints: ['$(5)']" "budget_wall_s: 3600"
-# An x of the reference must be matched by every value, except in the
-# controller. Its read unit and register block read past the end of some
-# arrays (the SV-276 warnings of synthesis), which the reference writes as x
-# and the netlist fills with any value, so there an x may take any value.
-equiv_x.link := free
-equiv_x.pdc := dont_care
 comma := ,
 space := $(subst ,, )
 
