@@ -366,7 +366,7 @@ pnr: synth
 	@mkdir -p $(PNR_DIR)/equiv/in
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/equiv/in/routed.v
 	@$(call equiv_ref,$(SYNTH_TOP),$(PNR_SOURCES),$(SLOW_LIBS) $(MACRO_LIBS),$(PNR_DIR)/equiv/in/ref.v)
-	@$(call equiv_job,$(SYNTH_TOP),in/ref.v,in/routed.v,$(SLOW_LIBS) $(MACRO_LIBS),$(CURDIR)/$(SYNTH_DIR)/stages,$(SYNTH_BLOCK)) > $(PNR_DIR)/equiv/job.yaml
+	@$(call equiv_job,$(SYNTH_TOP),in/ref.v,in/routed.v,$(SLOW_LIBS) $(MACRO_LIBS),$(CURDIR)/$(SYNTH_DIR)/stages) > $(PNR_DIR)/equiv/job.yaml
 	@cd $(PNR_DIR)/equiv && $(call equiv_run,job.yaml) > equiv.log 2>&1 \
 	  || { tail -20 equiv.log; echo "error: the routed netlist is not proved equal to the RTL" >&2; exit 1; }
 	@echo "routed netlist proved equal to the RTL"
