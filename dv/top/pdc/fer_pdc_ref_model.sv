@@ -199,10 +199,11 @@ module fer_pdc_ref_model
   record_t either_records[$];
   bit drain_running;
   longint drain_end_cycle;
-  record_t abort_record[2];
+  // the prediction in the abort cycle, for its drop and status
+  record_t abort_prediction;
   // the counts one cycle after the abort, named in a failure only
   record_t late_record;
-  int abort_records;
+  bit aborted;
   longint abort_cycle;
   bit done_seen;
   // last acknowledge that decided a write's outcome, taken with the record
@@ -274,7 +275,7 @@ module fer_pdc_ref_model
     record_ack_cycle = -1;
     done_seen = 1'b0;
     record_id_valid = 1'b0;
-    abort_records = 0;
+    aborted = 1'b0;
     record_anchor = -1;
     record_reserve_loss = 1'b0;
     record_open = 1'b0;
@@ -885,6 +886,105 @@ module fer_pdc_ref_model
     end
   endfunction
 
+  // acknowledges left out of the abort record, skipped[1] the abort cycle's, skipped[0] the one before
+  function automatic bit uncounted(longint at, bit [1:0] skipped);
+    return at > abort_cycle || skipped[1] && at == abort_cycle
+        || skipped[0] && at == abort_cycle - 1;
+  endfunction
+
+  // A write's outcome in the abort record. A superseded write waits on its own
+  // failing acknowledge and on every write after it in its chain, and
+  // as_loss takes one whose loss was also allowed as lost at that acknowledge.
+  function automatic write_state_e abort_outcome(int serial, bit [1:0] skipped, bit as_loss);
+    int next;
+    if (writes[serial].reserve_lost)
+      return writes[serial].loss_cycle > abort_cycle ? WriteReleased : WriteLost;
+    if (as_loss) return uncounted(writes[serial].loss_cycle, skipped) ? WriteReleased : WriteLost;
+    if (writes[serial].state != WriteDurable && writes[serial].state != WriteLost)
+      return WriteReleased;
+    if (!writes[serial].superseded)
+      return uncounted(writes[serial].final_cycle, skipped) ? WriteReleased : writes[serial].state;
+    if (uncounted(writes[serial].fail_cycle, skipped)) return WriteReleased;
+    next = next_younger(serial);
+    return next < 0 ? writes[serial].state : abort_outcome(next, skipped, 1'b0);
+  endfunction
+
+  // released writes the record counts as written, failed or left unwritten
+  function automatic bit in_record(int serial);
+    return writes[serial].state == WriteReleased
+        || (writes[serial].state == WriteDurable || writes[serial].state == WriteLost)
+        && writes[serial].final_cycle >= pf_start_cycle;
+  endfunction
+
+  // Records that an abort allows. The acknowledges of the abort cycle and of
+  // the cycle before can each be left uncounted, with every outcome they
+  // decided. A superseded write whose loss was also allowed adds the records
+  // with that loss, each such write on its own.
+  function automatic void abort_records(ref record_t allowed[$]);
+    for (int skipped = 0; skipped < 4; skipped++) begin
+      int total;
+      int written[$];
+      int failed[$];
+      written = '{0};
+      failed = '{0};
+      total = 0;
+      for (int i = epoch_start; i < writes.size(); i++)
+      if (in_record(i)) begin
+        total++;
+        case (abort_outcome(i, skipped, 1'b0))
+          WriteDurable: written[0]++;
+          WriteLost: failed[0]++;
+          default: ;
+        endcase
+      end
+      foreach (either_loss_q[k]) begin
+        int serial;
+        int count;
+        write_state_e kept;
+        write_state_e lost;
+        serial = either_loss_q[k];
+        if (!in_record(serial) || writes[serial].loss_cycle < pf_start_cycle) continue;
+        kept = abort_outcome(serial, skipped, 1'b0);
+        lost = abort_outcome(serial, skipped, 1'b1);
+        if (kept == lost) continue;
+        count = written.size();
+        for (int j = 0; j < count; j++) begin
+          written.push_back(written[j] - (kept == WriteDurable) + (lost == WriteDurable));
+          failed.push_back(failed[j] - (kept == WriteLost) + (lost == WriteLost));
+        end
+      end
+      foreach (written[j]) begin
+        record_t record;
+        record = abort_prediction;
+        record.written = written[j];
+        record.failed = failed[j];
+        record.unwritten = total - written[j] - failed[j];
+        allowed.push_back(record);
+      end
+    end
+  endfunction
+
+  function automatic void take_abort_record();
+    record_t allowed[$];
+    bit matched;
+    abort_records(allowed);
+    matched = 1'b0;
+    foreach (allowed[i])
+    if (!matched && mc_data === record_line(allowed[i])) begin
+      matched = 1'b1;
+      record_expected = allowed[i];
+    end
+    if (!matched || mc_meta !== '0 || mc_poison !== 1'b0)
+      fail($sformatf(
+           "shutdown record %h, meta %h, poison %b; expected %s with the acknowledges of cycles %0d and %0d counted, or as left unwritten (%0d records allowed)%s",
+           mc_data, mc_meta, mc_poison, record_text(allowed[0]), abort_cycle - 1, abort_cycle,
+           allowed.size(), mc_data === record_line(late_record) ? $sformatf(
+           ", which counts the acknowledges of cycle %0d after the abort in cycle %0d",
+           abort_cycle + 1, abort_cycle) : ""));
+    else $display("model: shutdown record at cycle %0d, %s", cycle, record_text(record_expected));
+    close_record();
+  endfunction
+
   function automatic void take_record();
     logic [DataBits-1:0] expected;
     // no younger write can be offered once the drain has ended
@@ -896,11 +996,9 @@ module fer_pdc_ref_model
     record_expected = predict_record();
     expected = record_line(record_expected);
     records_checked++;
-    // at an abort an acknowledge of the trigger cycle or the one before can go either way
-    for (int i = 0; i < abort_records; i++)
-    if (mc_data === record_line(abort_record[i])) begin
-      record_expected = abort_record[i];
-      expected = record_line(record_expected);
+    if (aborted) begin
+      take_abort_record();
+      return;
     end
     // A write taken as superseded whose loss was also allowed may be counted
     // as failed instead of written, so that many records are allowed too.
@@ -925,19 +1023,16 @@ module fer_pdc_ref_model
       record_expected = either_records[i];
       expected = record_line(record_expected);
     end
-    if (abort_records > 0 && mc_data !== expected) begin
-      record_expected = abort_record[1];
-      expected = record_line(record_expected);
-    end
     if (mc_data !== expected || mc_meta !== '0 || mc_poison !== 1'b0)
-      fail($sformatf("shutdown record %h, meta %h, poison %b; expected %s, line %h%s", mc_data,
-                     mc_meta, mc_poison, record_text(record_expected), expected,
-                     abort_records > 0 && mc_data === record_line(late_record) ? $sformatf(
-                     ", which counts the acknowledges of cycle %0d after the abort in cycle %0d",
-                     abort_cycle + 1, abort_cycle) : ""));
+      fail($sformatf("shutdown record %h, meta %h, poison %b; expected %s, line %h", mc_data,
+                     mc_meta, mc_poison, record_text(record_expected), expected));
     else $display("model: shutdown record at cycle %0d, %s", cycle, record_text(record_expected));
     if (dirty_status < 0 && usage > 0)
       fail($sformatf("clean shutdown record with %0d released lines not durable", usage));
+    close_record();
+  endfunction
+
+  function automatic void close_record();
     for (int i = epoch_start; i < writes.size(); i++)
     if (writes[i].state == WriteUnreleased) begin
       writes[i].state = WriteDropped;
@@ -967,18 +1062,8 @@ module fer_pdc_ref_model
     if (dirty_status >= 0) begin
       abort_cycle = cycle;
       drop_unreleased();
-      abort_record[0] = last_prediction;
-      abort_record[0].status = dirty_status;
-      abort_record[1] = predict_record();
-      abort_records = 2;
-      // an acknowledge of the cycle before the trigger may also count as left unwritten
-      either_records.push_back(prediction_before);
-      either_records[$].status = dirty_status;
-      // those earlier predictions took the reserve as spent, which the abort forestalled
-      abort_record[0].failed -= pf_retry_excess;
-      abort_record[0].unwritten += pf_retry_excess;
-      either_records[$].failed -= pf_retry_excess;
-      either_records[$].unwritten += pf_retry_excess;
+      abort_prediction = predict_record();
+      aborted = 1'b1;
     end else begin
       // An acknowledge that ended the drain in the trigger cycle or the one
       // before may also count as left unwritten, with the trigger's status.
