@@ -130,8 +130,8 @@ $(call pdc_add,pdc_random_seed5_d256,random,5,256)
 $(call pdc_add,pdc_random_abort,random,1 2 3,128)
 $(call pdc_add,pdc_random_abort_d64,random,1 2,64)
 $(call pdc_add,pdc_random_abort_d256,random,1 2,256)
-# seed 4 of the 128-entry abort sweep counts an acknowledge of the cycle after
-# a hold-up low abort in the stop step in the shutdown record
+# seed 4 of the 128-entry abort sweep, a hold-up low abort in the stop step with
+# acknowledges in the abort cycle and the two before it
 $(call pdc_add,pdc_random_abort_seed4_d128,random,4,128)
 $(foreach t,pdc_random_abort pdc_random_abort_d64 pdc_random_abort_d256 pdc_random_abort_seed4_d128,\
   $(eval $(t).args += +abort_mix))
