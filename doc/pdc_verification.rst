@@ -113,12 +113,18 @@ one and no other:
   retry, and the order of the commands on the port shows which. Otherwise the
   write must be retried or lost, and a younger write offered ahead of its
   retry is an error;
-* at an abort, the record may count an acknowledge of the trigger cycle or
-  the one before it either way. A loss decided by an earlier acknowledge
-  counts as failed even where the model has not yet settled it, and retries
-  past the power-fail reserve count as failed only where the reserve was
-  found spent before the abort, by a retry taken or offered, and as left
-  unwritten otherwise;
+* at an abort in cycle A, the record is checked when it is taken, against
+  the counts with every acknowledge up to A, and against the same counts
+  with the outcomes decided by the acknowledge of A - 1, of A, or of both
+  moved to lines left unwritten. An acknowledge decides every write that
+  waits on it, the writes that a successor superseded included. Every
+  candidate keeps the drop and status of the abort, and an acknowledge after
+  A never counts. A loss decided by an earlier acknowledge counts as failed
+  even where the model has not yet settled it. Retries past the power-fail
+  reserve count as failed only where the reserve was found spent by the
+  abort, by a retry taken or offered, and as left unwritten otherwise. A
+  superseded write whose loss was also allowed is counted either way in
+  each candidate;
 * around a change of ``CTRL.AUTO_COMMIT`` a write accepted within three
   cycles may be released either way, and a media write of it marks it
   released.
@@ -481,13 +487,11 @@ idle, unless it ends in a power failure.
        ``pdc_random_abort_d256``
      - The same with ``+abort_mix``, which adds deadline and hold-up low
        aborts to its power failures (below), on seeds 1 to 3 of the default
-       build and 1 and 2 of the others. All pass in the simulator. In
-       Verilator seed 2 of each fails on the case of
-       ``pdc_random_abort_seed4_d128``, so the three are listed as known
-       failing.
+       build and 1 and 2 of the others.
    * - ``pdc_random_abort_seed4_d128``
-     - Seed 4 of the default build with ``+abort_mix``, kept as known
-       failing (Results).
+     - Seed 4 of the default build with ``+abort_mix``, a hold-up low abort
+       in the stop step with acknowledges in the abort cycle and the two
+       cycles before it (Results).
 
 Random mixed events
 -------------------
@@ -986,8 +990,8 @@ after an abort for a flush that the protected rule had allowed for three
 cycles only and whose writes the abort left unwritten (seed 16 at ``DEPTH``
 256). Each was fixed in the testbench. The model had also accepted a record
 one cycle after the abort, which the interface does not allow, and that
-allowance was removed, which showed the controller's fault below. On the
-final testbench the sweep gave:
+allowance was removed, which showed the controller's fault below. On that
+testbench the sweep gave:
 
 .. list-table::
    :header-rows: 1
@@ -1055,14 +1059,58 @@ in the stop step with an acknowledge in the next cycle:
      - ``RECORD_HOLDUP_LOW``, 13 written, 0 failed, 0 dropped, 19 unwritten
      - 14 written and 18 unwritten
 
-The controller was not changed. Seed 4 of the default build is kept as
-``pdc_random_abort_seed4_d128``, listed as known failing. The sweeps were
-not run in Verilator. The CI runs of the abort tests were run in both
-simulators. In the simulator all seven pass, and in Verilator seed 2 of
-each test stops at a hold-up low record that counts an acknowledge of
-cycle 661 after an abort in cycle 660, the same case. The eight runs of
-the four abort tests took about 3 s in the simulator and 3 s in Verilator,
-whose builds are those of the other controller tests.
+The controller was then mended so that no acknowledge after the abort
+cycle reaches the written or failed lines, also after an abort in the stop
+step. It now leaves the acknowledges of A - 1 and A unwritten, which the
+interface allows, but the model rejected it on
+``pdc_random_abort_seed4_d128``: sequence from cycle 1325, hold-up low abort
+in cycle 1341 in the stop step, durable acknowledges in cycles 1339, 1340,
+1341 and later, and a record of 11 written and 21 unwritten. The model had
+taken its candidates for A - 1 from its predictions of earlier cycles, which
+left out the abort's own drop and any other acknowledge of those cycles, so
+none of them was 11 written and 21 unwritten. The model now forms every
+candidate from the counts at the record as described under Reference
+model, and the record is one of its four.
+
+On the mended controller and model, ``make test`` ran the four abort tests
+in the simulator and in Verilator (``SIM=verilator BUILD=build/vtest``), and
+all eight runs pass in both. ``make pdc-regress PDC_REGRESS_SEEDS=30
+PDC_REGRESS_DEPTH=<depth> 'pdc_random_sweep_d<depth>.args=+test=random
++abort_mix'`` gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run in
+     - ``DEPTH``
+     - seeds
+     - passed
+     - failed
+   * - simulator
+     - 64
+     - 1 to 30
+     - 30
+     - 0
+   * - simulator
+     - 128
+     - 1 to 30
+     - 30
+     - 0
+   * - simulator
+     - 256
+     - 1 to 30
+     - 30
+     - 0
+   * - Verilator
+     - 128
+     - 1 to 10
+     - 10
+     - 0
+
+The runs in the simulator took 282 shutdown records, 149 of them with a
+deadline or hold-up low status, and those in Verilator 26, 15 with such a
+status. The sweeps at
+``DEPTH`` 64 and 256 were not run in Verilator.
 
 On the final RTL and testbench the kept seeds were checked again, as
 *Random mixed events* describes, in the simulator only. Seeds 1 to 500 of
@@ -1341,10 +1389,17 @@ where the ports do not show which of two outcomes the controller chose:
   the aborts are aimed by an estimate of the drain, so their place varies
   from seed to seed, and a deadline lowered during a sequence is left to
   ``pdc_pf_commit_wait``.
-* At an abort the model counts a loss still being settled as failed. Where
-  a younger write to its line is first offered after the abort, the loss
-  could also have been a supersede that leaves the write unwritten, which
-  the model would reject.
+* At an abort the model settles open losses when the record is taken. A
+  loss that a younger write offered after the abort turns into a supersede
+  is then counted either as failed or as left unwritten. No run has shown
+  such a case, so this part of the check has not been seen to work.
+* Where the drain's last acknowledge comes in the cycle of a deadline or
+  hold-up low or the cycle before, the model does not take it as an abort.
+  It accepts the clean or media error record with every acknowledge
+  counted, or the trigger's status with the last acknowledges left
+  unwritten, taken from its predictions of earlier cycles. It would reject
+  the trigger's status with every acknowledge counted, which the interface
+  allows.
 
 Line and branch coverage of the controller was taken only from its tests'
 runs in Verilator on earlier RTL. The tests were not run from a random

@@ -433,21 +433,24 @@ Each line is a weakness that is known and not yet fixed.
   acknowledge. It lets two lines more than `CAPACITY` go out in a power
   failure before a line must wait, and it does not check the cycle in which
   a retry beyond the power-fail reserve is lost, which only
-  `pdc_pf_retry_offered` checks. At an abort it counts a loss that it has
-  not yet settled as failed, although a younger write first offered after
-  the abort could make it a supersede left unwritten. The invariant monitor checks the read-miss
+  `pdc_pf_retry_offered` checks. At an abort it allows a loss that a younger
+  write offered after the abort turns into a supersede to count either way,
+  which no run has exercised yet. Where the drain's last acknowledge comes
+  in the trigger cycle or the one before, it does not take the trigger as an
+  abort, accepts a record without the trigger's status and would reject the
+  trigger's status with every acknowledge counted. The invariant monitor checks the read-miss
   order only for lines with no write since reset (*Persistence-domain
   controller verification*, Limits of the testbench).
-- After a deadline or hold-up low abort in the stop step, the shutdown
-  record counts an acknowledge of the cycle after the abort as written or
-  failed, where *Persistence-domain controller interface* (Power failure,
-  Shutdown record) leaves it unwritten. After an abort in the drain step
-  such an acknowledge is left unwritten. The random test with aborts
-  (`make pdc-regress` with `+abort_mix`) showed it in 15 of 90 seeds, and
-  `pdc_random_abort_seed4_d128` keeps one of them as known failing. In
-  Verilator seed 2 of `pdc_random_abort`, `pdc_random_abort_d64` and
-  `pdc_random_abort_d256` shows it too, so these are listed as known
-  failing as well (*Persistence-domain controller verification*, Results).
+- The shutdown record after a deadline or hold-up low abort in the stop
+  step used to count an acknowledge of the cycle after the abort as written
+  or failed, where *Persistence-domain controller interface* (Power failure,
+  Shutdown record) leaves it unwritten. The controller was mended, and the
+  model now allows each acknowledge of the abort cycle and the cycle before
+  it to count either way. The four abort tests pass in the simulator and in
+  Verilator, and `make pdc-regress` with `+abort_mix` passes seeds 1 to 30
+  at `DEPTH` 64, 128 and 256 in the simulator and seeds 1 to 10 at `DEPTH`
+  128 in Verilator (*Persistence-domain controller verification*, Results).
+  The other sweeps have not been run in Verilator.
 - The read-miss path has a combinational path from `md_valid_i` and the kind
   bits of `md_id_i` to `mc_valid_o`, so that a read offered in the cycle its
   predecessor's data arrives keeps one read per cycle at the media. It is
