@@ -670,12 +670,10 @@ the routed one.
 On the shipped RTL, synthesized under the layout's constraints
 (*Synthesis and layout*), the three runs pass. As a wider probe outside the
 target, every top-level test of the default build was also run on the same
-netlist, 107 runs in all (``make gls SYNTH_BLOCK=pdc`` with ``GLS_TESTS``
+netlist, 108 runs in all (``make gls SYNTH_BLOCK=pdc`` with ``GLS_TESTS``
 naming each test of ``dv/top/pdc/unit.mk`` with ``DEPTH`` 128 and the
-default widths, and ``GLS_DIR`` set apart). 106 passed, and
-``pdc_random_abort_seed4_d128`` failed on the shutdown record, as it does on
-the RTL, where it is listed as known failing. That leaves out only
-``pdc_pf_record_before_waiting_miss``, whose build has ``READS`` 8.
+default widths, and ``GLS_DIR`` set apart), and all 108 passed. That leaves
+out only ``pdc_pf_record_before_waiting_miss``, whose build has ``READS`` 8.
 
 Budgets
 -------
@@ -972,6 +970,29 @@ mended RTL in the simulator and in Verilator (``make test``). The rounds not
 named below passed before the mends too, the hold-up round and the rounds
 with a write in s - 1, before ``COMMAND.PF_START`` or while the record waits
 on the stalled port among them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - expected
+     - seen before the mends
+   * - ``pdc_pf_filter_raised``, ``PF_FILTER`` 100 and 255 written before
+       the low run reached them
+     - the stop step from 2 to 4 cycles plus ``PF_FILTER`` after the cycle
+       in which ``pf_i`` rose (cycle 291 to 293 for a rise in cycle 189 and
+       100)
+     - no sequence, also when waited for 3,000 cycles more
+   * - ``pdc_pf_record_addr_write``, ``RECORD_ADDR_LO`` or ``_HI`` written
+       in s, or 2 cycles after ``COMMAND.PF_START``, or in the drain step
+     - the record at the line in use in s (``0x3FFF00`` after a write of
+       ``0x3FFE00`` in s)
+     - the record at the line written last (``0x3FFE00``)
+   * - ``pdc_pf_record_addr_write``, failed record after writes in the drain
+       step or the record step
+     - ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` the line in use in s
+     - the line written last
+
 The random test with ``+abort_mix`` was then swept in the simulator on
 seeds 1 to 30 at each depth, with ``make pdc-regress PDC_REGRESS_SEEDS=30
 PDC_REGRESS_DEPTH=<depth> 'pdc_random_sweep_d<depth>.args=+test=random
@@ -996,24 +1017,6 @@ testbench the sweep gave:
 .. list-table::
    :header-rows: 1
 
-   * - test
-     - expected
-     - seen before the mends
-   * - ``pdc_pf_filter_raised``, ``PF_FILTER`` 100 and 255 written before
-       the low run reached them
-     - the stop step from 2 to 4 cycles plus ``PF_FILTER`` after the cycle
-       in which ``pf_i`` rose (cycle 291 to 293 for a rise in cycle 189 and
-       100)
-     - no sequence, also when waited for 3,000 cycles more
-   * - ``pdc_pf_record_addr_write``, ``RECORD_ADDR_LO`` or ``_HI`` written
-       in s, or 2 cycles after ``COMMAND.PF_START``, or in the drain step
-     - the record at the line in use in s (``0x3FFF00`` after a write of
-       ``0x3FFE00`` in s)
-     - the record at the line written last (``0x3FFE00``)
-   * - ``pdc_pf_record_addr_write``, failed record after writes in the drain
-       step or the record step
-     - ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` the line in use in s
-     - the line written last
    * - ``DEPTH``
      - seeds
      - passed
@@ -1210,7 +1213,7 @@ Every port but the clock is timed against a virtual clock whose source
 latency of 120 ps is a lower bound of the earliest flop arrival in the routed
 tree, because the chip's registers at the other end hang on the same tree.
 The latency was set before the first layout, below the link's 145 ps, and the
-routed trees below put their earliest flop at 168.9 and 181.4 ps. Unlike the
+routed trees below put their earliest flop at 168.9 to 190.9 ps. Unlike the
 link's, the outputs are captured on the virtual clock too. The read-miss
 path from ``md_valid_i`` and ``md_id_i`` to ``mc_valid_o`` runs from port to
 port, and with an ideal capture it would lose the latency from its budget.
@@ -1222,113 +1225,113 @@ therefore timed at both corners. The sign-off hook
 ``syn/fer_pdc_signoff.tcl`` adds their worst slack at each corner to the
 link's figures, and a negative one fails the target like any other.
 
-The equivalence job of the controller lets an x of the reference take any
-value. The read unit and the register block read past the end of some
-arrays (seven reads of arrays of ``READS + 20`` entries in
-``fer_pdc_read``, one of the counters in ``fer_pdc_csr``), which the
-reference writes as x and the netlist fills with any value. With every x to
-be matched by every value, the check of the first layout ended with no
-answer after 23 minutes. Run by hand on the same routed netlist with an x
-free to take any value, it proved the netlist equal in 40 seconds, and the
-target now runs it so.
+The equivalence job of the controller is the link's, in which every value
+must match an x of the reference. On RTL whose read unit and register block
+still read past the end of some arrays (seven reads of arrays of
+``READS + 20`` entries in ``fer_pdc_read``, one of the counters in
+``fer_pdc_csr``), which the reference writes as x, the check of the first
+layout ended with no answer after 23 minutes, and the second layout's job
+let an x take any value. Those reads are now bounded, and the check of the
+shipped layout proved the routed netlist equal with every x to be matched.
 
-Each column is one ``make pnr SYNTH_BLOCK=pdc`` run of the default build.
-The first ran on the RTL before the power-fail unit captured the record
-address at the start of a sequence and kept its start armed, the second on
-the shipped RTL.
+Each column is one ``make pnr SYNTH_BLOCK=pdc`` run of the default build,
+with the same settings. The first ran on the RTL before the power-fail unit
+kept its start armed and captured the record address, the second on the RTL
+with those changes and before the abort count, counter assertion and slot
+bound changes, and the last on the shipped RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - target
-     - RTL before the record-address and arming changes
+     - first
+     - second
      - shipped RTL
    * - routed nets, router DRC violations
      - all routed, none
      - 142,816 of 142,816, 0
      - 140,729 of 140,729, 0
+     - 145,690 of 145,690, 0
    * - worst setup and hold slack, WC
      - at least 0
      - +653.6 ps, +55.5 ps
      - +591.9 ps, +32.6 ps
+     - +658.7 ps, +64.1 ps
    * - worst setup and hold slack, BC
      - at least 0
      - +904.5 ps, +2.1 ps
      - +907.7 ps, -1.0 ps (TNS -1.9 ps)
+     - +917.0 ps, -5.6 ps (TNS -5.6 ps)
    * - worst recovery and removal slack of ``rst_ni``, WC
      - at least 0
      - +1200.8 ps, +84.5 ps
      - +1280.6 ps, +99.0 ps
+     - +1368.5 ps, +86.7 ps
    * - worst recovery and removal slack of ``rst_ni``, BC
      - at least 0
      - +1602.8 ps, +99.1 ps
      - +1646.8 ps, +102.5 ps
+     - +1708.1 ps, +86.2 ps
    * - cells (macros apart), hold buffers
      -
      - 138,671, 31,645
      - 136,586, 28,950
+     - 141,533, 33,957
    * - hold buffers behind inputs, toward outputs, between registers
      -
      - 16,767, 10, 14,868
      - 15,279, 8, 13,663
+     - 17,380, 70, 16,507
    * - area with the 21 macros
      -
      - 22,972 um2
      - 22,695 um2
+     - 23,173 um2
    * - clock at the flops, WC and BC
      -
      - 314.5 to 349.0 ps, 181.4 to 210.8 ps
      - 284.9 to 325.7 ps, 168.9 to 193.7 ps
+     - 314.1 to 355.7 ps, 190.9 to 224.0 ps
    * - clock at the macros, WC and BC
      -
      - 226.0 to 344.2 ps, 133.2 to 206.0 ps
      - 206.5 to 313.3 ps, 123.7 to 186.8 ps
+     - 259.0 to 350.1 ps, 163.1 to 215.2 ps
    * - routed netlist against the RTL, macros as boxes
      - proved
-     - no answer; proved by hand with an x free to take any value
+     - no answer
+     - proved, an x free to take any value
      - proved
    * - time of the whole target
      -
      - 28 minutes, 23 of them in the equivalence check
      - 3 minutes
+     - 4 minutes
 
-The synthesized netlist of the shipped RTL has 95,880 cells. Under the
-earlier constraints, with every port on the ideal clock, the RTL before the
-record-address and arming changes gave 96,233 cells and +164.6 ps, and under
-the present ones 95,684 cells and +188.8 ps. The virtual clock moves no path
-before the tree, since the ideal clock carries the same latency, but
-synthesis chose other structures under it.
+The synthesized netlist of the shipped RTL has 96,478 cells and +231.1 ps
+(``make synth SYNTH_BLOCK=pdc``). Under the earlier constraints, with every
+port on the ideal clock, the RTL of the first layout gave 96,233 cells and
++164.6 ps, and under the present ones 95,684 cells and +188.8 ps. The virtual
+clock moves no path before the tree, since the ideal clock carries the same
+latency, but synthesis chose other structures under it.
 
-The shipped RTL misses hold at BC by 1.0 ps on three paths from the write
-line register of the buffer into the write data of two data RAM macros:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - hold slack at BC
-   * - ``u_buffer/ram_write_line_q[548]``
-     - ``wdata_in[36]`` of data RAM column 8
-     - -1.02 ps
-   * - ``u_buffer/ram_write_line_q[573]``
-     - ``wdata_in[61]`` of data RAM column 8
-     - -0.73 ps
-   * - ``u_buffer/ram_write_line_q[371]``
-     - ``wdata_in[51]`` of data RAM column 5
-     - -0.11 ps
-
-Each is a flop and one inverter into the macro, clocked about 21 ps after
-the macro, against the macro's hold time of 50 ps and the uncertainty of
-50 ps. The repair after global routing reported every hold check within its
-aim of 15 ps, and the extracted wires of the detailed route took these
-16 ps or more further. The paths were traced in a separate timing run on the final layout,
-outside any target.
+Every layout left its worst hold slack at BC on paths from the buffer's RAM
+write line register, through one inverter, into the write data of a data
+RAM macro. The shipped layout misses hold by 5.6 ps on one of them, from
+``u_buffer/ram_write_line_q[483]`` to ``wdata_in[35]`` of data RAM column 7,
+and the second missed by 1.0 ps on three (bits 548, 573 and 371, into
+columns 8 and 5). Such a flop is clocked about 9 to 21 ps before the macro,
+which has a hold time of 50 ps, and the uncertainty is 50 ps. The repair
+after global routing reported every hold check within its aim of 15 ps, and
+the extracted wires of the detailed route took these paths further. No
+larger hold margin was tried. The shipped layout also has one hold buffer
+whose output slew of 423 ps passes the library's limit of 320 ps, which the
+layout report does not check.
 
 More than half of the hold buffers sit behind inputs. An input launches at
 no earlier than 220 ps (the latency and the minimum input delay), while the
-latest flop at WC is clocked at 326 to 349 ps. In both runs the hold repair
+latest flop at WC is clocked at 326 to 356 ps. In the first two runs the hold repair
 after clock tree synthesis stopped at its buffer limit with violations
 left, and the repair after global routing took up the rest.
 

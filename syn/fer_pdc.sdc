@@ -9,7 +9,7 @@ set output_delay_max [expr {0.3 * $clock_period}]
 set output_delay_min 0
 
 # Lower bound of the earliest clock arrival at a flop of the routed tree over
-# both corners, which came out at 168.9 and 181.4 ps in two layouts. A value
+# both corners, which came out at 168.9 to 190.9 ps in three layouts. A value
 # above the routed one would let port hold pass that the chip fails.
 set insertion_min 120
 

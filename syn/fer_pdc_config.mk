@@ -19,11 +19,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
-# The repair margins are the link's. Hold aims 15 ps past zero, because the
-# worst hold slack at BC comes out below the aim after routing (7 to 14 ps
-# on the link, 13 and 16 ps in the controller's two layouts, the second
-# 1.0 ps short of zero), and setup aims 60 ps past zero, because slack on
-# global routes came out above the extracted slack.
+# The repair margins are the link's, 15 ps for hold and 60 ps for setup,
+# because slack on global routes comes out above the extracted slack. Here
+# the worst hold slack at BC still ends a few picoseconds either side of
+# zero, on paths into the data RAM's write data.
 export HOLD_SLACK_MARGIN = 15
 export SETUP_SLACK_MARGIN = 60
 

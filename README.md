@@ -239,14 +239,14 @@ controller verification*, Synthesis and layout).
 | drain issue rate in a power failure, media always ready, first `CAPACITY` lines | one line per cycle | 1.000 | `make test` (`pdc_budget_pf_drain_rate`) |
 | last drain acknowledge to the record command, an earlier acknowledge counted from the drain step's first cycle | at most 4 cycles | 4 after a durable and after a losing acknowledge in the last stop cycle and in the first two drain cycles, 4 behind a read miss loaded without room and after a spent retry reserve | `make test` (`pdc_budget_record_latency`, `pdc_pf_record_after_loss`, `pdc_pf_record_ack_*`, `pdc_pf_record_before_waiting_miss`, `pdc_pf_record_after_spent_reserve`) |
 | energy: the hold-up model's store at the record's acknowledge, costs set by the specification's rule | never below zero | 279 of 681 units left, never below zero | `make test` (`pdc_energy_ledger`) |
-| worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +261.8 ps, from `md_id_i` (every path from `rst_ni` through logic at least +576.0 ps, the worst into the register block's counter events) | `make synth SYNTH_BLOCK=pdc` |
-| cells and area before placement | | 95,880 cells and 21 register-file macros, 19,285 um2 | `make synth SYNTH_BLOCK=pdc` |
+| worst setup slack, 3.0 ns, slow corner, before placement, every input and output with its port budget | at least 0 | +231.1 ps, from `md_id_i` to the drain's held miss mark (every path from `rst_ni` through logic at least +430.8 ps) | `make synth SYNTH_BLOCK=pdc` |
+| cells and area before placement | | 96,478 cells and 21 register-file macros, 19,326 um2 | `make synth SYNTH_BLOCK=pdc` |
 | synthesized netlist from unknown values: `pdc_pf_unreleased` (traffic and a power failure, 1 seed) and `pdc_reset_known` (2 seeds), with every control output low in reset and known after it | pass | 3 passed | `make gls SYNTH_BLOCK=pdc` |
-| the same netlist with every top-level test of the default build but `pdc_pf_record_before_waiting_miss` (`READS` 8), a probe outside the target | | 106 of 107 runs passed, `pdc_random_abort_seed4_d128` failing on the shutdown record as on the RTL (known failing) | `make gls SYNTH_BLOCK=pdc` with `GLS_TESTS` and `GLS_DIR` set |
-| layout: routed nets, router DRC violations | all routed, none | 140,729 of 140,729 nets routed, 0 violations | `make pnr SYNTH_BLOCK=pdc` |
-| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +591.9 ps, hold +32.6 ps; BC setup +907.7 ps, hold -1.0 ps (missed, TNS -1.9 ps, see the known issues) | `make pnr SYNTH_BLOCK=pdc` |
-| worst recovery and removal slack of `rst_ni` at the flops after routing, WC and BC corners | at least 0 | WC recovery +1280.6 ps, removal +99.0 ps; BC recovery +1646.8 ps, removal +102.5 ps | `make pnr SYNTH_BLOCK=pdc` |
-| cells and area after routing | | 136,586 cells (28,950 of them hold buffers: 15,279 behind inputs, 8 toward outputs, 13,663 between registers) and 21 macros, 22,695 um2; clock arrival at the flops 284.9 to 325.7 ps at WC and 168.9 to 193.7 ps at BC | `make pnr SYNTH_BLOCK=pdc` |
+| the same netlist with every top-level test of the default build but `pdc_pf_record_before_waiting_miss` (`READS` 8), a probe outside the target | | 108 of 108 runs passed | `make gls SYNTH_BLOCK=pdc` with `GLS_TESTS` and `GLS_DIR` set |
+| layout: routed nets, router DRC violations | all routed, none | 145,690 of 145,690 nets routed, 0 violations | `make pnr SYNTH_BLOCK=pdc` |
+| worst slack after routing, 3.0 ns, setup and hold, WC and BC corners | at least 0 | WC setup +658.7 ps, hold +64.1 ps; BC setup +917.0 ps, hold -5.6 ps (missed on one path, see the known issues) | `make pnr SYNTH_BLOCK=pdc` |
+| worst recovery and removal slack of `rst_ni` at the flops after routing, WC and BC corners | at least 0 | WC recovery +1368.5 ps, removal +86.7 ps; BC recovery +1708.1 ps, removal +86.2 ps | `make pnr SYNTH_BLOCK=pdc` |
+| cells and area after routing | | 141,533 cells (33,957 of them hold buffers: 17,380 behind inputs, 70 toward outputs, 16,507 between registers) and 21 macros, 23,173 um2; clock arrival at the flops 314.1 to 355.7 ps at WC and 190.9 to 224.0 ps at BC | `make pnr SYNTH_BLOCK=pdc` |
 | routed netlist against the RTL, macros as boxes | proved | proved | `make pnr SYNTH_BLOCK=pdc` |
 | line and branch coverage of the controller's RTL files, from the same merged Verilator runs of `.ci/run` | 90% | 97.6% of lines (1,340 of 1,373), 92.1% of branches (10,107 of 10,973), against 93.5% of 9,643 branches on the RTL before the record and abort repairs. Which changes added the 1,330 branch points was not broken down | `make coverage` |
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
@@ -512,28 +512,21 @@ Each line is a weakness that is known and not yet fixed.
   seeds 105 and 794 replacing 13 and 10, which no longer did. In Verilator the
   same seeds draw other streams.
 - The recovery and removal of the controller's reset are timed only in the
-  layout, after the clock tree (removal at WC is the closest, +99.0 ps, `make
+  layout, after the clock tree (removal at BC is the closest, +86.2 ps, `make
   pnr SYNTH_BLOCK=pdc`). Synthesis leaves them out because the reset net is
   unbuffered before placement, and times the paths from `rst_ni` through
   logic against an estimate of that net.
-- The controller's layout misses hold at BC by 1.0 ps (TNS -1.9 ps) on
-  three paths from `u_buffer/ram_write_line_q` into the write data of data
-  RAM columns 8 and 5, the worst from bit 548 to `wdata_in[36]` of column 8
-  (`make pnr SYNTH_BLOCK=pdc`). Hold repair left them within its 15 ps aim
-  on global routes, and the extracted wires took them 16 ps or more
-  further. The
-  earlier layout of the RTL before the record-address and arming changes
-  met hold at BC by +2.1 ps. No third layout was made.
-- In the controller's layout 28,950 of 136,586 cells are hold buffers,
-  15,279 of them behind inputs. The inputs launch on the virtual clock at
-  120 ps, 49 ps below the earliest routed flop at BC, and the latest flop at
-  WC is clocked at 326 ps. A latency closer to the routed arrival was not
+- The controller's layout misses hold at BC by 5.6 ps on one path, from
+  bit 483 of the buffer's RAM write line register to `wdata_in[35]` of data
+  RAM column 7 (`make pnr SYNTH_BLOCK=pdc`). Hold repair aims 15 ps past
+  zero on global routes, and the extracted wires took such paths into the
+  macros' write data below it. Two earlier layouts of the controller on RTL
+  before this release's last changes, with the same settings, gave +2.1 ps
+  and -1.0 ps. A larger hold margin was not tried. The same layout has one
+  hold buffer whose output slew (423 ps) passes the library's 320 ps limit,
+  which the layout report does not check.
+- In the controller's layout 33,957 of 141,533 cells are hold buffers,
+  17,380 of them behind inputs. The inputs launch on the virtual clock at
+  120 ps, 71 ps below the earliest routed flop at BC, and the latest flop at
+  WC is clocked at 356 ps. A latency closer to the routed arrival was not
   tried.
-- The controller's equivalence check lets an x of the reference take any
-  value. Its read unit and register block read past the end of some arrays
-  (seven reads of queues of `READS + 20` entries in `fer_pdc_read`, one of
-  the counters in `fer_pdc_csr`, each warned of by synthesis), which the
-  reference writes as x and the netlist fills with any value. The routed
-  netlist is therefore proved equal only where those reads stay in range.
-  With every x to be matched by every value, the check of an earlier layout
-  ended with no answer after 23 minutes.
