@@ -40,29 +40,4 @@ foreach entry $macros {
   incr index
 }
 
-# A via dropped from M5 onto a signal pin breaks the end-of-line spacing to
-# the macro's own supply pins, so M5 and V4 are blocked over each pin column
-# and the pins are reached along M4 only, as for the link.
-set margin [expr {round(0.024 * $dbu)}]
-foreach entry $macros {
-  set inst [lindex $entry 1]
-  set box {}
-  foreach iterm [$inst getITerms] {
-    if {[$iterm getSigType] in {POWER GROUND}} {
-      continue
-    }
-    set pin [$iterm getBBox]
-    if {$box eq {}} {
-      set box [list [$pin xMin] [$pin yMin] [$pin xMax] [$pin yMax]]
-    } else {
-      lassign $box x1 y1 x2 y2
-      set box [list [expr {min($x1, [$pin xMin])}] [expr {min($y1, [$pin yMin])}] \
-        [expr {max($x2, [$pin xMax])}] [expr {max($y2, [$pin yMax])}]]
-    }
-  }
-  lassign $box x1 y1 x2 y2
-  foreach layer {V4 M5} {
-    odb::dbObstruction_create $block [[ord::get_db_tech] findLayer $layer] \
-      [expr {$x1 - $margin}] $y1 [expr {$x2 + $margin}] $y2
-  }
-}
+source [file join [file dirname [info script]] macro_pin_blockage.tcl]
