@@ -945,7 +945,7 @@ now judges the wait at a line's first offer and settles there a loss whose
 only possible successor is that line or one behind it, and both seeds are
 kept as tests.
 
-On the final RTL every controller test passes: the 115 runs of ``make
+On the RTL of the record and abort repairs every controller test passed: the 115 runs of ``make
 pdc-test`` in the simulator and in Verilator, the buffer, drain and read
 unit testbenches with the drain's directed cases in each simulator, and
 seeds 1 to 20 of the random test at ``DEPTH`` 64, 128 and 256 in the
@@ -1119,8 +1119,8 @@ On the final RTL and testbench the kept seeds were checked again, as
 *Random mixed events* describes, in the simulator only. Seeds 1 to 500 of
 the random test at ``DEPTH`` 64 were also swept on the real model (``make
 pdc-regress PDC_REGRESS_SEEDS=500 PDC_REGRESS_DEPTH=64``), and all passed
-but seeds 283 and 382, which fail the invariant monitor (see Limits of the
-testbench). At ``DEPTH`` 256 only seeds 283, 382, 561, 646, 715, 794 and 841
+but seeds 283 and 382, which failed the invariant monitor's missed release
+of waiting writes when ``CTRL.AUTO_COMMIT`` is set. At ``DEPTH`` 256 only seeds 283, 382, 561, 646, 715, 794 and 841
 were run on the real model: seed 794 passed and the others failed the
 monitor. Once the monitor was mended, those seven seeds and seeds 283 and 382
 at ``DEPTH`` 64 passed (``make pdc-regress`` with ``PDC_REGRESS_FIRST`` set to
@@ -1136,7 +1136,7 @@ acknowledges in their intended cycles and the outcomes of the rule. In
 Verilator the controller's assertion ``counter_never_falls_a`` fails for
 ``CNT_WRITES_LOST`` in cycle 68, after the access phase in cycle 67 of the
 second case's clear of the counter from 1, and the run stops there with the
-first case passed. The test is listed as known failing. Variants of the test
+first case passed, and the test was listed as known failing. Variants of the test
 that were run in Verilator and not kept showed the same assertion failing
 for ``CNT_RETRIES`` cleared from 1 and none for ``CNT_MEDIA_ERRORS`` cleared
 from 2, and one that read both counters before each case and compared the
@@ -1189,6 +1189,13 @@ after the fix.
      - ``pdc_budget_read_rate``
      - one read per cycle, no stall
      - 0.994 per cycle, 3 stalls
+
+On the shipped RTL, ``.ci/run`` from a fresh clone with an empty home folder
+passed in 12 minutes 56 seconds: every controller run in both simulators
+passed, the three failing runs being the link's and the flush proof's known
+ones, the controller's 30 mutant rows gave 28 killed and 2 proved
+equivalent, and its RTL files reached 97.7% of lines (1,361 of 1,393) and
+92.3% of branches (10,269 of 11,121).
 
 Synthesis and layout
 --------------------
