@@ -1192,8 +1192,8 @@ after the fix.
 
 On the shipped RTL, ``.ci/run`` from a fresh clone with an empty home folder
 passed in 12 minutes 56 seconds: every controller run in both simulators
-passed, the three failing runs being the link's and the flush proof's known
-ones, the controller's 30 mutant rows gave 28 killed and 2 proved
+passed, the three failing runs of the suite being the link's known ones and
+the flush proof giving its known counterexample, the controller's 30 mutant rows gave 28 killed and 2 proved
 equivalent, and its RTL files reached 97.7% of lines (1,361 of 1,393) and
 92.3% of branches (10,269 of 11,121).
 
