@@ -438,19 +438,12 @@ Each line is a weakness that is known and not yet fixed.
   which no run has exercised yet. Where the drain's last acknowledge comes
   in the trigger cycle or the one before, it does not take the trigger as an
   abort, accepts a record without the trigger's status and would reject the
-  trigger's status with every acknowledge counted. The invariant monitor checks the read-miss
-  order only for lines with no write since reset (*Persistence-domain
+  trigger's status with every acknowledge counted. The invariant monitor
+  checks the read-miss order only for lines with no write since reset (*Persistence-domain
   controller verification*, Limits of the testbench).
-- The shutdown record after a deadline or hold-up low abort in the stop
-  step used to count an acknowledge of the cycle after the abort as written
-  or failed, where *Persistence-domain controller interface* (Power failure,
-  Shutdown record) leaves it unwritten. The controller was mended, and the
-  model now allows each acknowledge of the abort cycle and the cycle before
-  it to count either way. The four abort tests pass in the simulator and in
-  Verilator, and `make pdc-regress` with `+abort_mix` passes seeds 1 to 30
-  at `DEPTH` 64, 128 and 256 in the simulator and seeds 1 to 10 at `DEPTH`
-  128 in Verilator (*Persistence-domain controller verification*, Results).
-  The other sweeps have not been run in Verilator.
+- `make pdc-regress` with `+abort_mix` has run in Verilator on seeds 1 to
+  10 at `DEPTH` 128 only. Seeds 1 to 30 at `DEPTH` 64, 128 and 256 ran in
+  the simulator (*Persistence-domain controller verification*, Results).
 - The read-miss path has a combinational path from `md_valid_i` and the kind
   bits of `md_id_i` to `mc_valid_o`, so that a read offered in the cycle its
   predecessor's data arrives keeps one read per cycle at the media. It is
@@ -492,11 +485,12 @@ Each line is a weakness that is known and not yet fixed.
 - Ordering the error log by decision cycle takes delay registers for the
   read error and the record's report and the clears of the last 4 cycles,
   about 250 flops of the register block.
-- `pdc_random` never aborts a power-fail sequence, so the invariant
-  monitor's check that no write is first offered after the cycle that
-  follows an abort runs in the directed abort tests only. The monitor's
-  check of the record's latency leaves out sequences with a loss to the
-  retry reserve, which only `pdc_pf_record_after_spent_reserve` checks.
+- `pdc_random` aborts a power-fail sequence only with `+abort_mix`, which
+  the four `pdc_random_abort*` tests set, and aims its aborts from an
+  estimate of the drain, so where they land varies from seed to seed. The
+  monitor's check of the record's latency leaves out sequences with a loss
+  to the retry reserve, which only `pdc_pf_record_after_spent_reserve`
+  checks.
 - A shadow commit in the cycle before a sequence starts puts a new
   `PF_RETRIES` into effect at the end of the sequence's first cycle, but the
   drain judges the retries of that cycle by the old reserve. With a smaller
