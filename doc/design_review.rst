@@ -413,7 +413,10 @@ through the plan's rules cycle by cycle, and their fixes are given in
 *Persistence-domain controller interface* and *Persistence-domain controller
 microarchitecture*. They were not reviewed again. The cases P17 to P20 were
 found by the Murphi models of *Persistence-domain controller models* and
-fixed in the specification and the RTL. The controller's RTL,
+fixed in the specification and the RTL. The cases P21 to P24 were found
+later, P21, P22 and P24 by a reading of each register setting's timing
+against the RTL, shown in simulations outside the suite, and P23 by the
+random test with aborts. The controller's RTL,
 testbench and models had not run when the rows up to P16 were written. The last
 column names the model of *Persistence-domain controller models* and the
 top-level and unit tests of ``make test`` that are to cover each case.
@@ -643,3 +646,38 @@ top-level and unit tests of ``make test`` that are to cover each case.
      - message model (``PF_RETRY_CAP``), ``pdc_p4_retry_reserve``,
        ``pdc_cex_pf_retry_cap``, ``pdc_pf_retry_waiting``,
        ``pdc_pf_retry_offered``, ``pdc_drain_reserve``
+   * - P21
+     - After reset ``pf_i`` has been low long enough to arm the start with a
+       ``PF_FILTER`` of 4, software raises ``PF_FILTER`` to 100, and
+       ``pf_i`` rises 20 cycles later and stays high. The start reads as not
+       armed again, the rise clears the low run, and no sequence ever starts.
+     - high
+     - The armed state is kept until reset once the input has been low for
+       the filter length.
+     - ``pdc_pf_filter_raised``
+   * - P22
+     - Software writes ``RECORD_ADDR_LO`` while the record waits at a stalled
+       command port. The record stays at the old line, its error log takes
+       the new one, and the record's hold assertion fires.
+     - medium
+     - The record's line is captured in the first cycle of the sequence and
+       serves both the command and the error log.
+     - ``pdc_pf_record_addr_write``
+   * - P23
+     - A hold-up low abort in the stop step in cycle A, with a durable
+       acknowledge in A + 1. The record waits for the drop count and counts
+       that acknowledge as written, where the interface leaves it unwritten.
+     - medium
+     - Outcomes shown after the abort are counted among the lines left
+       unwritten.
+     - ``pdc_random_abort_seed4_d128``, ``pdc_random_abort*`` and the
+       ``+abort_mix`` sweeps
+   * - P24
+     - A shadow commit lowering ``PF_RETRIES`` from 2 to 0 is written in the
+       cycle before a sequence starts. The drain judges the retries of the
+       sequence's first cycle by the old reserve, so a retry loaded then or in
+       the cycle before goes out beyond the new one.
+     - low
+     - None. The behaviour is stated in *Persistence-domain controller
+       registers* (Shadow commit) and listed as a known issue.
+     - none, shown in a simulation outside the suite
