@@ -260,6 +260,7 @@ module fer_pdc_csr
   // that cycle.
   logic [Counters-1:0][CounterW-1:0] counter_q;
   logic [Counters-1:0][CountW-1:0] increment;
+  logic [Counters-1:0] counter_write;
   events_t events_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,12 +286,16 @@ module fer_pdc_csr
     increment[10] = events_q.pf_dropped;
   end
 
+  for (genvar c = 0; c < Counters; c++) begin : g_counter_write
+    assign counter_write[c] = write_ok && write_addr_q == RegCounterBase + WordAddrW'(c);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counter_q <= '0;
     end else begin
       for (int c = 0; c < Counters; c++) begin
-        if (write_ok && write_addr_q == RegCounterBase + WordAddrW'(c)) begin
+        if (counter_write[c]) begin
           counter_q[c] <= counter_q[c] & ~write_bits;
         end else if (counter_q[c] > '1 - CounterW'(increment[c])) begin
           counter_q[c] <= '1;
@@ -559,7 +564,7 @@ module fer_pdc_csr
       if (!rst_ni) begin
         counter_written_q <= 1'b0;
       end else begin
-        counter_written_q <= write_ok && write_addr_q == RegCounterBase + WordAddrW'(c);
+        counter_written_q <= counter_write[c];
       end
     end
 
