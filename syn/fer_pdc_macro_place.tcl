@@ -1,14 +1,10 @@
 # register-file macros in seven columns of three, pins toward the logic
 
+source [file join [file dirname [info script]] macro_common.tcl]
+
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
-set macros {}
-foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock]} {
-    lappend macros [list [$inst getName] $inst]
-  }
-}
-set macros [lsort -dictionary -index 0 $macros]
+set macros [block_macros $block]
 
 # The columns follow the link's: pins on the east edge (MY), a 27 um pitch
 # that is a multiple of the 5.4 um strap pitch, and channels of 18.64 um whose
@@ -40,4 +36,4 @@ foreach entry $macros {
   incr index
 }
 
-source [file join [file dirname [info script]] macro_pin_blockage.tcl]
+block_macro_pins $block $macros

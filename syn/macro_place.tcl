@@ -1,14 +1,10 @@
 # slot buffer macros in five columns of two, pins toward the logic
 
+source [file join [file dirname [info script]] macro_common.tcl]
+
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
-set macros {}
-foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock]} {
-    lappend macros [list [$inst getName] $inst]
-  }
-}
-set macros [lsort -dictionary -index 0 $macros]
+set macros [block_macros $block]
 
 # The pins sit on the east edge (MY), on M4 tracks because every y below is a
 # multiple of the 48 nm M4 pitch. Each column is followed by a channel of
@@ -33,4 +29,4 @@ foreach entry $macros {
   incr index
 }
 
-source [file join [file dirname [info script]] macro_pin_blockage.tcl]
+block_macro_pins $block $macros

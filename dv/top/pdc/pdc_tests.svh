@@ -202,11 +202,12 @@ endtask
 
 // power failure
 
-// cycle at which the filtered pf_i rises for a rise of pf_i now
-function automatic longint filtered_at(longint from);
-  int filter;
-  filter = u_model.pf_filter < 1 ? 1 : u_model.pf_filter;
-  return from + 2 + filter;
+// Cycle at which the filtered level rises for an input that rose in cycle
+// `from`: two synchronizer flops, then PF_FILTER whole cycles, by default the
+// value the model holds now.
+function automatic longint filtered_at(longint from, int filter = -1);
+  if (filter < 0) filter = u_model.pf_filter;
+  return from + 2 + (filter < 1 ? 1 : filter);
 endfunction
 
 task automatic power_fail();

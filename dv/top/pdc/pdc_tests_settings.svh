@@ -61,12 +61,6 @@ localparam logic [ADDR_W-1:0] RecordLineOtherHigh = ADDR_W'(64'h1_003F_FE00);
 // the first round of each test measures it
 int settings_stop_delay;
 
-// cycle in which the filtered level rises for an input that changed in
-// cycle `changed`: two synchronizer flops, then PF_FILTER whole cycles
-function automatic longint settings_filtered(longint changed, int filter);
-  return changed + 2 + (filter < 1 ? 1 : filter);
-endfunction
-
 // Each round starts from a reset of the block, with the media idle, and
 // returns the first cycle with rst_ni high. With pf_high set, pf_i is high
 // through the reset.
@@ -119,7 +113,7 @@ endtask
 // register writes.
 task automatic settings_expect_start(string what, longint raised, int filter);
   longint filtered;
-  filtered = settings_filtered(raised, filter);
+  filtered = filtered_at(raised, filter);
   while (pf_active !== 1'b1 && cycle <= filtered + 40) tick();
   // the thread steps at the falling edge, inside the first cycle it sees
   if (pf_active === 1'b1 && settings_pf_start < 0) settings_pf_start = cycle;
@@ -248,11 +242,11 @@ task automatic filter_round_holdup(string what);
   u_supply.set_holdup_low(1'b1);
   changed = cycle;
   settings_write_at(changed + 7, RegPfFilter, FilterRaised, what);
-  check(settings_access[RegPfFilter] + 1 < settings_filtered(changed, FilterFirst), $sformatf(
+  check(settings_access[RegPfFilter] + 1 < filtered_at(changed, FilterFirst), $sformatf(
         "%s: PF_FILTER %0d in effect from cycle %0d, after the filtered level rose by %0d in cycle %0d",
         what, FilterRaised, settings_access[RegPfFilter] + 1, FilterFirst,
-        settings_filtered(changed, FilterFirst)));
-  filtered = settings_filtered(changed, FilterRaised);
+        filtered_at(changed, FilterFirst)));
+  filtered = filtered_at(changed, FilterRaised);
   u_model.holdup_low_at(filtered);
   seen = -1;
   while (seen < 0 && cycle < filtered + 20) begin
@@ -264,7 +258,7 @@ task automatic filter_round_holdup(string what);
   check(seen == filtered + 1, $sformatf(
         "%s: commit_ready_o first low in cycle %0d for holdup_low_i raised in cycle %0d, expected %0d by PF_FILTER %0d (%0d by the old %0d)",
         what, seen, changed, filtered + 1, FilterRaised,
-        settings_filtered(changed, FilterFirst) + 1, FilterFirst));
+        filtered_at(changed, FilterFirst) + 1, FilterFirst));
   settings_wait_done(what);
   check(u_model.record_expected.status == RecordHoldupLow && u_model.record_expected.dropped == 4,
         $sformatf("%s: record status %0d with %0d lines dropped, expected %0d and 4", what,
@@ -330,7 +324,7 @@ task automatic record_addr_round_pin(string what, logic [11:0] addr, logic [31:0
   records = u_model.records_checked;
   u_supply.set_pf(1'b1);
   raised = cycle;
-  first = settings_filtered(raised, 4) + settings_stop_delay;
+  first = filtered_at(raised, 4) + settings_stop_delay;
   if (addr != '0) begin
     check(settings_stop_delay >= 0, $sformatf("%s: the stop step's delay is not measured", what));
     settings_write_at(first + offset, addr, data, what);
@@ -471,7 +465,7 @@ task automatic record_addr_round_timeout(string what);
   records = u_model.records_checked;
   u_supply.set_pf(1'b1);
   raised = cycle;
-  first = settings_filtered(raised, 4) + settings_stop_delay;
+  first = filtered_at(raised, 4) + settings_stop_delay;
   settings_write_at(first - 1, RegRecordAddrLo, 32'(64'(RecordLineOther)), what);
   settings_expect_start(what, raised, 4);
   check(settings_pf_start == first, $sformatf(
