@@ -1191,11 +1191,11 @@ after the fix.
      - 0.994 per cycle, 3 stalls
 
 On the shipped RTL, ``.ci/run`` from a fresh clone with an empty home folder
-passed in 12 minutes 56 seconds: every controller run in both simulators
+passed in 13 minutes 7 seconds: every controller run in both simulators
 passed, the three failing runs of the suite being the link's known ones and
 the flush proof giving its known counterexample, the controller's 30 mutant rows gave 28 killed and 2 proved
-equivalent, and its RTL files reached 97.7% of lines (1,361 of 1,393) and
-92.3% of branches (10,269 of 11,121).
+equivalent, and its RTL files reached 97.7% of lines (1,362 of 1,394) and
+92.3% of branches (10,274 of 11,126).
 
 Synthesis and layout
 --------------------

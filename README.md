@@ -170,7 +170,7 @@ one seed, and the simulator's figures are given.
 | cells and area after routing | | 190,929 cells (39,868 of them hold buffers: 14,131 behind inputs, 6 toward outputs, 25,731 between registers) and 10 macros, 26,571 um2; clock arrival at the flops 321.4 to 376.9 ps at WC and 197.2 to 230.5 ps at BC | `make pnr` |
 | routed netlist against the RTL, macros as boxes | proved | proved | `make pnr` |
 | synthesized netlist from unknown values: `top_traffic` (2 seeds) and `top_reset_known` (2 seeds) with every control output and transmit lane known after reset | pass | 4 passed | `make gls` |
-| line and branch coverage of the RTL of both blocks | 90% | 98.9% of lines (3,024 of 3,057), 93.0% of branches (22,347 of 24,023), merged from the Verilator runs of `.ci/run` on the final RTL | `make coverage` |
+| line and branch coverage of the RTL of both blocks | 90% | 98.9% of lines (3,025 of 3,058), 93.0% of branches (22,352 of 24,028), merged from the Verilator runs of `.ci/run` on the final RTL | `make coverage` |
 | proofs by k-induction, five jobs | all proved | all five proved | `make formal` |
 | protocol models, two verifier threads | no error, each run within five minutes | containment model 15,110,930 states in 185 s (safety and deadlock, full size) and 3,322,152 in 52 s (liveness, one class, no limit change), switch model 586,550 in 4 s, pipeline model 395,432 in 24 s, no error (machine shared with other builds, load average 11 to 28) | `make model` |
 | containment model liveness at full size | no error | 15,110,930 states in 436 s, no error | `make model-liveness-full` |
@@ -248,7 +248,7 @@ controller verification*, Synthesis and layout).
 | worst recovery and removal slack of `rst_ni` at the flops after routing, WC and BC corners | at least 0 | WC recovery +1368.5 ps, removal +86.7 ps; BC recovery +1708.1 ps, removal +86.2 ps | `make pnr SYNTH_BLOCK=pdc` |
 | cells and area after routing | | 141,533 cells (33,957 of them hold buffers: 17,380 behind inputs, 70 toward outputs, 16,507 between registers) and 21 macros, 23,173 um2; clock arrival at the flops 314.1 to 355.7 ps at WC and 190.9 to 224.0 ps at BC | `make pnr SYNTH_BLOCK=pdc` |
 | routed netlist against the RTL, macros as boxes | proved | proved | `make pnr SYNTH_BLOCK=pdc` |
-| line and branch coverage of the controller's RTL files, from the same merged Verilator runs of `.ci/run` | 90% | 97.7% of lines (1,361 of 1,393), 92.3% of branches (10,269 of 11,121) | `make coverage` |
+| line and branch coverage of the controller's RTL files, from the same merged Verilator runs of `.ci/run` | 90% | 97.7% of lines (1,362 of 1,394), 92.3% of branches (10,274 of 11,126) | `make coverage` |
 | proofs by k-induction at small sizes | all proved | 4 of 5 proved, `pdc_flush` a counterexample in 10 cycles (known failing) | `make formal` |
 | controller models, two verifier threads | no error, each run within five minutes | message model 5,334,294 states in 93 s, the same without power failure 530,861 in 9 s, pipeline model 408,336 in 40 s, no error (load average 11 to 28) | `make model` |
 | rule choices of the controller's models set back | a counterexample each | 15 of 15 | `make model-variants` |
@@ -374,7 +374,7 @@ Each line is a weakness that is known and not yet fixed.
   with other builds, against the five-minute limit. Its time on two free
   cores was not measured.
 - `.ci/run` was timed on an 8-core machine. From a fresh clone with an
-  empty home folder it took 12 minutes 56 seconds with both blocks on the
+  empty home folder it took 13 minutes 7 seconds with both blocks on the
   final RTL and testbench and no other work on the machine, against 29
   minutes 23 seconds on an earlier tree with other builds beside it and 23
   minutes 47 seconds for the link alone on the release tree. Its time on two cores was
